@@ -1,0 +1,5 @@
+common/gep_pkg.sv
+common/gep_sync.sv
+common/gep_rst_sync.sv
+common/gep_ram_sp.sv
+common/gep_ram_1r1w.sv
