@@ -1,0 +1,48 @@
+# groton-epon build and test
+
+VARIANT ?= olt
+SEED    ?= 1
+LLIDS   ?= 512
+JOBS    ?= $(shell nproc)
+
+TOP      := gep_$(VARIANT)
+FILELIST := rtl/$(VARIANT).f
+BUILD    := build
+
+.PHONY: all test lint elab synth pnr model coverage formal mutants clean
+
+all: lint test elab
+
+# Self-checking unit and top-level tests of one build
+test:
+	python3 dv/run_suite.py --variant $(VARIANT) --seed $(SEED) --jobs $(JOBS)
+
+# Verilator -Wall and slang on each shipped build
+lint: lint-olt lint-onu
+
+lint-%:
+	@echo "[lint] gep_$* with Verilator"
+	verilator --lint-only -Wall lint/verilator.vlt -F rtl/$*.f -F rtl/macros.f --top-module gep_$*
+	@echo "[lint] gep_$* with slang"
+	slang --quiet -F rtl/$*.f -F rtl/macros.f --top gep_$*
+
+# Same tests under Verilator for line and branch coverage
+coverage:
+	python3 dv/run_suite.py --variant $(VARIANT) --seed $(SEED) --sim verilator --jobs $(JOBS)
+	python3 dv/coverage_report.py build/suite/$(VARIANT)/verilator
+
+# Model checks of the MPCP registration protocol and link-table pipeline
+model:
+	bash model/run.sh
+
+formal:
+	bash formal/run.sh
+
+mutants:
+	python3 dv/mutants/run_mutants.py
+
+clean:
+	rm -rf $(BUILD)
+
+# Tool-specific rules: elaboration check, synthesis, layout
+include tools/tools.mk
