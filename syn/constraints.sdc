@@ -1,0 +1,28 @@
+# Clocks and port delays of both builds, times in picoseconds
+
+set core_period 3200
+set apb_period 10000
+
+create_clock -name clk -period $core_period [get_ports clk]
+create_clock -name pclk -period $apb_period [get_ports pclk]
+
+# The register bridge is the only crossing and it uses a synchronizer wrapper
+set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+
+set core_inputs [get_ports -quiet {xgmii_rx* s_axis_tdata s_axis_tkeep s_axis_tlast s_axis_tuser s_axis_tvalid m_axis_tready mdio_i}]
+set core_outputs [get_ports -quiet {xgmii_tx* s_axis_tready m_axis_tdata m_axis_tkeep m_axis_tlast m_axis_tuser m_axis_tvalid xoff_* burst_start laser_en mdc mdio_o mdio_oe irq}]
+set apb_inputs [get_ports -quiet {paddr psel penable pwrite pwdata pstrb pprot}]
+set apb_outputs [get_ports -quiet {prdata pready pslverr}]
+
+# Leave 40 % of each period to the logic outside the block
+set_input_delay -max [expr {0.4 * $core_period}] -clock clk $core_inputs
+set_input_delay -min 50 -clock clk $core_inputs
+set_output_delay -max [expr {0.4 * $core_period}] -clock clk $core_outputs
+set_output_delay -min 50 -clock clk $core_outputs
+set_input_delay -max [expr {0.4 * $apb_period}] -clock pclk $apb_inputs
+set_input_delay -min 50 -clock pclk $apb_inputs
+set_output_delay -max [expr {0.4 * $apb_period}] -clock pclk $apb_outputs
+set_output_delay -min 50 -clock pclk $apb_outputs
+
+# Resets are asynchronous and synchronized inside the block
+set_false_path -from [get_ports {rst_n presetn}]
