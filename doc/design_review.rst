@@ -1,0 +1,148 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+began, by reviewers with no part in it, and a second review of the plan
+followed. Each row below gives a failing case that held for the plan, its
+severity, the fix, and the test or run that covers it. A row stays open until
+that test exists and passes.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 30 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - LLID 5 is in service with no successor when LLID 9 is appended behind
+       it. The write-back of 5's service state at the end of its visit
+       rewrites the whole word, the link to 9 is lost, and 9 is never served
+       again. A software write to 5's rate is undone the same way.
+     - Hang of one LLID
+     - The scheduler keeps links, service state and shaping parameters in
+       three tables, each with one writer.
+     - open
+   * - R2
+     - With one registered ONU, visits tens of cycles apart grant the same
+       report again and again until the window ring fills. The ONU's grant
+       list overflows and the link is deregistered.
+     - Link lost
+     - One outstanding window per LLID, a run-ahead limit on the timeline, and
+       an ONU that advertises and holds at least four pending grants.
+     - open
+   * - R3
+     - The REGISTER_ACK window is placed before the ONU's RTT is known, and the
+       receive filter discards the REGISTER_ACK because the LLID is not yet
+       registered. No ONU at a real distance registers.
+     - Discovery hangs
+     - RTT is measured on REGISTER_REQ and written to the timeline before the
+       allocator hears of the registration, and the LLID is enabled for the
+       filter when it is assigned.
+     - open
+   * - R4
+     - A timed-out LLID is returned to the free ring while it is still polled,
+       still has windows in the ring and frames in the buffer. A new ONU gets
+       it, inherits the old report and frames, and later LLIDs drop out of the
+       polling list.
+     - Data to the wrong ONU
+     - A retirement sequence (unlink, queue flush, scheduler drop) runs before
+       the LLID is freed, and the generation carried by windows and reports
+       makes stale entries count as empty.
+     - open
+   * - R5
+     - MPCPDUs leave at any phase of a TQ, so the measured RTT spreads over
+       2.4 TQ.
+     - Target missed
+     - Every MPCPDU leaves with its destination address at phase 0, the ONU
+       loads phase 0 when it adopts a timestamp, and the OLT measures RTT in
+       clocks and rounds.
+     - open
+   * - R6
+     - A core reset alone splices a half frame on ingress onto the next one,
+       leaves a cut egress frame without TLAST, and stalls APB for the whole
+       initialization.
+     - Data corruption
+     - Ingress discards to the first TLAST, egress starts with a null errored
+       beat, and the bridge answers PSLVERR at once while the core is not
+       ready.
+     - open
+   * - R7
+     - A stored time left for over 2^31 TQ reads as negative, and an idle LLID
+       or the timeline's next free time waits tens of seconds.
+     - Subscriber blocked
+     - A refresh sweep restamps idle LLIDs, and the timeline pulls its next
+       free time up to the local time.
+     - open
+   * - R8
+     - The shaper's wait and the ONU's fit test need a divide.
+     - Timing
+     - A programmed inverse rate and a programmed fixed-point stretch factor,
+       one multiply each.
+     - open
+   * - R9
+     - A GATE that waits the worst case finishes leaving the OLT exactly at
+       the ONU's start time, so the ONU cannot act on it.
+     - Window missed
+     - The deadline leaves a programmed ONU processing allowance, and the
+       lead covers the MPCP queue, a maximum frame and phase alignment, all
+       with the FEC stretch.
+     - open
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 30 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - LLID 5 is retired while its frame is being sent from the second of six
+       cells. The whole chain is spliced onto the free list, and the reader
+       frees each cell a second time as it passes. Two later frames share a
+       cell.
+     - Data to the wrong ONU
+     - The queue refuses new frames at once, and its chain is spliced only
+       when neither the ingress nor the reader is inside a frame of it.
+     - open
+   * - S2
+     - A link reports one queue set holding its whole 64 KiB backlog. No
+       reported total fits a 488 TQ allowance, so the link gets only its
+       REPORT slot, cycle after cycle.
+     - Link starved
+     - When no reported total fits, the allowance itself is granted once it
+       covers at least one maximum frame.
+     - open
+   * - S3
+     - A deregistered ONU is not told, keeps receiving GATEs for its old LLID,
+       and collides with the next ONU given that LLID.
+     - Data to the wrong ONU
+     - A deregistering REGISTER is sent on every deregistration, the LLID is
+       held off the free ring for longer than the ONU's MPCP timeout, and only
+       unicast MPCPDUs restart that timeout.
+     - open
+   * - S4
+     - The ONU sends data while the OLT receiver is still locking, so the
+       head of every burst is lost. Whether the GATE length includes the
+       guards was not stated.
+     - Data loss
+     - The GATE length includes laser-on, sync and laser-off. The ONU sends
+       idle for laser-on plus sync before its frames and stops laser-off
+       before the end. The receiver model has a lock time.
+     - open
+   * - S5
+     - A host paused by XOFF is never released after a core reset, because
+       flow control is signalled only by events.
+     - Link stalled
+     - Every queue open at registration sends an XON event.
+     - open

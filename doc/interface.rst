@@ -1,0 +1,191 @@
+Interface specification
+=======================
+
+groton-epon is a 10G-EPON MAC subsystem built in two variants from one RTL
+tree. The OLT build (``gep_olt``) serves up to 512 logical links on one
+10 Gb/s downstream and one 10 Gb/s burst-mode upstream. The ONU build
+(``gep_onu``) serves one logical link. Both run every port except APB from
+one 312.5 MHz clock, the 32-bit XGMII clock for 10 Gb/s.
+
+This page gives what you see at the ports of both builds. The pages of each
+unit, included at the end, give its registers, tables and counters.
+
+Parameters
+----------
+
+========== ======== ======= =====================================================
+Parameter  Build    Default Meaning
+========== ======== ======= =====================================================
+``LLIDS``  OLT      512     Logical links served, 64 to 512 (a power of two).
+``LLIDS``  ONU      64      Rows of the counter table. The ONU has one LLID.
+========== ======== ======= =====================================================
+
+Ports
+-----
+
+=================== ===== ======== ===== ==================================================
+Port                Dir   Width    Build Function
+=================== ===== ======== ===== ==================================================
+``clk``             in    1        both  Core clock, 312.5 MHz.
+``rst_n``           in    1        both  Core reset, active low, asynchronous assertion.
+``pclk``            in    1        both  APB clock.
+``presetn``         in    1        both  APB reset, active low.
+``xgmii_txd``       out   32       both  XGMII transmit data, lane 0 in bits 7:0.
+``xgmii_txc``       out   4        both  XGMII transmit control, one bit per lane.
+``xgmii_rxd``       in    32       both  XGMII receive data, synchronous to ``clk``.
+``xgmii_rxc``       in    4        both  XGMII receive control.
+``s_axis_tdata``    in    32       both  Host ingress data, first byte in bits 7:0.
+``s_axis_tkeep``    in    4        both  Valid bytes, contiguous from lane 0.
+``s_axis_tlast``    in    1        both  Last beat of a frame.
+``s_axis_tuser``    in    15 / 3   both  OLT: destination LLID. ONU: priority 0 to 7.
+``s_axis_tvalid``   in    1        both  Ingress beat valid.
+``s_axis_tready``   out   1        both  Ingress beat accepted.
+``m_axis_tdata``    out   32       both  Host egress data.
+``m_axis_tkeep``    out   4        both  Valid bytes.
+``m_axis_tlast``    out   1        both  Last beat of a frame.
+``m_axis_tuser``    out   16       both  Bit 15 error, bits 14:0 LLID of the frame.
+``m_axis_tvalid``   out   1        both  Egress beat valid.
+``m_axis_tready``   in    1        both  Egress beat accepted.
+``xoff_valid``      out   1        OLT   Flow-control event valid for one cycle.
+``xoff_llid``       out   15       OLT   LLID of the event.
+``xoff_state``      out   1        OLT   1 XOFF (stop sending to this LLID), 0 XON.
+``burst_start``     out   1        OLT   Burst-start strobe to the burst-mode receiver.
+``laser_en``        out   1        ONU   Laser enable.
+``paddr``           in    16       both  APB address.
+``psel``            in    1        both  APB select.
+``penable``         in    1        both  APB enable.
+``pwrite``          in    1        both  APB write.
+``pwdata``          in    32       both  APB write data.
+``pstrb``           in    4        both  APB write strobes.
+``pprot``           in    3        both  APB protection, ignored.
+``prdata``          out   32       both  APB read data.
+``pready``          out   1        both  APB ready.
+``pslverr``         out   1        both  APB error.
+``mdc``             out   1        both  MDIO clock.
+``mdio_i``          in    1        both  MDIO data in.
+``mdio_o``          out   1        both  MDIO data out.
+``mdio_oe``         out   1        both  MDIO output enable.
+``irq``             out   1        both  Interrupt, active-high level.
+=================== ===== ======== ===== ==================================================
+
+Clocks and resets
+-----------------
+
+``clk`` clocks both XGMII directions, both AXI4-Stream ports, the MDIO master
+and every unit. The burst-mode PCS of the OLT hands received data over
+synchronous to ``clk``, and the ONU is loop-timed. ``pclk`` clocks only the APB
+side of the register bridge, which crosses into the core through a
+request/acknowledge handshake.
+
+Both resets assert asynchronously and release synchronously. A core reset
+alone clears all core state, and each unit then writes every one of its SRAM
+tables to its reset value. No port accepts a transfer until that is done:
+``s_axis_tready`` and ``m_axis_tvalid`` stay low and the XGMII transmitter
+sends idle. While the core is in reset or initializing, the APB bridge answers
+every access at once with ``pslverr``. Once the core is ready:
+
+* the ingress discards beats up to and including the first ``s_axis_tlast``
+  and counts one drop, because the host may have been in mid-frame when the
+  core reset;
+* the first egress transfer is a null beat (``m_axis_tkeep`` zero,
+  ``m_axis_tlast`` set, error bit set in ``m_axis_tuser``), so a sink that saw
+  a frame cut by the reset closes it as errored;
+* the downstream queue of every LLID opens at its next registration with an
+  XON event, so a host that still holds an XOFF from before the reset resumes.
+
+A reset of the APB domain alone aborts the access in flight at the bridge,
+which ignores the stale acknowledge. Traffic continues meanwhile.
+
+Time
+----
+
+The local time is a 32-bit count of time quanta (TQ, 16 ns, exactly five
+clocks) with a phase from 0 to 4. Every comparison of times is modular. A
+timestamp carried in an MPCPDU is the local time at which the first byte of
+its destination address leaves the XGMII transmit pins. Every MPCPDU leaves
+with its destination address at phase 0. The arrival time of a received frame
+is the local time and phase at which the first byte of its destination address
+was at the XGMII receive pins.
+
+XGMII framing
+-------------
+
+Start (0xFB) is always in lane 0. The transmitted preamble is shown below,
+byte 1 first. The CRC-8 uses G(x) = x^8 + x^2 + x + 1, starts from 0x00 for
+every frame and covers bytes 3 to 7.
+
+======= ============================== ====================================
+Byte    Transmitted                    Restored on receive
+======= ============================== ====================================
+1       Start (0xFB, control)          Start
+2       0x55                           0x55
+3       SLD (0xD5)                     0x55
+4, 5    0x55                           0x55
+6       mode and LLID bits 14:8        0x55
+7       LLID bits 7:0                  0x55
+8       CRC-8                          SFD (0xD5)
+======= ============================== ====================================
+
+The OLT sends mode 0 with a unicast LLID and mode 1 with LLID 0x7FFF
+(broadcast data, discovery GATE and REGISTER). The ONU sends mode 0. Note that
+the row for unicast data in the Clause 65 test suite (Mode and logical_link_id
+transmission, observable result d) lists mode 1, which contradicts the rule
+stated in the same test and the suite's own ONU accept rule. The stated rule is
+implemented.
+
+On receive, the SLD is taken from byte 3, or from byte 2 when one preamble byte
+was lost, in which case the data are realigned by one byte. A frame with
+neither is discarded. A frame whose CRC-8 fails is discarded. The OLT then
+ignores the mode bit, accepts LLID 0x7FFF and accepts any other LLID that is
+registered. The ONU accepts mode 0 with its own LLID and mode 1 with 0x7FFF or
+any LLID but its own. Every discard is counted by cause. Idle, errors and
+noise between upstream bursts are normal at the OLT and raise no fault.
+
+AXI4-Stream ports
+-----------------
+
+Frames on both streams run from the destination address to the end of the
+payload. The FCS is added on transmit and removed on receive, and short
+frames are padded on transmit. ``tkeep`` is all ones except on the last beat.
+The host must keep ``s_axis_tvalid`` asserted through a frame once it starts,
+because a downstream frame may be sent cut-through. A gap inside a frame that
+the transmitter catches up with ends the frame on the XGMII with an error
+character, and the underrun is counted.
+
+On the OLT, the egress carries only complete frames with a good FCS (store and
+forward). On the ONU, the egress is cut-through, and an errored or truncated
+frame is marked by the error bit on its last beat.
+
+Register map
+------------
+
+The APB address selects a unit with bits 15:12 and a 32-bit register with
+bits 11:2. Unit 0 is the host interface, which also gives indirect access to
+every per-LLID table. An access to a unit that the build does not contain
+answers ``pslverr``.
+
+===== ========= =========================================
+Unit  Base      Block
+===== ========= =========================================
+0     0x0000    Host interface (``gep_host``)
+1     0x1000    Reconciliation sublayer (``gep_rs``)
+2     0x2000    MAC (``gep_mac``)
+3     0x3000    Downstream buffer (``gep_dsq``), OLT
+4     0x4000    Downstream scheduler (``gep_dss``), OLT
+5     0x5000    MPCP engine (``gep_mpcp``)
+6     0x6000    Allocator (``gep_dba``), OLT
+7     0x7000    Upstream timeline (``gep_usched``), OLT
+8     0x8000    Burst monitor (``gep_usmon``), OLT
+9     0x9000    Upstream buffer or ONU egress (``gep_usq``)
+10    0xA000    Grant execution (``gep_ogate``), ONU
+11    0xB000    Priority queues (``gep_orpt``), ONU
+===== ========= =========================================
+
+Unit pages
+----------
+
+.. toctree::
+   :maxdepth: 1
+   :glob:
+
+   interface/*
