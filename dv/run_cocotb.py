@@ -68,7 +68,7 @@ def main():
         results.unlink()
 
     env = dict(os.environ)
-    pythonpath = [args.testdir, str(ROOT / "dv")]
+    pythonpath = [str(Path(args.testdir).resolve()), str(ROOT / "dv")]
     env["PYTHONPATH"] = os.pathsep.join(pythonpath + [env.get("PYTHONPATH", "")])
     env["COCOTB_TEST_MODULES"] = args.module
     env["COCOTB_TOPLEVEL"] = args.top

@@ -141,6 +141,7 @@ package gep_pkg;
     logic      mode;
     logic      burst_first;  // idle run before it exceeded the burst gap
     logic      rejected;     // failed the LLID filter, to be counted and dropped
+    logic      realigned;    // SLD found in byte 2, so the DA reached the pins a clock early
   } gep_rs_rx_meta_t;
 
   // Local time

@@ -1,0 +1,186 @@
+Reconciliation sublayer (gep_rs)
+================================
+
+gep_rs sits between gep_mac and the XGMII pins. On transmit it writes the
+logical link into the preamble of every frame. On receive it finds the SLD,
+checks the CRC-8, filters on the LLID, restores the standard preamble and hands
+the frame to gep_mac at a fixed latency. Both directions work on one 32-bit
+XGMII word per clock with the Start character in lane 0. Bytes are numbered
+from 1 in this page, byte 1 being the Start character.
+
+Transmit
+--------
+
+gep_mac sends every frame with the standard preamble ``FB 55 55 55 55 55 55
+D5`` and gives the frame's LLID on ``mac_tx_llid`` in the cycle of the Start
+word. gep_rs replaces four bytes and passes every other byte unchanged.
+
+====  =====================================================================
+byte  transmitted value
+====  =====================================================================
+3     SLD, 0xD5
+6     mode in bit 7, LLID bits 14:8 in bits 6:0
+7     LLID bits 7:0
+8     CRC-8 over bytes 3 to 7
+====  =====================================================================
+
+The OLT sends mode 1 when the LLID is 0x7FFF and mode 0 for every other LLID.
+The ONU always sends mode 0. The transmit path has a latency of one clock from
+``mac_tx`` to ``xgmii_tx``, and it never depends on the receive side, so the
+OLT transmits whether or not its receiver is locked. While ``core_ready`` is
+low, ``xgmii_tx`` carries idle.
+
+The mode rule above is the one the reference documents state. The EFM
+Clause 65 Test Suite, test "Mode and logical_link_id transmission", lists
+unicast data frames from the OLT with mode 1, which contradicts that rule and
+the ONU's own accept rule (an ONU discards mode 1 frames that carry its own
+LLID). gep_rs follows the stated rule, so a unicast data frame leaves with
+mode 0.
+
+CRC-8
+-----
+
+The CRC-8 uses G(x) = x^8 + x^2 + x + 1 with the register cleared before every
+frame. Bytes are taken in transmission order and each byte least significant
+bit first, as they appear on the line, and the register is not inverted at the
+end. In software this is the bitwise loop below, and it matches the CRC-8 that
+the EPON dissector of Wireshark checks.
+
+.. code-block:: python
+
+   def crc8(data):
+       crc = 0
+       for byte in data:
+           crc ^= byte
+           for _ in range(8):
+               crc = (crc >> 1) ^ 0xE0 if crc & 1 else crc >> 1
+       return crc
+
+For example, a frame to LLID 5 carries ``D5 55 55 00 05`` in bytes 3 to 7 and
+0x91 in byte 8, and a broadcast frame from the OLT carries ``D5 55 55 FF FF``
+and 0x23.
+
+Receive
+-------
+
+A frame begins with a Start character in lane 0. gep_rs looks for the SLD in
+byte 3. When byte 3 is not 0xD5 and byte 2 is, one preamble byte was lost in
+the PCS, and gep_rs delays the whole frame by one byte so that the restored
+frame has its usual layout. When neither byte holds the SLD, or any byte of the
+preamble after the Start is a control character, the frame is discarded. The
+CRC-8 is then checked over the five bytes from the SLD, and a mismatch
+discards the frame.
+
+A frame that passes both checks goes through the LLID filter.
+
+===== ===================================================== ==========
+build frame                                                 outcome
+===== ===================================================== ==========
+OLT   LLID 0x7FFF, either mode                              accepted
+OLT   LLID below the build's LLID count, enabled in the     accepted
+      link table, either mode
+OLT   any other LLID                                        rejected
+ONU   mode 0, LLID equal to its own while registered        accepted
+ONU   mode 1, LLID 0x7FFF                                   accepted
+ONU   mode 1, any LLID but its own while registered         accepted
+ONU   any other frame                                       rejected
+===== ===================================================== ==========
+
+While the ONU is not registered it has no LLID of its own, so it accepts every
+mode 1 frame and no mode 0 frame. The OLT reads the link table's enabled flag
+through ``lookup_req``, which is valid for one cycle with the LLID, and takes
+the answer from ``lookup_rsp`` exactly ``LOOKUP_LATENCY`` (4) cycles later.
+gep_rs issues a lookup only for a frame that passed the SLD and CRC-8 checks
+and whose LLID is neither 0x7FFF nor out of range, so two requests are always
+at least two cycles apart.
+
+Accepted and rejected frames both go to gep_mac with the standard preamble
+restored. A rejected frame carries ``mac_rx_meta.rejected`` so that gep_mac
+reports it to the burst monitor and then drops it. Discarded frames do not
+reach gep_mac at all, and ``mac_rx`` carries idle in their place. Idle, errors
+and noise between frames are replaced by idle and raise no fault.
+
+========= ============================================================
+byte      restored value
+========= ============================================================
+1         Start, 0xFB
+2         passed unaltered (0x55 when the frame was realigned)
+3         0x55 (the SLD)
+4, 5      passed unaltered
+6, 7      0x55 (mode and LLID)
+8         0xD5 (the CRC-8)
+9 on      passed unaltered up to and including the first word that holds
+          a control character, after which ``mac_rx`` carries idle
+========= ============================================================
+
+The bytes before and after the SLD are never altered, so the EFM Clause 65
+Test Suite's SLD case h (0xD5 in byte 4) reaches gep_mac as
+``FB 55 55 D5 00 55 55 D5``, and gep_mac takes byte 4 as the SFD as that case
+expects.
+
+Every word leaves on ``mac_rx`` exactly ``RX_LATENCY`` = ``LOOKUP_LATENCY`` + 5
+= 9 clocks after it was on ``xgmii_rx``, in both builds. A realigned frame is
+delayed by one more byte, so its DA reached the pins one clock earlier than
+that of a normal frame, and ``mac_rx_meta.realigned`` tells gep_mac so.
+
+Receive sideband
+----------------
+
+``mac_rx_meta`` is valid in the cycle of the Start word on ``mac_rx`` and holds
+its value until the next Start word.
+
+=============== ===========================================================
+field           meaning
+=============== ===========================================================
+``llid``        LLID from bytes 6 and 7
+``mode``        mode bit from byte 6
+``burst_first`` the frame followed an idle or noise run longer than BURST_GAP
+``rejected``    the frame failed the LLID filter
+``realigned``   the SLD was in byte 2 and the frame was delayed by one byte
+=============== ===========================================================
+
+The burst gap is counted in XGMII words at the receive pins. The run is the
+number of words strictly between the word that ended the last frame handed to
+gep_mac (the first word after the Start that holds a control character) and
+the Start word of the next such frame. A discarded frame adds its words to the
+run. ``burst_first`` is set when the run is greater than BURST_GAP. After reset
+the run counts as infinite, so the first frame is marked. Set BURST_GAP above
+the largest stretched inter-packet gap and below the shortest guard between
+bursts.
+
+Counters
+--------
+
+Each discarded or rejected frame gives one counter event, in the same clock as
+its Start word leaves on ``mac_rx``. Events for discards use the global row
+(LLID 0x7FFF). In the OLT build, an LLID reject uses the frame's LLID.
+
+===================== ====================================================
+counter               event
+===================== ====================================================
+CNT_RS_SLD_DISCARD    no SLD in byte 3 or byte 2, or a control character in
+                      the preamble
+CNT_RS_CRC8_DISCARD   CRC-8 mismatch
+CNT_RS_LLID_DISCARD   LLID filter reject (the frame still goes to gep_mac)
+===================== ====================================================
+
+Registers
+---------
+
+Offsets are byte addresses in unit window 1. gep_rs has no tables. A table
+access, or an access to any other offset, ends with an error. Writes to a
+read-only register are ignored. Every register access is answered in the
+cycle after the request.
+
+======  =============  ====  =====  ====================================================
+offset  name           type  reset  fields
+======  =============  ====  =====  ====================================================
+0x000   RS_BURST_GAP   RW    128    bits 15:0, burst gap in XGMII words
+0x004   RS_RX_LATENCY  RO    9      bits 7:0, receive latency in clocks
+======  =============  ====  =====  ====================================================
+
+gep_rs has no table to initialize and raises ``init_done`` in the first clock
+after reset.
+
+The unit tests of gep_rs run together with those of gep_mac and are listed in
+the MAC framing page.
