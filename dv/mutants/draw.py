@@ -51,6 +51,9 @@ def candidate_lines(unit):
                                                     "parameter", "typedef", "module", "import",
                                                     "end", "begin", ".", ")", "(", "`")):
                 continue
+            # Reset tests are left out, because every test kills them at once
+            if "rst_n" in stripped or "presetn" in stripped:
+                continue
             if any(apply_operator(stripped, op) for op in OPERATORS):
                 lines.append((path.relative_to(ROOT).as_posix(), number, text))
     return lines
