@@ -1,0 +1,284 @@
+Downstream shared buffer (gep_dsq)
+==================================
+
+gep_dsq stores every downstream data frame from the AXI4-Stream ingress
+until gep_dss asks for it. It holds 256 KiB in 1,024 cells of 256 bytes.
+Each LLID has a linked-list queue of cells, the broadcast LLID 0x7FFF has
+one more queue whose state sits in registers, and free cells are kept on a
+free list threaded through the next-cell RAM. The unit answers on the
+configuration bus as unit 3 (``GEP_U_DSQ``).
+
+Storage
+-------
+
+A cell is 32 words of 64 bits, and each word carries a 4-bit tag. Word
+``w`` of cell ``c`` is placed in bank ``w[0]`` at address ``{c, w[4:1]}``,
+so each bank is a single-port RAM of 16,384 x 68 bits. The writer owns
+bank 0 on even cycles and bank 1 on odd cycles, and the reader owns the
+other bank, so both sides can move one word a cycle with no conflict. That
+is twice the 32-bit stream rate, which leaves room for cell crossings and
+LLID switches.
+
+Frames are packed back to back into their queue's chain, each starting on
+a new word. The tag of the last word of a frame gives its length:
+
+=======  ===========================================================
+tag      meaning
+=======  ===========================================================
+0000     word inside a frame
+1nnn     last word of a frame, nnn + 1 valid bytes
+0001     last word of a frame cut at 2,000 bytes, 8 bytes, error set
+=======  ===========================================================
+
+A frame longer than 2,000 bytes is cut at 2,000 bytes and leaves with
+``err`` on its last beat. The rest of it is discarded at the ingress.
+
+Ports
+-----
+
+================  ===  =================================================================
+port              dir  description
+================  ===  =================================================================
+clk, rst_n        in   core clock and core reset
+core_ready        in   every unit has initialized
+init_done         out  set once the tables and the free list are walked (1,024 cycles)
+cfg_req, cfg_rsp  in   configuration bus request, this unit's response
+                  out
+cnt_evt           out  counter events
+s_axis_*          in   host ingress, LLID in TUSER (``s_axis_tready`` is an output)
+xoff_evt          out  XOFF and XON events, one cycle each
+qctl              in   queue open and close from gep_mpcp
+flushed           out  one cycle, the queue of a close has been flushed
+nonempty          out  one cycle, a queue went from no frames to one
+rd_req            in   read request from gep_dss, valid and ready
+rd_beat           out  frame beats to gep_dss, valid and ready
+rd_done           out  one cycle, end of a read: LLID, bytes, empty
+================  ===  =================================================================
+
+Normal operation
+----------------
+
+Ingress
+~~~~~~~
+
+Beats enter an 8-beat FIFO. When a first beat reaches its head, the frame
+is admitted or refused in one pass of the queue pipeline, which takes four
+cycles. The frame is admitted when its queue is open, the queue holds fewer
+cells than its drop threshold, and at least 9 cells are free (a maximum
+frame spans up to 8 cells, and the free list always keeps one back). The
+ingress writes one frame at a time and starts the next admission only once
+the previous frame is in the RAM, so a full maximum frame is always
+reserved for the frame being written. A refused frame is dropped whole and
+counted once at its last beat (``CNT_DSQ_DROP``, amount = bytes).
+
+Inside a frame the ingress takes one beat a cycle. Between frames it pauses
+for the admission, so a 60-byte frame takes 20 cycles and a 2,000-byte
+frame 506, both no more than the line needs (21 and 506 cycles with
+preamble, FCS and gap).
+
+The ``nonempty`` message is sent by the admission that takes a queue from
+zero frames to one. A frame counts from its admission, before its last
+beat has arrived.
+
+Read protocol
+~~~~~~~~~~~~~
+
+gep_dss asks for one frame of a queue with ``rd_req``. The reader takes a
+request while it is idle, in the cycle the request enters the queue
+pipeline, so ``rd_req_ready`` depends on ``rd_req_valid`` in the same
+cycle. The beats of the head frame follow on
+``rd_beat`` (``llid`` on sof, ``mpcpdu`` 0), one a cycle while data is
+there. ``rd_done`` carries the LLID, the frame's bytes and ``empty``, which
+is set when no frame, whole or in progress, remains in the queue. A request
+for an empty, closed or unknown queue is answered by ``rd_done`` with 0
+bytes, ``empty`` set and no beats.
+
+``rd_done`` is sent when the frame's last word has been read from the RAM,
+which can be up to 16 beats before its last beat leaves ``rd_beat``. The
+next ``rd_req`` may come at once. Its beats follow the previous frame's
+beats with no gap, so the scheduler's decision overlaps the end of the
+frame.
+
+The reader may follow the writer inside one frame. It never reads a word
+that has not reached the RAM. If the host pauses ``s_axis_tvalid`` inside
+such a frame, the reader catches up and ``rd_valid`` falls, which gep_mac
+turns into an underrun. With a steady host no underrun happens, cell
+crossings included.
+
+Latency
+~~~~~~~
+
+The budget from the first AXI beat of a frame to an empty queue, with an
+idle scheduler, to the XGMII Start is 24 cycles. Cycle 0 is the cycle in
+which the first beat is accepted.
+
+=====  ==============================================================
+cycle  step
+=====  ==============================================================
+1      admission enters the queue pipeline
+4      admission result, ``nonempty`` sent
+7      ``rd_req`` from gep_dss (its bypass, see the gep_dss page)
+7      read start enters the queue pipeline
+11     first word read (up to one more cycle to reach the right bank)
+13     word registered and written into the output FIFO
+14     ``rd_valid`` with sof (15 at the latest)
+16     gep_dss selects the data frame, gep_mac takes sof
+20     XGMII Start after gep_mac and gep_rs (about 4 cycles)
+=====  ==============================================================
+
+The unit testbench measures 13 cycles from the first beat in to the first
+beat out when the request comes one cycle after ``nonempty``.
+
+Thresholds and flow control
+---------------------------
+
+Thresholds are counted in cells (table 1, and the three broadcast
+registers). After the last beat of a frame, XOFF is sent for the LLID when
+the queue holds at least its XOFF threshold and no XOFF is pending. After a
+frame is read, XON is sent when the queue holds no more than its XON
+threshold and XOFF is pending. A queue that empties returns its last cell,
+so an idle queue owns no cell.
+
+Opening and closing queues
+--------------------------
+
+``qctl`` with ``open`` set opens the queue and always sends XON for the
+LLID, whatever the stored XOFF state, so a host paused before a core reset
+is released when the link registers again.
+
+``qctl`` with ``open`` clear closes the queue at once: frames admitted
+later are dropped and counted. The queue's whole chain is then returned to
+the free list in one splice, and ``flushed`` is sent. The splice waits
+until neither the frame being written nor the frame being read belongs to
+that queue, so a frame in flight always finishes on cells that are still
+its own. The bytes of the frames flushed are counted as ``CNT_DSQ_FLUSH``
+events of at most 65,535 bytes each. gep_mpcp must not open a queue again
+before its ``flushed`` arrives. The broadcast queue is always open and
+ignores ``qctl``.
+
+Reset
+-----
+
+``s_axis_tready`` and ``rd_req_ready`` stay low until ``core_ready``.
+After that the ingress discards every beat up to and including the first
+TLAST and counts one ``CNT_DSQ_RESET_DISCARD`` in the global row, because
+the host may have been in mid-frame when the core reset. Every queue is
+closed after reset.
+
+Counters
+--------
+
+=====================  =======  =======================================
+counter                amount   event
+=====================  =======  =======================================
+CNT_DSQ_DROP           bytes    frame refused at admission
+CNT_DSQ_FLUSH          bytes    part of a queue flushed at close
+CNT_DSQ_RESET_DISCARD  0        beats discarded after a core reset
+=====================  =======  =======================================
+
+Registers
+---------
+
+Offsets are byte offsets in the unit window. Every register is 32 bits.
+
+========  ==================  ======  ======  ==============================================
+offset    name                access  reset   fields
+========  ==================  ======  ======  ==============================================
+0x000     DSQ_STATUS          RO      0       bit 0 init_done, bits 26:16 free cells
+0x004     DSQ_BCAST_DROP      RW      1024    bits 10:0 drop threshold of the broadcast queue
+0x008     DSQ_BCAST_XOFF      RW      2047    bits 10:0 XOFF threshold of the broadcast queue
+0x00C     DSQ_BCAST_XON       RW      0       bits 10:0 XON threshold of the broadcast queue
+0x010     DSQ_BCAST_STATE     RO      0       bits 15:0 frames, bits 26:16 cells, bit 31 XOFF
+========  ==================  ======  ======  ==============================================
+
+Any other offset is answered with ``err``. A register access is answered in
+two cycles.
+
+Tables
+------
+
+The entry index is the LLID (0 to LLIDS-1). Writes carry the whole entry.
+
+========  ===============  ======  =====================================================
+table id  name             access  entry
+========  ===============  ======  =====================================================
+0         DSQ_TBL_QUEUE    RO      queue state, layout below
+1         DSQ_TBL_THRESH   RW      bits 10:0 drop, bits 26:16 XOFF, bits 42:32 XON
+========  ===============  ======  =====================================================
+
+Thresholds are in cells. A frame is admitted while the queue holds fewer
+cells than its drop threshold. XOFF is sent when a frame's last beat brings
+the queue to at least the XOFF threshold, and XON when a read brings it to
+the XON threshold or below. After initialization every entry holds drop
+1024, XOFF 2047 and XON 0, so nothing is dropped or paused by a threshold.
+
+Queue entry (table 0):
+
+=======  ==========  ===========================================================
+bits     field       meaning
+=======  ==========  ===========================================================
+0        open        queue accepts frames
+1        writing     the ingress is writing a frame of this queue
+2        xoff        XOFF was sent and no XON since
+3        has_cell    the queue owns at least one cell
+13:4     head_cell   cell of the next word to read
+19:14    head_off    word of the next read in head_cell (32: cell used up)
+29:20    tail_cell   cell of the last word written
+35:30    tail_off    words used in tail_cell (32: next write takes a new cell)
+51:36    frames      frames queued, the one being written included
+62:52    cells       cells owned by the queue
+80:63    bytes       bytes of the whole frames queued
+=======  ==========  ===========================================================
+
+A table write is answered in 2 cycles, a table read in at most 12 cycles.
+A write to table 0, an unknown table or an index at or above LLIDS is
+answered with ``err``. Requests before ``init_done`` are answered with
+``err``.
+
+
+Assertions
+----------
+
+The unit asserts that every FIFO stays within its depth, that handshakes
+hold, that a read never ends a frame that was not admitted, that a queue
+with no frames owns no cell and no bytes, that the frames admitted equal
+those read, flushed and still held, and that the cells on the free list,
+on their way back and in queues add up to 1,024.
+
+Verification
+------------
+
+The testbench ``tb_dsq`` runs the tests in ``test_dsq.py`` against a
+reference model of the cell packing and a scoreboard that checks that every
+frame sent leaves once, unaltered and in order, or is counted as dropped or
+flushed.
+
+=============================  ====================================================
+test                           covers
+=============================  ====================================================
+test_dsq_smoke                 frame lengths 1 to 2,000 bytes, broadcast queue
+test_dsq_random                random traffic, backpressure, close, flush, reopen
+test_dsq_line_rate             60 and 2,000-byte frames at line rate, LLID switches
+test_dsq_latency               first beat in to first beat out
+test_dsq_cut_through_pause     reader catching the writer
+test_dsq_thresholds            drop, XOFF and XON thresholds against the model
+test_dsq_reset_mid_frame       core reset in mid-frame (design review R6)
+test_dsq_close_while_busy      close during a write and a read (second review
+                               case 1, design review R4 on the queue side)
+test_dsq_open_sends_xon        XON on every open (second review case 5)
+test_dsq_empty_request         reads of empty, closed and unknown queues
+test_dsq_registers             registers, tables, errors and answer times
+=============================  ====================================================
+
+The tests were run in the simulator at 64 LLIDs with seeds 1 and 2, in
+Verilator with assertions and random initial state with seed 3, and a
+subset at 512 LLIDs. All pass.
+
+=====================================================  ==================
+measurement                                            result
+=====================================================  ==================
+first beat in to first beat out, empty queue            13 cycles
+60-byte frames, cycles a frame in and out               20.0 and 20.0
+2,000-byte frames, cycles a frame in and out            505.7 and 505.8
+underrun cycles with a steady host                      0
+=====================================================  ==================

@@ -1,0 +1,234 @@
+Downstream scheduler (gep_dss)
+==============================
+
+gep_dss picks the next downstream frame. Control frames win at every frame
+boundary, MPCPDUs from gep_mpcp first, then host transmit frames, then data
+from gep_dsq. Data LLIDs are served by deficit round robin with a
+token-bucket shaper per LLID. The unit answers on the configuration bus as
+unit 4 (``GEP_U_DSS``).
+
+Ports
+-----
+
+=====================  ===  ==========================================================
+port                   dir  description
+=====================  ===  ==========================================================
+clk, rst_n             in   core clock and core reset
+core_ready             in   every unit has initialized
+init_done              out  set once the tables are walked (LLIDS + 1 cycles)
+cfg_req, cfg_rsp       in   configuration bus request, this unit's response
+                       out
+cnt_evt, irq_evt       out  counter event and interrupt pulse of a late GATE
+now                    in   local time
+nonempty               in   a queue of gep_dsq went from no frames to one
+rd_req                 out  read request to gep_dsq, valid and ready
+rd_beat                in   data frame beats, valid and ready
+rd_done                in   end of a read: LLID, bytes, empty
+mpcp_beat              in   MPCPDUs from gep_mpcp, valid and ready
+host_beat              in   host transmit frames, valid and ready
+mac_beat               out  frames to gep_mac, valid and ready
+gate_late              out  one cycle, slot and LLID of a GATE discarded as late
+=====================  ===  ==========================================================
+
+Transmit selection
+------------------
+
+When no frame is in progress, the unit selects a source in the order MPCP,
+host, data, and keeps it until that frame's last beat has been taken. The
+selection is registered, so a frame starts on ``mac_beat`` one cycle after
+its first beat is offered. Beats pass through without a register, and
+``mpcp_ready``, ``host_ready`` and ``rd_ready`` follow ``mac_ready``.
+
+An MPCPDU with ``has_deadline`` set whose deadline is already behind
+``now.tq`` (modular comparison) when it would be selected is discarded. Its
+beats are taken from gep_mpcp and not sent, ``CNT_DSS_GATE_LATE`` is
+counted against its LLID, ``IRQ_GATE_LATE`` is pulsed, and ``gate_late``
+tells gep_usmon the slot to withdraw. This is a safety net. The timeline
+lead makes every GATE leave before its deadline, so in normal operation it
+never fires.
+
+Scheduling
+----------
+
+Active list and visits
+~~~~~~~~~~~~~~~~~~~~~~
+
+LLIDs with a non-empty queue wait in an active list, a linked list in the
+links table. The broadcast queue takes the entry after the last LLID
+(index LLIDS) in every table, so it is one more participant with its own
+quantum, shaper and place in the list. The LLID in service keeps its
+deficit, tokens and shaping parameters in registers. The next LLID is taken
+from the head of the list and its state is fetched while the current frame
+is sent.
+
+A visit starts by refilling the tokens (below) and setting
+
+    deficit = min(deficit, 0) + quantum
+
+Frames are then requested one at a time. When a frame ends, its bytes are
+taken from the deficit and from the tokens. The visit goes on while the
+deficit is positive, the tokens are not negative and the queue is not
+empty. It ends in one of three ways:
+
+* the queue is empty (``rd_done.empty``): the deficit is cleared and the
+  LLID leaves the list;
+* the tokens are negative: the LLID goes to the calendar (below);
+* the deficit is used up: the LLID is appended to the tail of the list.
+
+When the list holds no other LLID, a visit whose deficit is used up goes on
+with a new quantum instead. The next ``rd_req`` follows ``rd_done`` by 4
+cycles, well inside the 21 cycles of a minimum frame.
+
+An LLID joins the list on ``nonempty`` only when its listed flag is clear,
+so an LLID that is in service, prefetched, listed or on the calendar is
+never linked twice. An LLID retired and reused before the scheduler met it
+again is served in place. A request that finds the queue empty (a flushed
+queue) ends the visit, and the LLID leaves the list.
+
+Shaper
+~~~~~~
+
+Tokens are kept in 1/1024 byte, the rate in 1/1024 byte per TQ and the
+bucket in bytes. At a visit start
+
+    tokens = min(bucket, tokens + rate x (now - last)),  last = now
+
+where an elapsed time of 2^24 TQ or more fills the bucket, and a negative
+elapsed time counts as zero. A rate of 0 turns the shaper off. Tokens are
+charged after the frame, so they may go negative by up to one frame.
+
+Calendar
+~~~~~~~~
+
+An LLID held back by its shaper waits on a calendar wheel of 32 slots of
+2^DSS_CAL_SHIFT TQ instead of the active list. Its wait is one multiply:
+
+    wait = (floor(-tokens / 1024) + 1) x inverse_rate / 256  (TQ)
+
+It is placed ceil(wait / slot) slots ahead of the current slot, at least 1
+and at most 30. When local time passes the end of the current slot, that
+slot's whole list is spliced onto the tail of the active list. A visit
+that still finds negative tokens after the refill sends the LLID back to
+the calendar. A wait longer than 30 slots therefore costs one extra visit
+per turn of the wheel.
+
+Tables and writers
+~~~~~~~~~~~~~~~~~~
+
+Each table has one writer, so that a write-back can never undo another
+agent's change (design review R1):
+
+* links (next pointer, listed flag, owes flag) are written only by the list
+  step, which handles ``nonempty``, visit ends, dequeues and calendar
+  releases in order, one a cycle. One next pointer serves both the active
+  list and the calendar, because an LLID is on at most one of them;
+* service state (deficit, tokens, last update) is written only by the
+  service pipeline, at a visit end and by the refresh sweep;
+* shaping parameters are written only by software.
+
+The owes flag is written when an LLID leaves the list and tells whether it
+left in debt.
+
+Refresh sweep
+~~~~~~~~~~~~~
+
+Every ``DSS_SWEEP_INTERVAL`` clocks the sweep refills and restamps one
+entry of the service table, LLIDs and broadcast in turn (design review R7).
+A refill can run at any time without changing the shaper's result, so the
+sweep needs no knowledge of the lists. With the reset interval every entry
+is visited every 0.1 x 2^30 TQ, so no stored time ages past 2^31 TQ.
+
+Idle bypass and latency
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When nothing is in service, prefetched or listed, a ``nonempty`` for an
+LLID that does not owe tokens becomes the LLID in service at once and its
+first ``rd_req`` goes out 3 cycles after the message. Its service state
+arrives while the frame is read. An LLID that left in debt goes through the
+list instead, so the shaper is never passed by. The stage-by-stage budget
+of the whole downstream path is on the gep_dsq page. This unit adds 3
+cycles from ``nonempty`` to ``rd_req`` and 1 cycle of selection.
+
+Registers
+---------
+
+Offsets are byte offsets in the unit window. Every register is 32 bits.
+
+========  ===================  ======  =========  ===========================================
+offset    name                 access  reset      fields
+========  ===================  ======  =========  ===========================================
+0x000     DSS_STATUS           RO      0          bit 0 init_done, bit 1 a visit is running,
+                                                  bit 2 the active list is not empty
+0x004     DSS_CAL_SHIFT        RW      6          bits 3:0 calendar slot width, 2^n TQ
+0x008     DSS_SWEEP_INTERVAL   RW      1000000    bits 31:0 clocks between two refresh steps
+========  ===================  ======  =========  ===========================================
+
+Any other offset is answered with ``err``. A register access is answered in
+two cycles. ``DSS_SWEEP_INTERVAL`` must be at least 1. With LLIDS+1 entries
+swept, the interval must stay below 2^30 x 5 / (LLIDS+1) clocks.
+
+Tables
+------
+
+The entry index is the LLID (0 to LLIDS-1), or 0x7FFF for the broadcast
+queue. Writes carry the whole entry.
+
+========  ================  ======  ===================================================
+table id  name              access  entry
+========  ================  ======  ===================================================
+0         DSS_TBL_SHAPING   RW      bits 15:0 quantum (bytes), bits 31:16 rate,
+                                    bits 47:32 inverse rate, bits 67:48 bucket (bytes)
+1         DSS_TBL_SERVICE   RO      bits 23:0 deficit (bytes, signed),
+                                    bits 55:24 tokens (1/1024 byte, signed),
+                                    bits 87:56 last update (TQ)
+2         DSS_TBL_LINKS     RO      bits 9:0 next, bit 10 listed, bit 11 owes tokens
+========  ================  ======  ===================================================
+
+The rate is in 1/1024 byte per TQ (20,480 is the full 10 Gb/s line). A rate
+of 0 turns the shaper off for that LLID. The inverse rate is in 1/256 TQ
+per byte and must be programmed as ceil(2^18 / rate). After initialization
+every entry holds quantum 2000, rate 0, inverse rate 0 and bucket 0.
+
+A table write is answered in 2 cycles, a table read in at most 16 cycles.
+A write to tables 1 or 2, an unknown table or a bad index is answered with
+``err``. Requests before ``init_done`` are answered with ``err``.
+
+
+Verification
+------------
+
+The testbench ``tb_dss`` drives the unit with a stand-in for gep_dsq, MPCP
+and host sources, and a MAC sink. Expected values come from a post-charged
+DRR model written from the rules above and from the programmed rates.
+
+=================================  ===================================================
+test                               covers
+=================================  ===================================================
+test_dss_drr_order                 exact DRR frame order and byte shares, broadcast
+test_dss_shaper_rates              1 and 2.5 Gb/s shapers beside an unshaped LLID
+test_dss_r8_calendar_wait          calendar wait from the inverse rate (R8)
+test_dss_r1_append_during_service  append behind the LLID in service, software write
+                                   during a visit (R1)
+test_dss_r7_sweep                  2.5 x 2^30 TQ idle with a short sweep (R7)
+test_dss_r4_flushed_llid           flushed and reused LLID, never linked twice (R4)
+test_dss_priority                  MPCP, host, data at every frame boundary
+test_dss_gate_late                 late GATE discarded, counted and reported
+test_dss_bypass_latency            ``nonempty`` to ``rd_req`` in 3 cycles
+test_dss_registers                 registers, tables, errors and answer times
+=================================  ===================================================
+
+Every test except ``test_dss_gate_late`` fails if a GATE is discarded.
+
+The tests were run in the simulator at 16 LLIDs with seeds 1 and 2, in
+Verilator with assertions and random initial state with seed 3, and a
+subset at 512 LLIDs. All pass.
+
+=================================================  ===========================================
+measurement                                        result
+=================================================  ===========================================
+``nonempty`` to ``rd_req``, idle scheduler         3 cycles
+byte shares, quanta 1000, 2000, 3000, 1500         0.140, 0.271, 0.396, 0.194
+                                                   (quantum shares 0.133, 0.267, 0.400, 0.200)
+1 and 2.5 Gb/s shapers over 30,000 TQ              60,000 and 150,000 bytes, the exact rates
+frame spacing, 1 Gb/s with 2,000-byte frames       960 to 1,024 TQ, mean 1,000 TQ
+=================================================  ===========================================

@@ -1,0 +1,390 @@
+"""Testbench for the downstream scheduler, with a stand-in for the buffer."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+CLOCK_PS = 3200
+BCAST = 0x7FFF
+CNT_DSS_GATE_LATE = 21
+TBL_SHAPING = 0
+TBL_SERVICE = 1
+TBL_LINKS = 2
+REG_STATUS = 0
+REG_CAL_SHIFT = 1
+REG_SWEEP_INTERVAL = 2
+
+TAG_DATA = 0xDA
+TAG_HOST = 0x40
+TAG_MPCP = 0x3C
+
+
+def val(signal):
+    return int(signal.value)
+
+
+def seed():
+    return int(os.environ.get("GEP_SEED", "1"))
+
+
+def shaping_word(quantum=2000, rate=0, bucket=0):
+    """Shaping entry; the inverse rate is ceil(2^18 / rate) in 1/256 TQ per byte."""
+    inverse = -(-(1 << 18) // rate) if rate else 0
+    return quantum | (rate << 16) | (inverse << 32) | (bucket << 48)
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Sent:
+    def __init__(self, kind, llid, nbytes, start, extra=None):
+        self.kind = kind
+        self.llid = llid
+        self.nbytes = nbytes
+        self.start = start
+        self.end = None
+        self.extra = extra
+
+
+class DssBench:
+    """Clock-by-clock drivers: local time, a buffer stand-in, control sources and a MAC sink."""
+
+    def __init__(self, dut, rng=None):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = rng or random.Random(seed())
+        self.cycle = 0
+        self.errors = []
+        self.tq = 0x1000
+        self.phase = 0
+        # Buffer stand-in
+        self.queues = {}
+        self.feed = None
+        self.ne_pending = []
+        self.serving = None
+        self.beats_left = 0
+        self.beat_index = 0
+        self.done_delay = []
+        self.requests = []
+        self.req_ready = 0
+        # Control sources
+        self.mpcp_frames = []
+        self.mpcp_cur = None
+        self.mpcp_offers = []
+        self.host_frames = []
+        self.host_cur = None
+        self.host_offers = []
+        # MAC sink
+        self.mac_ready_prob = 1.0
+        self.mac_gap = 5
+        self.mac_gap_left = 0
+        self.mac_ready = 0
+        self.out = []
+        self.out_cur = None
+        self.gate_late = []
+        self.cnt_events = []
+        self.irqs = []
+        self.nonempty_sent = []
+        self.req_seen = []
+
+    def check(self, cond, msg):
+        if not cond:
+            self.log.error(msg)
+            self.errors.append(msg)
+
+    def finish(self):
+        self.check(not self.gate_late or self.allow_late, f"GATE discarded in a normal test: {self.gate_late}")
+        assert not self.errors, f"{len(self.errors)} checks failed, first: {self.errors[0]}"
+
+    allow_late = False
+
+    async def start(self, watchdog_cycles=300000):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        for name in ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write",
+                     "cfg_wdata", "nonempty_valid", "nonempty_llid", "rd_req_ready", "rd_data",
+                     "rd_keep", "rd_sof", "rd_eof", "rd_llid", "rd_valid", "rd_done_valid",
+                     "rd_done_llid", "rd_done_bytes", "rd_done_empty", "mpcp_data", "mpcp_keep",
+                     "mpcp_sof", "mpcp_eof", "mpcp_llid", "mpcp_has_deadline", "mpcp_deadline",
+                     "mpcp_slot", "mpcp_valid", "host_data", "host_keep", "host_sof", "host_eof",
+                     "host_valid", "mac_ready"):
+            getattr(dut, name).value = 0
+        dut.now_tq.value = self.tq
+        dut.now_phase.value = 0
+        dut.rst_n.value = 0
+        await Timer(4 * CLOCK_PS, unit="ps")
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.watchdog_limit = watchdog_cycles
+        self.llids = int(dut.LLIDS.value)
+        cocotb.start_soon(self._loop())
+        await self.wait_for(lambda: val(dut.core_ready) == 1, 3000, "core_ready")
+        self.log.info(f"core ready after {self.cycle} cycles")
+
+    async def wait_for(self, cond, limit, what):
+        for _ in range(limit):
+            if cond():
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"timed out after {limit} cycles waiting for {what}")
+
+    async def clocks(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    # Stimulus
+
+    def add(self, llid, nbytes):
+        queue = self.queues.setdefault(llid, [])
+        in_flight = self.serving is not None and self.serving[0] == llid
+        if not queue and not in_flight:
+            self.ne_pending.append(llid)
+        queue.append(nbytes)
+
+    def mpcp(self, nbytes=60, llid=1, deadline=None, slot=0):
+        self.mpcp_frames.append((nbytes, llid, deadline, slot))
+
+    def host(self, nbytes=64):
+        self.host_frames.append(nbytes)
+
+    def _beat_word(self, tag, index, ident):
+        return (tag << 24) | ((ident & 0xFFF) << 12) | (index & 0xFFF)
+
+    def _drive(self):
+        dut = self.dut
+        # Local time, five clocks a TQ
+        self.phase += 1
+        if self.phase == 5:
+            self.phase = 0
+            self.tq = (self.tq + 1) & 0xFFFFFFFF
+        dut.now_tq.value = self.tq
+        dut.now_phase.value = self.phase
+
+        # Non-empty messages, one a cycle
+        if self.ne_pending:
+            llid = self.ne_pending.pop(0)
+            dut.nonempty_valid.value = 1
+            dut.nonempty_llid.value = llid
+            self.nonempty_sent.append((self.cycle, llid))
+        else:
+            dut.nonempty_valid.value = 0
+
+        # Read requests are taken while no frame is being sent
+        self.req_ready = 1 if self.serving is None and not self.done_delay else 0
+        dut.rd_req_ready.value = self.req_ready
+
+        # Frame beats
+        if self.serving is not None and self.beats_left > 0:
+            llid, nbytes = self.serving
+            total = (nbytes + 3) // 4
+            index = total - self.beats_left
+            last = self.beats_left == 1
+            dut.rd_data.value = self._beat_word(TAG_DATA, index, llid)
+            dut.rd_keep.value = ((1 << (nbytes - 4 * index)) - 1) if last else 0xF
+            dut.rd_sof.value = 1 if index == 0 else 0
+            dut.rd_eof.value = 1 if last else 0
+            dut.rd_llid.value = llid
+            dut.rd_valid.value = 1
+        else:
+            dut.rd_valid.value = 0
+
+        # Frame done, or an empty queue answered
+        if self.done_delay and self.done_delay[0][0] <= self.cycle:
+            _, llid, nbytes, empty = self.done_delay.pop(0)
+            dut.rd_done_valid.value = 1
+            dut.rd_done_llid.value = llid
+            dut.rd_done_bytes.value = nbytes
+            dut.rd_done_empty.value = empty
+        else:
+            dut.rd_done_valid.value = 0
+
+        # Control frames hold until taken
+        if self.mpcp_cur is None and self.mpcp_frames:
+            nbytes, llid, deadline, slot = self.mpcp_frames.pop(0)
+            self.mpcp_cur = [nbytes, llid, deadline, slot, 0, self.cycle]
+            self.mpcp_offers.append(self.cycle)
+        if self.mpcp_cur is not None:
+            nbytes, llid, deadline, slot, index, _ = self.mpcp_cur
+            total = (nbytes + 3) // 4
+            dut.mpcp_data.value = self._beat_word(TAG_MPCP, index, slot)
+            dut.mpcp_keep.value = 0xF
+            dut.mpcp_sof.value = 1 if index == 0 else 0
+            dut.mpcp_eof.value = 1 if index == total - 1 else 0
+            dut.mpcp_llid.value = llid
+            dut.mpcp_has_deadline.value = 1 if deadline is not None else 0
+            dut.mpcp_deadline.value = (deadline or 0) & 0xFFFFFFFF
+            dut.mpcp_slot.value = slot
+            dut.mpcp_valid.value = 1
+        else:
+            dut.mpcp_valid.value = 0
+        if self.host_cur is None and self.host_frames:
+            self.host_cur = [self.host_frames.pop(0), 0, self.cycle]
+            self.host_offers.append(self.cycle)
+        if self.host_cur is not None:
+            nbytes, index, _ = self.host_cur
+            total = (nbytes + 3) // 4
+            dut.host_data.value = self._beat_word(TAG_HOST, index, 0)
+            dut.host_keep.value = 0xF
+            dut.host_sof.value = 1 if index == 0 else 0
+            dut.host_eof.value = 1 if index == total - 1 else 0
+            dut.host_valid.value = 1
+        else:
+            dut.host_valid.value = 0
+
+        # MAC takes beats with a gap after each frame
+        if self.mac_gap_left > 0:
+            self.mac_gap_left -= 1
+            self.mac_ready = 0
+        elif self.out_cur is not None:
+            self.mac_ready = 1
+        else:
+            self.mac_ready = 1 if self.rng.random() < self.mac_ready_prob else 0
+        dut.mac_ready.value = self.mac_ready
+
+    def _sample(self):
+        dut = self.dut
+        now = self.cycle
+        if val(dut.rd_req_valid):
+            self.req_seen.append(now)
+        if val(dut.rd_req_valid) and self.req_ready:
+            llid = val(dut.rd_req_llid)
+            self.requests.append((now, llid))
+            queue = self.queues.get(llid, [])
+            if queue:
+                nbytes = queue[0]
+                self.serving = (llid, nbytes)
+                self.beats_left = (nbytes + 3) // 4
+            else:
+                self.done_delay.append((now + 2, llid, 0, 1))
+        if val(dut.rd_valid) and val(dut.rd_ready):
+            self.beats_left -= 1
+            if self.beats_left == 0:
+                llid, nbytes = self.serving
+                self.queues[llid].pop(0)
+                if self.feed:
+                    self.feed(self, llid)
+                self.done_delay.append((now + 1, llid, nbytes, 0 if self.queues[llid] else 1))
+                self.serving = None
+        if self.mpcp_cur is not None and val(dut.mpcp_valid) and val(dut.mpcp_ready):
+            self.mpcp_cur[4] += 1
+            if self.mpcp_cur[4] == (self.mpcp_cur[0] + 3) // 4:
+                self.mpcp_cur = None
+        if self.host_cur is not None and val(dut.host_valid) and val(dut.host_ready):
+            self.host_cur[1] += 1
+            if self.host_cur[1] == (self.host_cur[0] + 3) // 4:
+                self.host_cur = None
+        if val(dut.mac_valid) and self.mac_ready:
+            data = val(dut.mac_data)
+            if val(dut.mac_sof):
+                self.check(self.out_cur is None, f"cycle {now}: sof inside a frame on the MAC side")
+                tag = data >> 24
+                kind = {TAG_DATA: "data", TAG_HOST: "host", TAG_MPCP: "mpcp"}.get(tag, "?")
+                self.out_cur = Sent(kind, val(dut.mac_llid), 0, now, (data >> 12) & 0xFFF)
+            self.check(self.out_cur is not None, f"cycle {now}: beat outside a frame on the MAC side")
+            if self.out_cur is not None:
+                self.out_cur.nbytes += bin(val(dut.mac_keep)).count("1")
+                if val(dut.mac_eof):
+                    self.out_cur.end = now
+                    self.out.append(self.out_cur)
+                    self.out_cur = None
+                    self.mac_gap_left = self.mac_gap
+        if val(dut.gate_late_valid):
+            self.gate_late.append((now, val(dut.gate_late_slot), val(dut.gate_late_llid)))
+        if val(dut.cnt_valid):
+            self.cnt_events.append((now, val(dut.cnt_id), val(dut.cnt_llid)))
+        if val(dut.irq_gate_late):
+            self.irqs.append(now)
+
+    async def _loop(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if self.cycle > self.watchdog_limit:
+                raise AssertionError(f"watchdog: test ran past {self.watchdog_limit} cycles")
+            self._drive()
+            await ReadOnly()
+            self._sample()
+
+    # Configuration bus
+
+    async def cfg(self, index, write=False, wdata=0, table=None, limit=40):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.cfg_is_table.value = 1 if table is not None else 0
+        dut.cfg_table_id.value = table or 0
+        dut.cfg_index.value = index
+        dut.cfg_write.value = 1 if write else 0
+        dut.cfg_wdata.value = wdata
+        dut.cfg_valid.value = 1
+        for cycle in range(1, limit + 1):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if val(dut.cfg_ack):
+                rdata, err = val(dut.cfg_rdata), val(dut.cfg_err)
+                await RisingEdge(dut.clk)
+                dut.cfg_valid.value = 0
+                return rdata, err, cycle
+        raise AssertionError(f"no configuration ack for index {index} in {limit} cycles")
+
+    async def shape(self, llid, quantum=2000, rate=0, bucket=0):
+        _, err, _ = await self.cfg(llid, write=True, wdata=shaping_word(quantum, rate, bucket),
+                                   table=TBL_SHAPING)
+        self.check(not err, f"shaping write of LLID {llid:#x} refused")
+
+    async def service(self, llid):
+        rdata, err, _ = await self.cfg(llid, table=TBL_SERVICE)
+        self.check(not err, f"service read of LLID {llid:#x} refused")
+        return (signed(rdata & 0xFFFFFF, 24), signed((rdata >> 24) & 0xFFFFFFFF, 32),
+                (rdata >> 56) & 0xFFFFFFFF)
+
+    def data_out(self):
+        return [(s.llid, s.nbytes) for s in self.out if s.kind == "data"]
+
+
+class DrrModel:
+    """Post-charged deficit round robin over saturated queues, from the documented rule."""
+
+    def __init__(self, quanta, order):
+        self.quanta = quanta
+        self.order = list(order)
+        self.deficit = {llid: 0 for llid in order}
+
+    def run(self, lengths, count):
+        pos = {llid: 0 for llid in self.order}
+        served = []
+        while len(served) < count:
+            llid = self.order.pop(0)
+            self.deficit[llid] = min(self.deficit[llid], 0) + self.quanta[llid]
+            while True:
+                nbytes = lengths[llid][pos[llid]]
+                pos[llid] += 1
+                served.append((llid, nbytes))
+                self.deficit[llid] -= nbytes
+                if self.deficit[llid] <= 0 or len(served) >= count:
+                    break
+            self.order.append(llid)
+        return served[:count]
+
+    def run_finite(self, queues):
+        """Serve finite queues until all are empty; an emptied queue leaves the list."""
+        queues = {llid: list(frames) for llid, frames in queues.items()}
+        served = []
+        while self.order:
+            llid = self.order.pop(0)
+            self.deficit[llid] = min(self.deficit[llid], 0) + self.quanta[llid]
+            while queues[llid]:
+                nbytes = queues[llid].pop(0)
+                served.append((llid, nbytes))
+                self.deficit[llid] -= nbytes
+                if self.deficit[llid] <= 0:
+                    break
+            if queues[llid]:
+                self.order.append(llid)
+            else:
+                self.deficit[llid] = 0
+        return served

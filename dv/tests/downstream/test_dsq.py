@@ -1,0 +1,389 @@
+"""Unit tests of the downstream shared buffer (gep_dsq)."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from dsq_env import (BCAST, CELLS, CNT_DSQ_DROP, CNT_DSQ_FLUSH, CNT_DSQ_RESET_DISCARD,
+                     MAX_FRAME, TBL_QUEUE, QueueModel, DsqBench, val)
+
+
+async def bench_up(dut, llids=(), watchdog=200000):
+    bench = DsqBench(dut)
+    await bench.start(watchdog_cycles=watchdog)
+    await bench.open_queues(llids)
+    return bench
+
+
+@cocotb.test()
+async def test_dsq_smoke(dut):
+    """A few frames to two queues and the broadcast queue leave whole and in order."""
+    bench = await bench_up(dut, [1, 2])
+    for nbytes in (60, 61, 62, 63, 64, 1, 7, 8, 9, 256, 257, 1514, 2000):
+        bench.send(1, nbytes)
+        bench.send(2 if nbytes % 2 else BCAST, nbytes)
+    await bench.drain()
+    delivered = bench.score()
+    bench.log.info(f"{delivered} frames delivered, {bench.underruns} underrun cycles")
+    bench.check(delivered == 26, f"{delivered} of 26 frames delivered")
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_random(dut):
+    """Random traffic, backpressure, close, flush and reopen over 16 LLIDs and broadcast."""
+    bench = await bench_up(dut, range(16), watchdog=600000)
+    rng = bench.rng
+    bench.tx_gap = 0.05
+    bench.rd_ready_prob = 0.45
+    llids = list(range(16)) + [BCAST]
+    closed = set()
+    close_count = [0]
+    for burst in range(12):
+        for _ in range(40):
+            llid = rng.choice(llids)
+            nbytes = rng.choice([rng.randint(1, 64), rng.randint(60, 1518), rng.randint(1500, MAX_FRAME)])
+            bench.send(llid, nbytes)
+        # Close or reopen a queue while traffic runs
+        for _ in range(rng.randint(0, 3)):
+            await bench.clocks(rng.randint(50, 400))
+            victim = rng.randrange(16)
+            bench.qctl(victim, victim in closed)
+            close_count[0] += victim not in closed
+            if victim in closed:
+                closed.discard(victim)
+            else:
+                closed.add(victim)
+        bench.log.info(f"burst {burst}: {len(bench.sent)} sent, {len(bench.received)} received, "
+                       f"closed {sorted(closed)}")
+        await bench.clocks(rng.randint(200, 1500))
+    await bench.drain(limit=600000)
+    for victim in sorted(closed):
+        bench.qctl(victim, True)
+    await bench.clocks(50)
+    delivered = bench.score(flushable=set(range(16)))
+    drops = sum(1 for e in bench.cnt_events if e[1] == CNT_DSQ_DROP)
+    flushes = [e for e in bench.cnt_events if e[1] == CNT_DSQ_FLUSH]
+    bench.log.info(f"{len(bench.sent)} frames sent, {delivered} delivered, {drops} dropped, "
+                   f"{len(flushes)} flush events, {len(bench.flushed)} flushed messages, "
+                   f"{bench.underruns} underrun cycles")
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
+    bench.check(drops > 0, "no frame met a closed queue (cover point)")
+    bench.check(len(flushes) > 0, "no close found frames to flush (cover point)")
+    bench.check(len(bench.flushed) == close_count[0], f"{len(bench.flushed)} flushed messages for "
+                                                      f"{close_count[0]} closes")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_line_rate(dut):
+    """Ingress and egress keep up with the line at minimum and maximum frames across LLID switches."""
+    bench = await bench_up(dut, range(4), watchdog=300000)
+    for nbytes, count, wire in ((60, 200, 21), (2000, 24, 506)):
+        start_sent = len(bench.sent)
+        start_rx = len(bench.received)
+        for index in range(count):
+            bench.send(index % 4 if index % 3 else BCAST, nbytes)
+        await bench.drain()
+        sent = bench.sent[start_sent:]
+        first = bench.first_beat_cycle[sent[0].ident]
+        ingress = (sent[-1].sent_at - first + 1) / count
+        rx = bench.received[start_rx:]
+        egress = (rx[-1][4] - rx[0][3] + 1) / count
+        bench.log.info(f"{nbytes}-byte frames: ingress {ingress:.1f} cycles a frame, egress "
+                       f"{egress:.1f}, the line needs {wire}")
+        bench.check(ingress <= wire, f"ingress takes {ingress:.1f} cycles per {nbytes}-byte frame")
+        bench.check(egress <= wire, f"egress takes {egress:.1f} cycles per {nbytes}-byte frame")
+        bench.check(len(rx) == count, f"{len(rx)} of {count} frames left")
+    bench.check(bench.underruns == 0, f"{bench.underruns} underrun cycles with a steady host "
+                                      f"(cycle, beats into the frame) {bench.underrun_at[:4]}")
+    bench.score()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_latency(dut):
+    """A frame to an empty queue starts on the read port soon after its first beat (cut-through)."""
+    bench = await bench_up(dut, [9])
+    worst = 0
+    for nbytes in (60, 64, 1514, 2000):
+        frame = bench.send(9, nbytes)
+        await bench.drain()
+        got = [r for r in bench.received if r[1] == frame.payload]
+        bench.check(len(got) == 1, "the frame did not leave once")
+        if got:
+            latency = got[0][3] - bench.first_beat_cycle[frame.ident]
+            worst = max(worst, latency)
+            bench.log.info(f"{nbytes} bytes: first beat in to first beat out {latency} cycles")
+    # Budget: 4 admission, 1 message, 1 request, 4 read start, 3 bank read, 1 output register
+    bench.check(worst <= 14, f"latency {worst} cycles, the budget is 14")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_cut_through_pause(dut):
+    """A host pause inside a frame read cut-through shows as an underrun, and the bytes stay right."""
+    bench = await bench_up(dut, [4])
+    frame = bench.send(4, 1200)
+    bench.tx_pause_at = (frame.ident, 400)
+    await bench.clocks(400)
+    bench.check(frame.sent_at is None, "the paused frame finished")
+    bench.tx_pause_at = None
+    await bench.drain()
+    bench.check(bench.underruns > 0, "the reader never caught the writer (cover point)")
+    bench.check(bench.score() == 1, "the paused frame did not leave")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_thresholds(dut):
+    """Drop, XOFF and XON thresholds of an LLID and of the broadcast queue against the cell model."""
+    bench = await bench_up(dut, [3])
+    for llid, (drop, xoff, xon) in ((3, (6, 4, 2)), (BCAST, (5, 3, 1))):
+        await bench.set_thresholds(llid, drop, xoff, xon)
+        bench.auto_sched = False
+        model = QueueModel()
+        expect_xoff = []
+        expect_drops = 0
+        mark_x = len(bench.xoff_events)
+        mark_c = len(bench.cnt_events)
+        sizes = [600, 600, 1000, 40, 2000, 600, 600, 300, 1200]
+        kept = []
+        for nbytes in sizes:
+            bench.send(llid, nbytes)
+            await bench.drain()
+            await bench.clocks(10)
+            if model.cells < drop:
+                model.write(nbytes)
+                kept.append(nbytes)
+                if not model.xoff and model.cells >= xoff:
+                    model.xoff = True
+                    expect_xoff.append(1)
+            else:
+                expect_drops += 1
+        drops = [e for e in bench.cnt_events[mark_c:] if e[1] == CNT_DSQ_DROP]
+        bench.check(len(drops) == expect_drops, f"LLID {llid:#x}: {len(drops)} drops, model {expect_drops}")
+        bench.check(all(e[2] == llid for e in drops), "a drop was counted against another LLID")
+        # Read back one frame at a time
+        bench.active.clear()
+        bench.auto_sched = True
+        for nbytes in kept:
+            bench.active.append(llid)
+            await bench.drain()
+            model.read(nbytes)
+            if model.xoff and model.cells <= xon:
+                model.xoff = False
+                expect_xoff.append(0)
+            bench.active.clear()
+        got = [e[2] for e in bench.xoff_events[mark_x:] if e[1] == llid]
+        bench.log.info(f"LLID {llid:#x}: flow control {got}, model {expect_xoff}, {expect_drops} drops")
+        bench.check(got == expect_xoff, f"LLID {llid:#x}: flow control {got}, model {expect_xoff}")
+        bench.check(1 in got, "XOFF never fired (cover point)")
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after draining")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_reset_mid_frame(dut):
+    """R6: a core reset cuts a frame, the rest of it is discarded and counted once."""
+    bench = await bench_up(dut, [2])
+    bench.auto_sched = False
+
+    def no_early_ready(b):
+        if not val(b.dut.core_ready) and val(b.dut.s_axis_tready):
+            b.check(False, f"cycle {b.cycle}: tready high before core_ready")
+
+    bench.on_cycle.append(no_early_ready)
+    bench.tx_gap = 0.3
+    cut = bench.send(2, 800)
+    await bench.wait_for(lambda: bench.tx_pos >= 200, 2000, "the frame to start")
+    bench.log.info(f"resetting the core {bench.tx_pos} bytes into an 800-byte frame")
+    bench.cnt_events.clear()
+    await bench.reset()
+    await bench.wait_for(lambda: val(dut.core_ready) == 0, 10, "core_ready to fall")
+    await bench.wait_for(lambda: val(dut.core_ready) == 1, 3000, "core_ready after reset")
+    await bench.wait_for(lambda: cut.sent_at is not None, 2000, "the cut frame to finish")
+    bench.sent.remove(cut)
+    bench.tx_gap = 0.0
+    closed = bench.send(2, 100)
+    await bench.drain()
+    await bench.open_queues([2])
+    bench.auto_sched = True
+    bench.active.clear()
+    kept = bench.send(2, 300)
+    await bench.drain()
+    discards = [e for e in bench.cnt_events if e[1] == CNT_DSQ_RESET_DISCARD]
+    drops = [e for e in bench.cnt_events if e[1] == CNT_DSQ_DROP]
+    bench.check(len(discards) == 1, f"{len(discards)} reset discards, 1 expected")
+    bench.check([(e[2], e[3]) for e in drops] == [(2, len(closed.payload))],
+                f"drops after reset {drops}, the frame to the closed queue expected")
+    bench.check([r[1] for r in bench.received] == [kept.payload],
+                "only the frame after reopening should leave")
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after reset and traffic")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_close_while_busy(dut):
+    """Second review case 1: a closed queue is spliced only after its frames in flight finish."""
+    bench = await bench_up(dut, [5, 6])
+    bench.auto_sched = False
+    first = bench.send(5, 300)
+    queued = bench.send(5, 500)
+    await bench.drain()
+    bench.tx_gap = 0.6
+    writing = bench.send(5, MAX_FRAME)
+    await bench.wait_for(lambda: bench.tx_pos >= 40, 3000, "the long frame to start")
+    bench.rd_ready_prob = 0.2
+    bench.req_pending = 5
+    await bench.wait_for(lambda: bench.rx_in_frame, 200, "the read to start")
+    bench.qctl(5, False)
+    close_cycle = bench.cycle
+    bench.log.info(f"closing LLID 5 at cycle {close_cycle} with a frame being written and one being read")
+    late = bench.send(5, 200)
+    await bench.wait_for(lambda: bench.flushed, 20000, "the flush")
+    flush_cycle = bench.flushed[0][0]
+    done_cycle = bench.rd_dones[0][0]
+    bench.log.info(f"frame written by {writing.sent_at}, read done at {done_cycle}, flushed at {flush_cycle}")
+    bench.check(flush_cycle > writing.sent_at, "the flush came before the ingress frame ended")
+    bench.check(flush_cycle > done_cycle, "the flush came before the read frame ended")
+    bench.rd_ready_prob = 1.0
+    bench.tx_gap = 0.0
+    await bench.drain()
+
+    # A flush of more than 65,535 bytes is counted in several events
+    bench.active.clear()
+    big = [bench.send(6, MAX_FRAME) for _ in range(40)]
+    await bench.drain()
+    bench.qctl(6, False)
+    await bench.wait_for(lambda: len(bench.flushed) == 2, 2000, "the second flush")
+    await bench.clocks(20)
+    flush6 = [e[3] for e in bench.cnt_events if e[1] == CNT_DSQ_FLUSH and e[2] == 6]
+    bench.check(sum(flush6) == MAX_FRAME * len(big) and len(flush6) == 2,
+                f"flush of LLID 6 counted as {flush6}")
+    flush5 = [e[3] for e in bench.cnt_events if e[1] == CNT_DSQ_FLUSH and e[2] == 5]
+    bench.check(sum(flush5) == len(queued.payload) + len(writing.payload),
+                f"flush of LLID 5 counted as {flush5}")
+    bench.check(bench.received and bench.received[0][1] == first.payload, "the frame being read was cut")
+    drops = [(e[2], e[3]) for e in bench.cnt_events if e[1] == CNT_DSQ_DROP]
+    bench.check(drops == [(5, len(late.payload))], f"drops {drops}, the frame after the close expected")
+    bench.score(flushable={5, 6})
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after the flushes")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_open_sends_xon(dut):
+    """Second review case 5: every open sends XON, whatever the stored XOFF state."""
+    bench = await bench_up(dut, [6])
+    bench.auto_sched = False
+    bench.check([(e[1], e[2]) for e in bench.xoff_events] == [(6, 0)],
+                f"flow control after the first open {bench.xoff_events}, one XON expected")
+    bench.xoff_events.clear()
+    await bench.set_thresholds(6, 100, 3, 1)
+    for _ in range(4):
+        bench.send(6, 600)
+    await bench.drain()
+    bench.check([(e[1], e[2]) for e in bench.xoff_events] == [(6, 1)],
+                f"flow control {bench.xoff_events}, one XOFF expected")
+    bench.qctl(6, False)
+    await bench.wait_for(lambda: bench.flushed, 200, "the flush")
+    mark = len(bench.xoff_events)
+    await bench.open_queues([6, 7, 6])
+    got = [(e[1], e[2]) for e in bench.xoff_events[mark:]]
+    bench.check(got == [(6, 0), (7, 0), (6, 0)], f"flow control after opens {got}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_empty_request(dut):
+    """A read of an empty, closed or unknown queue ends at once with no beats."""
+    bench = await bench_up(dut, [8])
+    bench.auto_sched = False
+    for llid in (8, 9, 0x1234, BCAST):
+        bench.req_pending = llid
+        await bench.wait_for(lambda: bench.outstanding is None and bench.req_pending is None
+                             and len(bench.rd_dones) > 0 and bench.rd_dones[-1][1] == llid, 50,
+                             f"rd_done of LLID {llid:#x}")
+        _, _, nbytes, empty = bench.rd_dones[-1]
+        bench.check(nbytes == 0 and empty == 1, f"LLID {llid:#x}: rd_done {bench.rd_dones[-1]}")
+    bench.check(not bench.received, "beats left for an empty queue")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_registers(dut):
+    """Registers, threshold and queue tables, errors and answer times."""
+    bench = await bench_up(dut, [10])
+    bench.auto_sched = False
+    rdata, err, cycles = await bench.cfg(0)
+    bench.check(not err and rdata & 1 and (rdata >> 16) & 0x7FF == CELLS, f"status {rdata:#x}")
+    bench.check(cycles <= 2, f"register read answered in {cycles} cycles")
+    for reg, reset in ((1, 1024), (2, 2047), (3, 0)):
+        rdata, err, _ = await bench.cfg(reg)
+        bench.check(not err and rdata == reset, f"register {reg} reads {rdata}, reset {reset}")
+        await bench.cfg(reg, write=True, wdata=reset ^ 0x155)
+        rdata, _, _ = await bench.cfg(reg)
+        bench.check(rdata == reset ^ 0x155, f"register {reg} kept {rdata:#x}")
+    rdata, err, cycles = await bench.cfg(10, table=1)
+    bench.check(rdata == 1024 | (2047 << 16), f"threshold reset entry {rdata:#x}")
+    bench.check(cycles <= 12, f"table read answered in {cycles} cycles")
+    await bench.cfg(10, write=True, wdata=500 | (300 << 16) | (100 << 32), table=1)
+    rdata, _, _ = await bench.cfg(10, table=1)
+    bench.check(rdata == 500 | (300 << 16) | (100 << 32), f"threshold entry read back {rdata:#x}")
+    bench.send(10, 100)
+    bench.send(10, 300)
+    await bench.drain()
+    rdata, err, _ = await bench.cfg(10, table=TBL_QUEUE)
+    frames = (rdata >> 36) & 0xFFFF
+    nbytes = (rdata >> 63) & 0x3FFFF
+    bench.check(not err and rdata & 1 and frames == 2 and nbytes == 400,
+                f"queue entry {rdata:#x}: open {rdata & 1}, frames {frames}, bytes {nbytes}")
+    for index, write, table in ((7, False, None), (10, True, 0), (5000, False, 1), (3, False, 9)):
+        _, err, _ = await bench.cfg(index, write=write, table=table)
+        bench.check(err, f"index {index} table {table} write {write} was not refused")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_buffer_full(dut):
+    """A full buffer drops frames whole instead of stalling, and empties back to 1,024 free cells."""
+    bench = await bench_up(dut, [1, 2], watchdog=400000)
+    bench.auto_sched = False
+    models = {1: QueueModel(), 2: QueueModel()}
+    kept = {1: [], 2: []}
+    expect_drops = 0
+    for index in range(160):
+        llid = 1 + index % 2
+        nbytes = 2000 if index % 5 else 700
+        bench.send(llid, nbytes)
+        await bench.drain()
+        free = CELLS - sum(m.cells for m in models.values())
+        if free >= 9:
+            models[llid].write(nbytes)
+            kept[llid].append(nbytes)
+        else:
+            expect_drops += 1
+    drops = [e for e in bench.cnt_events if e[1] == CNT_DSQ_DROP]
+    free = await bench.free_cells()
+    model_free = CELLS - sum(m.cells for m in models.values())
+    bench.log.info(f"{len(drops)} frames dropped on a full buffer, model {expect_drops}, "
+                   f"{free} cells free, model {model_free}")
+    bench.check(len(drops) == expect_drops, f"{len(drops)} drops, the model gives {expect_drops}")
+    bench.check(free == model_free, f"{free} cells free, the model gives {model_free}")
+    bench.check(expect_drops > 0, "the buffer never filled (cover point)")
+    bench.active.clear()
+    bench.auto_sched = True
+    for llid in (1, 2):
+        bench.active.append(llid)
+    await bench.drain(limit=400000)
+    delivered = bench.score()
+    bench.check(delivered == len(kept[1]) + len(kept[2]), f"{delivered} frames left after the fill")
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after draining")
+    bench.finish()

@@ -1,0 +1,302 @@
+"""Unit tests of the downstream scheduler (gep_dss)."""
+
+import cocotb
+
+from dss_env import (BCAST, CNT_DSS_GATE_LATE, REG_CAL_SHIFT, REG_STATUS, REG_SWEEP_INTERVAL,
+                     TBL_LINKS, TBL_SERVICE, TBL_SHAPING, DrrModel, DssBench, shaping_word, val)
+
+
+async def bench_up(dut, watchdog=300000):
+    bench = DssBench(dut)
+    await bench.start(watchdog_cycles=watchdog)
+    return bench
+
+
+def saturate(lengths):
+    """Keep every queue four frames deep, drawing lengths from a fixed list per LLID."""
+    drawn = {llid: 0 for llid in lengths}
+
+    def feed(bench, llid):
+        if llid not in lengths:
+            return
+        while len(bench.queues.get(llid, [])) < 4:
+            bench.add(llid, lengths[llid][drawn[llid]])
+            drawn[llid] += 1
+
+    return feed
+
+
+@cocotb.test()
+async def test_dss_drr_order(dut):
+    """DRR over saturated queues, broadcast included, matches a post-charged DRR model frame by frame."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    quanta = {1: 1000, 2: 2000, 5: 3000, BCAST: 1500}
+    for llid, quantum in quanta.items():
+        await bench.shape(llid, quantum=quantum)
+    lengths = {llid: [rng.randint(60, 1518) for _ in range(400)] for llid in quanta}
+    feed = saturate(lengths)
+    bench.feed = feed
+    for llid in quanta:
+        feed(bench, llid)
+    await bench.wait_for(lambda: len(bench.data_out()) >= 200, 200000, "200 data frames")
+    order = [llid for _, llid in bench.nonempty_sent]
+    expected = DrrModel(quanta, order).run(lengths, 200)
+    got = bench.data_out()[:200]
+    first_diff = next((i for i, (a, b) in enumerate(zip(got, expected)) if a != b), None)
+    bench.check(first_diff is None, f"served sequence departs from the model at frame {first_diff}: "
+                                    f"got {got[first_diff:first_diff + 4] if first_diff is not None else ''} "
+                                    f"model {expected[first_diff:first_diff + 4] if first_diff is not None else ''}")
+    shares = {llid: sum(n for l, n in got if l == llid) for llid in quanta}
+    total = sum(shares.values())
+    bench.log.info("byte shares " + ", ".join(f"{llid:#x}: {shares[llid] / total:.3f} "
+                                               f"(quantum {quanta[llid] / sum(quanta.values()):.3f})"
+                                               for llid in quanta))
+    for llid in quanta:
+        ideal = quanta[llid] / sum(quanta.values())
+        bench.check(abs(shares[llid] / total - ideal) < 0.05,
+                    f"LLID {llid:#x} got {shares[llid] / total:.3f} of the bytes, quantum share {ideal:.3f}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_shaper_rates(dut):
+    """Shaped LLIDs get their programmed rates, an unshaped one takes the rest."""
+    bench = await bench_up(dut, watchdog=400000)
+    rates = {3: 2048, 4: 5120}
+    for llid, rate in rates.items():
+        await bench.shape(llid, quantum=2000, rate=rate, bucket=3000)
+    await bench.shape(6, quantum=2000)
+    lengths = {llid: [1000] * 2000 for llid in (3, 4, 6)}
+    bench.feed = saturate(lengths)
+    for llid in (3, 4, 6):
+        bench.feed(bench, llid)
+    await bench.clocks(20000)
+    mark = len(bench.out)
+    tq0 = bench.tq
+    await bench.clocks(150000)
+    window = bench.out[mark:]
+    elapsed = (bench.tq - tq0) & 0xFFFFFFFF
+    for llid, rate in rates.items():
+        got = sum(s.nbytes for s in window if s.kind == "data" and s.llid == llid)
+        ideal = rate / 1024 * elapsed
+        bench.log.info(f"LLID {llid}: {got} bytes in {elapsed} TQ, the rate allows {ideal:.0f}")
+        bench.check(abs(got - ideal) <= 0.03 * ideal + 3000,
+                    f"LLID {llid}: {got} bytes, the rate gives {ideal:.0f}")
+    rest = sum(s.nbytes for s in window if s.kind == "data" and s.llid == 6)
+    bench.check(rest > 0, "the unshaped LLID got nothing")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_r8_calendar_wait(dut):
+    """R8: a shaper-held LLID waits on the calendar for its debt times the inverse rate."""
+    bench = await bench_up(dut)
+    rate = 2048
+    await bench.shape(7, quantum=4000, rate=rate, bucket=2000)
+    bench.feed = saturate({7: [2000] * 100})
+    bench.feed(bench, 7)
+    await bench.wait_for(lambda: len(bench.data_out()) >= 10, 200000, "ten frames")
+    starts = [s.start for s in bench.out if s.kind == "data"]
+    gaps = [(b - a) / 5 for a, b in zip(starts[3:], starts[4:])]
+    need = 2000 * 1024 / rate
+    slot = 1 << 6
+    bench.log.info(f"gaps between frame starts {gaps} TQ, the rate needs {need:.0f}")
+    mean = sum(gaps) / len(gaps)
+    bench.check(abs(mean - need) <= 0.02 * need, f"mean gap {mean:.0f} TQ, the rate needs {need:.0f}")
+    for gap in gaps:
+        bench.check(gap <= need + 2 * slot + 20,
+                    f"a gap of {gap:.0f} TQ, the rate needs {need:.0f} and the calendar adds at most {2 * slot}")
+    # Never ahead of the bucket: bytes over any run of frames fit the rate plus the bucket
+    for i in range(3, len(starts)):
+        for j in range(i + 1, len(starts)):
+            allowed = 2000 + 2000 + rate / 1024 * (starts[j] - starts[i]) / 5
+            bench.check((j - i) * 2000 <= allowed, f"frames {i} to {j} ran ahead of the shaper")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_r1_append_during_service(dut):
+    """R1: an LLID appended while another is in service survives that one's write-back."""
+    bench = await bench_up(dut)
+    quanta = {5: 5000, 9: 2000, 11: 2000}
+    for llid, quantum in quanta.items():
+        await bench.shape(llid, quantum=quantum)
+    for _ in range(12):
+        bench.add(5, 1000)
+    await bench.wait_for(lambda: len(bench.data_out()) >= 2, 5000, "LLID 5 in service")
+    bench.add(9, 500)
+    bench.add(11, 700)
+    # Software rewrites the in-service LLID's shaping entry with the same quantum
+    written = shaping_word(quantum=5000, bucket=777)
+    await bench.cfg(5, write=True, wdata=written, table=TBL_SHAPING)
+    await bench.wait_for(lambda: len(bench.data_out()) >= 14, 40000, "every frame")
+    got = bench.data_out()
+    expected = DrrModel(quanta, [5, 9, 11]).run_finite({5: [1000] * 12, 9: [500], 11: [700]})
+    bench.log.info(f"served {got}")
+    bench.check(got == expected, f"served {got}, the model gives {expected}")
+    rdata, _, _ = await bench.cfg(5, table=TBL_SHAPING)
+    bench.check(rdata == written, f"the shaping entry reads {rdata:#x} after the visit, {written:#x} written")
+    links9, _, _ = await bench.cfg(9, table=TBL_LINKS)
+    bench.check((links9 >> 10) & 1 == 0, "LLID 9 is still listed with an empty queue")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_r7_sweep(dut):
+    """R7: the refresh sweep restamps idle LLIDs, so a long idle link is served at once."""
+    bench = await bench_up(dut)
+    await bench.cfg(REG_SWEEP_INTERVAL, write=True, wdata=4)
+    await bench.shape(3, quantum=2000, rate=2048, bucket=3000)
+    bench.add(3, 1500)
+    bench.add(3, 1500)
+    bench.add(3, 1500)
+    await bench.wait_for(lambda: len(bench.data_out()) >= 3, 20000, "three frames")
+    await bench.clocks(100)
+    # Idle for about 2.5 x 2^30 TQ (43 s) in steps the sweep can follow
+    entries = bench.llids + 1
+    for step in range(5):
+        bench.tq = (bench.tq + (1 << 29)) & 0xFFFFFFFF
+        await bench.clocks(entries * 4 * 3)
+        ages = []
+        for llid in (0, 3, bench.llids - 1, BCAST):
+            _, _, last = await bench.service(llid)
+            ages.append((bench.tq - last) & 0xFFFFFFFF)
+        bench.check(all(age < (1 << 20) for age in ages), f"step {step}: entry ages {ages} TQ")
+    mark = len(bench.out)
+    start = bench.cycle
+    bench.add(3, 1500)
+    await bench.wait_for(lambda: len(bench.out) > mark, 2000, "the frame after the idle time")
+    bench.log.info(f"frame after 2.5 x 2^30 TQ idle left after {bench.out[mark].start - start} cycles")
+    bench.check(bench.out[mark].start - start < 40, "the idle LLID waited")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_priority(dut):
+    """MPCPDUs, then host frames, then data at every frame boundary, never inside a frame."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    bench.feed = saturate({1: [rng.randint(60, 1518) for _ in range(500)]})
+    bench.feed(bench, 1)
+    for _ in range(30):
+        await bench.clocks(rng.randint(50, 400))
+        if rng.random() < 0.6:
+            bench.mpcp(64, llid=1, deadline=(bench.tq + 100000) & 0xFFFFFFFF, slot=rng.randrange(256))
+        if rng.random() < 0.6:
+            bench.host(rng.randint(60, 300))
+    await bench.wait_for(lambda: not bench.mpcp_frames and bench.mpcp_cur is None
+                         and not bench.host_frames and bench.host_cur is None, 20000, "control frames")
+    await bench.clocks(200)
+    kinds = [s.kind for s in bench.out]
+    bench.check(kinds.count("mpcp") > 5 and kinds.count("host") > 5, f"too few control frames {kinds[:10]}")
+    # A control frame waits for at most the frame in progress and higher-priority frames
+    rank = {"mpcp": 0, "host": 1, "data": 2}
+    offers = {"mpcp": list(bench.mpcp_offers), "host": list(bench.host_offers)}
+    waits = []
+    for sent in bench.out:
+        if sent.kind == "data":
+            continue
+        offered = offers[sent.kind].pop(0)
+        waits.append(sent.start - offered)
+        overtaken = [s for s in bench.out if offered + 1 < s.start < sent.start
+                     and rank[s.kind] >= rank[sent.kind]]
+        bench.check(not overtaken, f"a {sent.kind} frame offered at cycle {offered} was overtaken by "
+                                   f"{[(s.kind, s.start) for s in overtaken]}")
+    bench.log.info(f"control frames waited {min(waits)} to {max(waits)} cycles")
+    starts = sorted(bench.out, key=lambda s: s.start)
+    for a, b in zip(starts, starts[1:]):
+        bench.check(a.end < b.start, f"frames overlap at cycle {b.start}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_gate_late(dut):
+    """A GATE whose deadline has passed is discarded, counted and reported; one on time is sent."""
+    bench = await bench_up(dut)
+    bench.allow_late = True
+    bench.mpcp(64, llid=12, deadline=(bench.tq - 5) & 0xFFFFFFFF, slot=77)
+    await bench.clocks(80)
+    bench.mpcp(64, llid=13, deadline=(bench.tq + 500) & 0xFFFFFFFF, slot=78)
+    bench.mpcp(64, llid=14, deadline=None, slot=0)
+    await bench.clocks(120)
+    sent = [(s.kind, s.extra) for s in bench.out]
+    bench.check(sent == [("mpcp", 78), ("mpcp", 0)], f"frames sent {sent}")
+    bench.check([(s, l) for _, s, l in bench.gate_late] == [(77, 12)], f"gate_late {bench.gate_late}")
+    bench.check([(i, l) for _, i, l in bench.cnt_events] == [(CNT_DSS_GATE_LATE, 12)],
+                f"counter events {bench.cnt_events}")
+    bench.check(len(bench.irqs) == 1, f"{len(bench.irqs)} IRQ_GATE_LATE pulses")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_bypass_latency(dut):
+    """An idle scheduler turns a non-empty message into a read request within three cycles."""
+    bench = await bench_up(dut)
+    worst = 0
+    for llid in (2, BCAST, 2):
+        mark = len(bench.requests)
+        bench.add(llid, 100)
+        await bench.wait_for(lambda: len(bench.requests) > mark, 100, "the read request")
+        await bench.wait_for(lambda: not bench.queues[llid] and bench.serving is None, 2000, "the frame")
+        sent_at = bench.nonempty_sent[-1][0]
+        first_req = min(c for c in bench.req_seen if c >= sent_at)
+        worst = max(worst, first_req - sent_at)
+        await bench.clocks(100)
+    bench.log.info(f"non-empty to read request: {worst} cycles")
+    bench.check(worst <= 3, f"the bypass took {worst} cycles")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_registers(dut):
+    """Registers and tables answer, refuse what they must, and keep what is written."""
+    bench = await bench_up(dut)
+    rdata, err, cycles = await bench.cfg(REG_STATUS)
+    bench.check(not err and rdata & 1 and cycles <= 2, f"status {rdata:#x} in {cycles} cycles")
+    for reg, reset in ((REG_CAL_SHIFT, 6), (REG_SWEEP_INTERVAL, 1000000)):
+        rdata, _, _ = await bench.cfg(reg)
+        bench.check(rdata == reset, f"register {reg} reads {rdata}, reset {reset}")
+    rdata, _, cycles = await bench.cfg(4, table=TBL_SHAPING)
+    bench.check(rdata == shaping_word(), f"shaping reset entry {rdata:#x}")
+    bench.check(cycles <= 16, f"table read answered in {cycles} cycles")
+    word = shaping_word(quantum=1234, rate=300, bucket=5000)
+    await bench.cfg(BCAST, write=True, wdata=word, table=TBL_SHAPING)
+    rdata, _, _ = await bench.cfg(BCAST, table=TBL_SHAPING)
+    bench.check(rdata == word, f"broadcast shaping entry {rdata:#x}, wrote {word:#x}")
+    for index, write, table in ((9, False, None), (4, True, TBL_SERVICE), (4, True, TBL_LINKS),
+                                (bench.llids, False, TBL_SHAPING), (4, False, 7)):
+        _, err, _ = await bench.cfg(index, write=write, table=table)
+        bench.check(err, f"index {index} table {table} write {write} was not refused")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_r4_flushed_llid(dut):
+    """R4: an LLID whose queue was flushed while listed leaves at its turn and is never linked twice."""
+    bench = await bench_up(dut)
+    bench.feed = saturate({2: [1500] * 400})
+    bench.feed(bench, 2)
+    for _ in range(4):
+        bench.add(8, 1500)
+    await bench.wait_for(lambda: [l for l, _ in bench.data_out()].count(8) >= 2, 20000,
+                         "LLID 8 through its first visit")
+    links, _, _ = await bench.cfg(8, table=TBL_LINKS)
+    bench.check((links >> 10) & 1 == 1, f"LLID 8 waits with links {links:#x}, listed expected")
+    # The queue is flushed while LLID 8 waits in the active list
+    bench.queues[8].clear()
+    mark = len(bench.requests)
+    await bench.wait_for(lambda: any(l == 8 for _, l in bench.requests[mark:]), 20000, "a request for 8")
+    await bench.clocks(50)
+    links, _, _ = await bench.cfg(8, table=TBL_LINKS)
+    bench.check((links >> 10) & 1 == 0, "LLID 8 stayed listed after an empty answer")
+    # The LLID is reused: one frame, one visit
+    mark_out = len(bench.data_out())
+    mark_req = len(bench.requests)
+    bench.add(8, 400)
+    await bench.wait_for(lambda: 8 in [l for l, _ in bench.data_out()[mark_out:]], 20000, "the new frame")
+    await bench.clocks(3000)
+    served = [l for l, _ in bench.data_out()[mark_out:]].count(8)
+    asked = [l for _, l in bench.requests[mark_req:]].count(8)
+    bench.check(served == 1 and asked == 1, f"the reused LLID was served {served} times, asked {asked} times")
+    bench.finish()

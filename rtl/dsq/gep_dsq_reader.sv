@@ -1,0 +1,340 @@
+// Downstream buffer reader
+
+module gep_dsq_reader
+  import gep_pkg::*;
+  import gep_dsq_pkg::*;
+#(
+    parameter type tx_beat_t = gep_tx_beat_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic core_ready,
+    input logic phase,
+
+    // Scheduler request
+    input  gep_dsq_rd_req_t rd_req,
+    input  logic            rd_req_valid,
+    output logic            rd_req_ready,
+
+    // Read start through the queue pipeline
+    output logic      rstart_req,
+    output gep_llid_t rstart_llid,
+    input  logic      rstart_grant,
+    input  logic      rstart_rsp_valid,
+    input  logic      rstart_rsp_frames,
+    input  logic      rstart_rsp_follow,
+    input  cell_t     rstart_rsp_cell,
+    input  off_t      rstart_rsp_off,
+
+    // Read end
+    output logic      rend_req,
+    output gep_llid_t rend_llid,
+    output cell_t     rend_cell,
+    output off_t      rend_off,
+    output fbytes_t   rend_bytes,
+    output cells_t    rend_cells,
+    input  logic      rend_grant,
+
+    // Cell crossing and release
+    output logic  xr_req,
+    output cell_t xr_cell,
+    input  logic  xr_valid,
+    input  cell_t xr_next,
+    output logic  free_valid,
+    output cell_t free_cell,
+
+    // Bank read port
+    output logic                bank_re,
+    output logic  [BANK_AW-1:0] bank_addr,
+    input  word_t               bank_rdata,
+
+    // Writer position and its last link
+    input logic  hold_valid,
+    input cell_t hold_from,
+    input cell_t hold_to,
+    input logic  pub_active,
+    input cell_t pub_cell,
+    input off_t  pub_off,
+
+    // Frame beats
+    output tx_beat_t rd_beat,
+    output logic     rd_valid,
+    input  logic     rd_ready,
+
+    output logic      busy,
+    output gep_llid_t busy_llid
+);
+
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_AW = 3;
+
+  typedef enum logic [2:0] {
+    R_IDLE,
+    R_WAIT,
+    R_READ,
+    R_XWAIT,
+    R_END
+  } rstate_e;
+
+  typedef struct packed {
+    logic  valid;
+    cell_t cell_ptr;
+    off_t  off;
+  } inflight_t;
+
+  rstate_e                state;
+  gep_llid_t              llid;
+  cell_t                  cell_ptr;
+  off_t                   off;
+  fbytes_t                frame_bytes;
+  cells_t                 cells_freed;
+  logic                   first_word;
+  logic                   follow;
+  cell_t                  end_cell;
+  off_t                   end_off;
+
+  inflight_t              read_s1;
+  inflight_t              read_s2;
+  word_t                  rdata_q;
+
+  // Buffer words for the output
+
+  out_word_t              out_mem     [OUT_DEPTH];
+  logic      [OUT_AW-1:0] out_wptr;
+  logic      [OUT_AW-1:0] out_rptr;
+  logic      [  OUT_AW:0] out_count;
+  logic                   out_push;
+  out_word_t              out_in;
+  logic                   out_pop;
+  out_word_t              out_head;
+  logic                   half;
+
+  // Decode the returned word
+  logic      [ TAG_W-1:0] tag;
+  logic                   ret_last;
+  logic                   ret_err;
+  logic      [       3:0] ret_bytes;
+  logic                   ret_valid;
+
+  assign tag       = rdata_q[64+:TAG_W];
+  assign ret_valid = read_s2.valid;
+  assign ret_last  = tag[3] || (tag == TAG_TRUNC);
+  assign ret_err   = (tag == TAG_TRUNC);
+  assign ret_bytes = tag[3] ? 4'({1'b0, tag[2:0]} + 4'd1) : 4'd8;
+
+  // Issue a word read
+  logic [OUT_AW+1:0] committed;
+  logic              bank_ok;
+  logic              gate_ok;
+  logic              space_ok;
+  logic              issue;
+  logic              ending;
+  logic              cross_ok;
+
+  assign committed = (OUT_AW + 2)'(out_count) + (OUT_AW + 2)'(read_s1.valid) + (OUT_AW + 2)'(read_s2.valid);
+  assign ending = ret_valid && ret_last;
+  assign bank_ok = (off[0] != phase);
+  // A word is written once the writer has moved past it. The first word of the
+  // writer's newest cell counts as unwritten while the writer still sits at the
+  // end of the cell before it.
+  logic at_linked;
+
+  assign at_linked = hold_valid && (pub_off == off_t'(CELL_WORDS)) && (hold_from == pub_cell)
+      && (cell_ptr == hold_to) && (off == '0);
+  assign gate_ok = !(pub_active && (((pub_cell == cell_ptr) && (pub_off == off)) || at_linked));
+  assign space_ok = committed < (OUT_AW + 2)'(OUT_DEPTH);
+  assign issue     = (state == R_READ) && (off != off_t'(CELL_WORDS)) && bank_ok && gate_ok && space_ok && !ending;
+  assign cross_ok  = (state == R_READ) && (off == off_t'(CELL_WORDS)) && !read_s1.valid && !read_s2.valid
+      && !(pub_active && (pub_cell == cell_ptr) && (pub_off == off));
+
+  // While the frame being read is still being written, a link from this cell
+  // proves the frame goes on, so the reads in flight need not come back first
+  logic cross_follow;
+
+  assign cross_follow = (state == R_READ) && (off == off_t'(CELL_WORDS)) && follow && pub_active
+      && hold_valid && (hold_from == cell_ptr) && !ending;
+
+  assign bank_re = issue;
+  assign bank_addr = {cell_ptr, off[4:1]};
+  // Follow the writer's own link without a RAM read
+  logic cross_held;
+
+  assign cross_held   = (cross_ok && hold_valid && (hold_from == cell_ptr)) || cross_follow;
+  assign xr_req       = cross_ok && !cross_held;
+  assign xr_cell      = cell_ptr;
+
+  // Send a request straight to the queue pipeline
+  assign rstart_req   = (state == R_IDLE) && rd_req_valid && core_ready;
+  assign rstart_llid  = rd_req.llid;
+  assign rd_req_ready = rstart_req && rstart_grant;
+  assign rend_req     = (state == R_END);
+  assign rend_llid    = llid;
+  assign rend_cell    = end_cell;
+  assign rend_off     = end_off;
+  assign rend_bytes   = frame_bytes;
+  assign rend_cells   = cells_freed;
+
+  assign busy         = (state != R_IDLE);
+  assign busy_llid    = llid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state       <= R_IDLE;
+      llid        <= '0;
+      cell_ptr    <= '0;
+      off         <= '0;
+      frame_bytes <= '0;
+      cells_freed <= '0;
+      first_word  <= 1'b0;
+      follow      <= 1'b0;
+      end_cell    <= '0;
+      end_off     <= '0;
+      read_s1     <= '0;
+      read_s2     <= '0;
+      free_valid  <= 1'b0;
+      free_cell   <= '0;
+    end else begin
+      free_valid <= 1'b0;
+
+      // Track reads in flight, dropping those past the last word
+      read_s1 <= '{valid: issue, cell_ptr: cell_ptr, off: off};
+      read_s2 <= ending ? '0 : read_s1;
+      if (issue) off <= off + 1'b1;
+
+      if (ret_valid) begin
+        first_word  <= 1'b0;
+        frame_bytes <= frame_bytes + fbytes_t'(ret_bytes);
+        if (ret_last) begin
+          end_cell <= read_s2.cell_ptr;
+          end_off  <= read_s2.off + 1'b1;
+          state    <= R_END;
+        end
+      end
+
+      case (state)
+        R_IDLE: begin
+          if (rd_req_ready) begin
+            llid  <= rd_req.llid;
+            state <= R_WAIT;
+          end
+        end
+
+        R_WAIT: begin
+          frame_bytes <= '0;
+          cells_freed <= '0;
+          first_word  <= 1'b1;
+          if (rstart_rsp_valid) begin
+            follow    <= rstart_rsp_follow;
+            cell_ptr  <= rstart_rsp_cell;
+            off   <= rstart_rsp_off;
+            state <= rstart_rsp_frames ? R_READ : R_IDLE;
+          end
+        end
+
+        R_READ: begin
+          if (!pub_active) follow <= 1'b0;
+          if (cross_held) begin
+            free_valid  <= 1'b1;
+            free_cell   <= cell_ptr;
+            cells_freed <= cells_freed + 1'b1;
+            cell_ptr    <= hold_to;
+            off         <= '0;
+          end else if (cross_ok) begin
+            state <= R_XWAIT;
+          end
+        end
+
+        R_XWAIT: begin
+          if (xr_valid) begin
+            free_valid  <= 1'b1;
+            free_cell   <= cell_ptr;
+            cells_freed <= cells_freed + 1'b1;
+            cell_ptr    <= xr_next;
+            off         <= '0;
+            state       <= R_READ;
+          end
+        end
+
+        R_END: begin
+          if (rend_grant) state <= R_IDLE;
+        end
+
+        default: state <= R_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rdata_q <= bank_rdata;
+  end
+
+  // Split words into beats
+
+  assign out_push = ret_valid;
+  assign out_in = '{
+          data: rdata_q[63:0],
+          nbytes: ret_bytes,
+          last: ret_last,
+          err: ret_err,
+          sof: first_word,
+          llid: llid
+      };
+  assign out_head = out_mem[out_rptr];
+
+  logic       two_beats;
+  logic       final_beat;
+  logic [3:0] beat_bytes;
+
+  assign two_beats  = out_head.nbytes > 4'd4;
+  assign final_beat = half || !two_beats;
+  assign beat_bytes = half ? out_head.nbytes - 4'd4 : (two_beats ? 4'd4 : out_head.nbytes);
+  assign rd_valid   = (out_count != '0);
+  assign out_pop    = rd_valid && rd_ready && final_beat;
+
+  always_comb begin
+    rd_beat           = '0;
+    rd_beat.beat.data = half ? out_head.data[63:32] : out_head.data[31:0];
+    rd_beat.beat.keep = (out_head.last && final_beat) ? keep_mask(beat_bytes) : 4'hf;
+    rd_beat.beat.sof  = out_head.sof && !half;
+    rd_beat.beat.eof  = out_head.last && final_beat;
+    rd_beat.beat.err  = out_head.err && out_head.last && final_beat;
+    rd_beat.llid      = out_head.llid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_push) out_mem[out_wptr] <= out_in;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wptr  <= '0;
+      out_rptr  <= '0;
+      out_count <= '0;
+      half      <= 1'b0;
+    end else begin
+      if (out_push) out_wptr <= out_wptr + 1'b1;
+      if (out_pop) out_rptr <= out_rptr + 1'b1;
+      out_count <= out_count + (OUT_AW + 1)'(out_push) - (OUT_AW + 1)'(out_pop);
+      if (rd_valid && rd_ready) half <= !final_beat;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Check FIFO bounds
+  assert property (@(posedge clk) disable iff (!rst_n) !(out_push && !out_pop && out_count == (OUT_AW + 1)'(OUT_DEPTH)));
+
+  // Check the scheduler handshake
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !rd_req_ready && core_ready |=> rd_req_valid);
+
+  // Check that a crossing has every read back
+  assert property (@(posedge clk) disable iff (!rst_n) xr_req |-> !read_s1.valid && !read_s2.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) cross_follow |-> !(ret_valid && ret_last));
+  assert property (@(posedge clk) disable iff (!rst_n) xr_valid |-> state == R_XWAIT);
+
+  // Check that reads stay inside a cell and a frame
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> off < off_t'(CELL_WORDS));
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> state == R_READ);
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> 32'(frame_bytes) + 32'(ret_bytes) <= MAX_FRAME_BYTES);
+`endif
+
+endmodule

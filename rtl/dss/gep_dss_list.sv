@@ -1,0 +1,451 @@
+// Downstream scheduler list step
+
+module gep_dss_list
+  import gep_pkg::*;
+  import gep_dss_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 513,
+    parameter int unsigned IDX_W   = 10
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic [31:0] now_tq,
+    input  logic [ 3:0] cal_shift,
+    output logic        init_done,
+
+    // Visit end
+    input  logic                  op_req,
+    input  list_op_e              op_kind,
+    input  logic     [ IDX_W-1:0] op_idx,
+    input  logic                  op_owes,
+    input  logic     [CAL_AW-1:0] op_offset,
+    output logic                  op_grant,
+
+    // Queues that became non-empty
+    input  logic             ne_valid,
+    input  logic [IDX_W-1:0] ne_idx,
+    input  logic             ne_hold,
+    input  logic             sched_idle,
+    output logic             bypass_valid,
+    output logic [IDX_W-1:0] bypass_idx,
+
+    // Head of the active list
+    input  logic             deq_req,
+    output logic             deq_grant,
+    output logic             deq_rsp_valid,
+    output logic             deq_rsp_found,
+    output logic [IDX_W-1:0] deq_rsp_idx,
+    output logic             active_valid,
+
+    // Software read of the links
+    input  logic             cfg_req,
+    input  logic [IDX_W-1:0] cfg_idx,
+    output logic             cfg_grant,
+    output logic             cfg_rsp_valid,
+    output logic [    127:0] cfg_rsp_data
+);
+
+  typedef enum logic [2:0] {
+    LS_NONE,
+    LS_VISIT,
+    LS_NONEMPTY,
+    LS_RELEASE,
+    LS_DEQ,
+    LS_CFG
+  } ls_op_e;
+
+  typedef struct packed {
+    ls_op_e            kind;
+    list_op_e          visit;
+    logic [IDX_W-1:0]  idx;
+    logic              owes;
+    logic [CAL_AW-1:0] slot;
+  } ls_op_t;
+
+  localparam int unsigned NE_DEPTH = 8;
+  localparam int unsigned NE_AW = 3;
+
+  // Queue non-empty messages in order
+
+  logic [IDX_W-1:0] ne_mem    [NE_DEPTH];
+  logic [NE_AW-1:0] ne_wptr;
+  logic [NE_AW-1:0] ne_rptr;
+  logic [  NE_AW:0] ne_count;
+  logic             ne_pop;
+  logic             ne_direct;
+  logic             ne_push;
+
+  // Skip the FIFO when nothing waits ahead
+  assign ne_push = ne_valid && !ne_direct;
+
+  always_ff @(posedge clk) begin
+    if (ne_push) ne_mem[ne_wptr] <= ne_idx;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ne_wptr  <= '0;
+      ne_rptr  <= '0;
+      ne_count <= '0;
+    end else begin
+      if (ne_push) ne_wptr <= ne_wptr + 1'b1;
+      if (ne_pop) ne_rptr <= ne_rptr + 1'b1;
+      ne_count <= ne_count + (NE_AW + 1)'(ne_push) - (NE_AW + 1)'(ne_pop);
+    end
+  end
+
+  // Calendar wheel
+
+  logic [CAL_SLOTS-1:0]            slot_valid;
+  logic [CAL_SLOTS-1:0][IDX_W-1:0] slot_head;
+  logic [CAL_SLOTS-1:0][IDX_W-1:0] slot_tail;
+  logic [   CAL_AW-1:0]            cursor;
+  logic [         31:0]            cal_time;
+  logic [         31:0]            slot_width;
+  logic                            release_due;
+
+  assign slot_width = 32'(1) << cal_shift;
+  logic [31:0] cal_diff;
+
+  assign cal_diff    = now_tq - cal_time - slot_width;
+  assign release_due = signed'(cal_diff) >= 0;
+
+  // Keep the active list's head and tail
+  logic             list_valid;
+  logic [IDX_W-1:0] head;
+  logic [IDX_W-1:0] tail;
+  logic             head_pending;
+
+  assign active_valid = list_valid;
+
+  // Pick one operation a cycle
+  ls_op_t sel;
+  ls_op_t s1;
+  ls_op_t s2;
+  logic   init_busy;
+  logic   deq_in_flight;
+
+  assign deq_in_flight = (s1.kind == LS_DEQ) || (s2.kind == LS_DEQ) || head_pending;
+
+  always_comb begin
+    sel       = '0;
+    op_grant  = 1'b0;
+    ne_pop    = 1'b0;
+    ne_direct = 1'b0;
+    deq_grant = 1'b0;
+    cfg_grant = 1'b0;
+    if (init_busy) begin
+      sel = '0;
+    end else if (op_req) begin
+      op_grant  = 1'b1;
+      sel.kind  = LS_VISIT;
+      sel.visit = op_kind;
+      sel.idx   = op_idx;
+      sel.owes  = op_owes;
+      sel.slot  = op_offset;
+    end else if (release_due) begin
+      sel.kind = LS_RELEASE;
+      sel.slot = cursor;
+    end else if ((ne_count != '0) && !ne_hold) begin
+      ne_pop   = 1'b1;
+      sel.kind = LS_NONEMPTY;
+      sel.idx  = ne_mem[ne_rptr];
+    end else if (ne_valid && !ne_hold) begin
+      ne_direct = 1'b1;
+      sel.kind  = LS_NONEMPTY;
+      sel.idx   = ne_idx;
+    end else if (cfg_req && (s2.kind != LS_DEQ)) begin
+      cfg_grant = 1'b1;
+      sel.kind  = LS_CFG;
+      sel.idx   = cfg_idx;
+    end else if (deq_req && !deq_in_flight) begin
+      deq_grant = 1'b1;
+      sel.kind  = LS_DEQ;
+    end
+  end
+
+  // Links tables, written only here
+
+  flags_t             flag_rdata;
+  flags_t             flag_rdata_q;
+  logic               flag_we;
+  logic   [IDX_W-1:0] flag_waddr;
+  flags_t             flag_wdata;
+  logic               next_re;
+  logic   [IDX_W-1:0] next_raddr;
+  logic   [IDX_W-1:0] next_rdata;
+  logic   [IDX_W-1:0] next_rdata_q;
+  logic               next_we;
+  logic   [IDX_W-1:0] next_waddr;
+  logic   [IDX_W-1:0] next_wdata;
+  logic   [IDX_W-1:0] init_index;
+
+  gep_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(flags_t))
+  ) u_flags (
+      .clk  (clk),
+      .re   (sel.kind == LS_NONEMPTY || sel.kind == LS_CFG),
+      .raddr(sel.idx),
+      .rdata(flag_rdata),
+      .we   (flag_we),
+      .waddr(flag_waddr),
+      .wdata(flag_wdata)
+  );
+
+  gep_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(IDX_W)
+  ) u_next (
+      .clk  (clk),
+      .re   (next_re),
+      .raddr(next_raddr),
+      .rdata(next_rdata),
+      .we   (next_we),
+      .waddr(next_waddr),
+      .wdata(next_wdata)
+  );
+
+  always_ff @(posedge clk) begin
+    flag_rdata_q <= flag_rdata;
+    next_rdata_q <= next_rdata;
+  end
+
+  // Remember the writes of the last three cycles
+  logic               w3_flag;
+  logic   [IDX_W-1:0] w3_flag_idx;
+  flags_t             w3_flag_data;
+  logic               w3_next;
+  logic   [IDX_W-1:0] w3_next_idx;
+  logic   [IDX_W-1:0] w3_next_data;
+  logic               h1_flag;
+  logic   [IDX_W-1:0] h1_flag_idx;
+  flags_t             h1_flag_data;
+  logic               h2_flag;
+  logic   [IDX_W-1:0] h2_flag_idx;
+  flags_t             h2_flag_data;
+
+  flags_t             flags2;
+
+  always_comb begin
+    flags2 = flag_rdata_q;
+    if (h2_flag && h2_flag_idx == s2.idx) flags2 = h2_flag_data;
+    if (h1_flag && h1_flag_idx == s2.idx) flags2 = h1_flag_data;
+    if (w3_flag && w3_flag_idx == s2.idx) flags2 = w3_flag_data;
+  end
+
+  // Apply one list change
+  logic              bypass_s3;
+  logic              deq_fwd;
+  logic [ IDX_W-1:0] deq_fwd_data;
+  logic [       1:0] head_wait;
+
+  logic [CAL_AW-1:0] cal_slot;
+  assign cal_slot = cursor + s2.slot;
+
+  // Read the head's successor, back two cycles after a dequeue
+  assign next_re    = (s2.kind == LS_DEQ) && list_valid && (head != tail) || (sel.kind == LS_CFG);
+  assign next_raddr = (s2.kind == LS_DEQ) ? head : sel.idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1            <= '0;
+      s2            <= '0;
+      list_valid    <= 1'b0;
+      head          <= '0;
+      tail          <= '0;
+      head_pending  <= 1'b0;
+      head_wait     <= '0;
+      deq_fwd       <= 1'b0;
+      deq_fwd_data  <= '0;
+      slot_valid    <= '0;
+      slot_head     <= '0;
+      slot_tail     <= '0;
+      cursor        <= '0;
+      cal_time      <= '0;
+      w3_flag       <= 1'b0;
+      w3_flag_idx   <= '0;
+      w3_flag_data  <= '0;
+      w3_next       <= 1'b0;
+      w3_next_idx   <= '0;
+      w3_next_data  <= '0;
+      h1_flag       <= 1'b0;
+      h1_flag_idx   <= '0;
+      h1_flag_data  <= '0;
+      h2_flag       <= 1'b0;
+      h2_flag_idx   <= '0;
+      h2_flag_data  <= '0;
+      bypass_valid  <= 1'b0;
+      bypass_idx    <= '0;
+      bypass_s3     <= 1'b0;
+      deq_rsp_valid <= 1'b0;
+      deq_rsp_found <= 1'b0;
+      deq_rsp_idx   <= '0;
+      cfg_rsp_valid <= 1'b0;
+      cfg_rsp_data  <= '0;
+      init_busy     <= 1'b1;
+      init_index    <= '0;
+      init_done     <= 1'b0;
+    end else begin
+      s1            <= sel;
+      s2            <= s1;
+
+      w3_flag       <= 1'b0;
+      w3_next       <= 1'b0;
+      h1_flag       <= w3_flag;
+      h1_flag_idx   <= w3_flag_idx;
+      h1_flag_data  <= w3_flag_data;
+      h2_flag       <= h1_flag;
+      h2_flag_idx   <= h1_flag_idx;
+      h2_flag_data  <= h1_flag_data;
+
+      bypass_valid  <= 1'b0;
+      bypass_s3     <= 1'b0;
+      deq_rsp_valid <= 1'b0;
+      cfg_rsp_valid <= 1'b0;
+
+      // Walk the tables after reset
+      if (init_busy) begin
+        init_index <= init_index + 1'b1;
+        cal_time   <= now_tq;
+        if (32'(init_index) == ENTRIES - 1) begin
+          init_busy <= 1'b0;
+          init_done <= 1'b1;
+        end
+      end
+
+      // Advance the calendar when its slot is released
+      if (sel.kind == LS_RELEASE) begin
+        cursor   <= cursor + 1'b1;
+        cal_time <= cal_time + slot_width;
+      end
+
+      // Take the head's successor
+      if (head_pending) begin
+        head_wait <= head_wait - 1'b1;
+        if (head_wait == 2'd1) begin
+          head_pending <= 1'b0;
+          head         <= deq_fwd ? deq_fwd_data : next_rdata_q;
+        end
+      end
+
+      case (s2.kind)
+        LS_VISIT: begin
+          case (s2.visit)
+            LIST_APPEND: begin
+              if (list_valid) begin
+                w3_next      <= 1'b1;
+                w3_next_idx  <= tail;
+                w3_next_data <= s2.idx;
+              end else begin
+                list_valid <= 1'b1;
+                head       <= s2.idx;
+              end
+              tail <= s2.idx;
+            end
+            LIST_CAL: begin
+              if (slot_valid[cal_slot]) begin
+                w3_next      <= 1'b1;
+                w3_next_idx  <= slot_tail[cal_slot];
+                w3_next_data <= s2.idx;
+              end else begin
+                slot_valid[cal_slot] <= 1'b1;
+                slot_head[cal_slot]  <= s2.idx;
+              end
+              slot_tail[cal_slot] <= s2.idx;
+            end
+            default: begin
+              w3_flag      <= 1'b1;
+              w3_flag_idx  <= s2.idx;
+              w3_flag_data <= '{owes: s2.owes, listed: 1'b0};
+            end
+          endcase
+        end
+
+        LS_RELEASE: begin
+          if (slot_valid[s2.slot]) begin
+            slot_valid[s2.slot] <= 1'b0;
+            if (list_valid) begin
+              w3_next      <= 1'b1;
+              w3_next_idx  <= tail;
+              w3_next_data <= slot_head[s2.slot];
+            end else begin
+              list_valid <= 1'b1;
+              head       <= slot_head[s2.slot];
+            end
+            tail <= slot_tail[s2.slot];
+          end
+        end
+
+        LS_NONEMPTY: begin
+          // Never link an LLID that is listed, in service or on the calendar
+          if (!flags2.listed) begin
+            w3_flag      <= 1'b1;
+            w3_flag_idx  <= s2.idx;
+            w3_flag_data <= '{owes: 1'b0, listed: 1'b1};
+            if (sched_idle && !bypass_s3 && !list_valid && !flags2.owes) begin
+              bypass_valid <= 1'b1;
+              bypass_idx   <= s2.idx;
+              bypass_s3    <= 1'b1;
+            end else begin
+              if (list_valid) begin
+                w3_next      <= 1'b1;
+                w3_next_idx  <= tail;
+                w3_next_data <= s2.idx;
+              end else begin
+                list_valid <= 1'b1;
+                head       <= s2.idx;
+              end
+              tail <= s2.idx;
+            end
+          end
+        end
+
+        LS_DEQ: begin
+          deq_rsp_valid <= 1'b1;
+          deq_rsp_found <= list_valid;
+          deq_rsp_idx   <= head;
+          if (list_valid) begin
+            if (head == tail) begin
+              list_valid <= 1'b0;
+            end else begin
+              head_pending <= 1'b1;
+              head_wait    <= 2'd2;
+              deq_fwd      <= w3_next && (w3_next_idx == head);
+              deq_fwd_data <= w3_next_data;
+            end
+          end
+        end
+
+        LS_CFG: begin
+          cfg_rsp_valid <= 1'b1;
+          cfg_rsp_data  <= 128'({flags2.owes, flags2.listed, 10'(next_rdata_q)});
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  assign flag_we    = init_busy || w3_flag;
+  assign flag_waddr = init_busy ? init_index : w3_flag_idx;
+  assign flag_wdata = init_busy ? '0 : w3_flag_data;
+  assign next_we    = init_busy || w3_next;
+  assign next_waddr = init_busy ? init_index : w3_next_idx;
+  assign next_wdata = init_busy ? '0 : w3_next_data;
+
+`ifndef SYNTHESIS
+  // Check the FIFO bound
+  assert property (@(posedge clk) disable iff (!rst_n) !(ne_push && !ne_pop && ne_count == (NE_AW + 1)'(NE_DEPTH)));
+
+  // Check that no entry links to itself
+  assert property (@(posedge clk) disable iff (!rst_n) w3_next |-> w3_next_idx != w3_next_data);
+
+  // Check that a dequeue never meets a head still on its way
+  assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_DEQ |-> !head_pending);
+
+  // Check the calendar offset range
+  assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_VISIT && s2.visit == LIST_CAL |-> s2.slot != '0 && 32'(s2.slot) <= CAL_MAX_OFFSET);
+`endif
+
+endmodule

@@ -1,0 +1,130 @@
+// Downstream transmit selection
+
+module gep_dss_tx
+  import gep_pkg::*;
+#(
+    parameter type tx_beat_t = gep_tx_beat_t
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        core_ready,
+    input logic [31:0] now_tq,
+
+    input  tx_beat_t mpcp_beat,
+    input  logic     mpcp_valid,
+    output logic     mpcp_ready,
+    input  tx_beat_t host_beat,
+    input  logic     host_valid,
+    output logic     host_ready,
+    input  tx_beat_t data_beat,
+    input  logic     data_valid,
+    output logic     data_ready,
+
+    output tx_beat_t mac_beat,
+    output logic     mac_valid,
+    input  logic     mac_ready,
+
+    output gep_gate_late_t gate_late,
+    output logic           late_evt,
+    output gep_llid_t      late_llid
+);
+
+  typedef enum logic [2:0] {
+    TX_IDLE,
+    TX_MPCP,
+    TX_HOST,
+    TX_DATA,
+    TX_DISCARD
+  } tx_sel_e;
+
+  tx_sel_e        sel;
+  logic    [31:0] slack;
+  logic           late;
+
+  // Mark a GATE late once its deadline is behind local time
+  assign slack = mpcp_beat.deadline - now_tq;
+  assign late  = mpcp_beat.has_deadline && (signed'(slack) < 0);
+
+  always_comb begin
+    mac_beat   = data_beat;
+    mac_valid  = 1'b0;
+    mpcp_ready = 1'b0;
+    host_ready = 1'b0;
+    data_ready = 1'b0;
+    case (sel)
+      TX_MPCP: begin
+        mac_beat   = mpcp_beat;
+        mac_valid  = mpcp_valid;
+        mpcp_ready = mac_ready;
+      end
+      TX_HOST: begin
+        mac_beat   = host_beat;
+        mac_valid  = host_valid;
+        host_ready = mac_ready;
+      end
+      TX_DATA: begin
+        mac_beat   = data_beat;
+        mac_valid  = data_valid;
+        data_ready = mac_ready;
+      end
+      TX_DISCARD: mpcp_ready = 1'b1;
+      default: ;
+    endcase
+  end
+
+  // Choose the next frame's source at each boundary
+  logic taken_eof;
+
+  assign taken_eof = (sel == TX_MPCP && mpcp_valid && mac_ready && mpcp_beat.beat.eof)
+      || (sel == TX_HOST && host_valid && mac_ready && host_beat.beat.eof)
+      || (sel == TX_DATA && data_valid && mac_ready && data_beat.beat.eof)
+      || (sel == TX_DISCARD && mpcp_valid && mpcp_beat.beat.eof);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel       <= TX_IDLE;
+      gate_late <= '0;
+      late_evt  <= 1'b0;
+      late_llid <= '0;
+    end else begin
+      gate_late <= '0;
+      late_evt  <= 1'b0;
+      if (sel == TX_IDLE) begin
+        if (!core_ready) begin
+          sel <= TX_IDLE;
+        end else if (mpcp_valid) begin
+          if (late) begin
+            sel             <= TX_DISCARD;
+            gate_late.valid <= 1'b1;
+            gate_late.slot  <= mpcp_beat.slot;
+            gate_late.llid  <= mpcp_beat.llid;
+            late_evt        <= 1'b1;
+            late_llid       <= mpcp_beat.llid;
+          end else begin
+            sel <= TX_MPCP;
+          end
+        end else if (host_valid) begin
+          sel <= TX_HOST;
+        end else if (data_valid) begin
+          sel <= TX_DATA;
+        end
+      end else if (taken_eof) begin
+        sel <= TX_IDLE;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Check that sources start frames only at a boundary
+  assert property (@(posedge clk) disable iff (!rst_n) sel == TX_IDLE && mpcp_valid |-> mpcp_beat.beat.sof);
+  assert property (@(posedge clk) disable iff (!rst_n) sel == TX_IDLE && host_valid |-> host_beat.beat.sof);
+  assert property (@(posedge clk) disable iff (!rst_n) sel == TX_IDLE && data_valid |-> data_beat.beat.sof);
+
+  // Check that the MAC sees held beats
+  assert property (@(posedge clk) disable iff (!rst_n) mac_valid && !mac_ready |=> mac_valid && $stable(
+      mac_beat
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) mac_valid |-> core_ready);
+`endif
+
+endmodule
