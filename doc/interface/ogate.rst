@@ -1,0 +1,163 @@
+ONU grant execution and laser (gep_ogate)
+=========================================
+
+gep_ogate keeps the ONU's local time locked to the OLT's timestamps, holds
+the list of pending grants and executes them, and drives the laser. It also
+contains the transmit delay line between gep_rs and the XGMII pins. It is
+present in the ONU build only and answers on the configuration bus as
+unit 10 (``GEP_U_OGATE``).
+
+Ports
+-----
+
+=================  ===  ==============================================================
+port               dir  description
+=================  ===  ==============================================================
+clk, rst_n         in   core clock and core reset
+core_ready         in   every unit has initialised
+init_done          out  high from the ninth cycle after reset
+cfg_req, cfg_rsp   in   configuration bus request and this unit's response
+                   out
+cnt_evt            out  counter events
+irq_evt            out  interrupt pulses (IRQ_DRIFT)
+now                in   local time from gep_mpcp
+time_set           out  load of the local time, applied in the next cycle
+ts_evt             in   timestamp and arrival of a received MPCPDU
+onu_grant          in   grant parsed from a GATE
+onu_registered     in   the ONU is registered
+grant_exec         out  one-cycle pulse when frames may be released for a grant
+drift_dereg        out  one-cycle pulse, timestamp drift beyond the guard
+tx_delay_clocks    out  delay line length in clocks, for gep_mac's timestamps
+rs_tx              in   XGMII transmit word from gep_rs
+xgmii_tx           out  XGMII transmit word at the pins
+laser_en           out  laser enable, registered
+=================  ===  ==============================================================
+
+Times below are local times in TQ with a phase of 0 to 4 clocks, written
+{tq, phase}. A time is reached when the modular difference between the
+local time and it is zero or positive.
+
+Time synchronization
+--------------------
+
+For every ``ts_evt`` the unit computes the time that the local counter
+should hold. The DA of the MPCPDU arrived at local time {arrival, phase}
+and should have arrived at {timestamp, 0}, so the correct time is the
+timestamp plus the clocks elapsed since the arrival. The result is loaded
+through ``time_set`` two cycles after ``ts_evt``, with the pipeline delay
+added, so the local time is exact from the cycle after the load. The load
+happens on every ``ts_evt``, registered or not.
+
+The drift is timestamp minus arrival, counted in clocks with the arrival
+phase. While ``onu_registered`` is high, a drift of more than OGATE_GUARD TQ
+in either direction pulses IRQ_DRIFT and, when DRIFT_DEREG_EN is set,
+``drift_dereg`` (gep_mpcp deregisters on it). The last drift is readable in
+OGATE_DRIFT.
+
+Grant list
+----------
+
+Grants from ``onu_grant`` enter a four-entry input FIFO and are inserted one
+at a time into a list of CFG.onu_grants (4) entries ordered by start time.
+Grants that arrive with equal start times keep their arrival order. A grant
+is dropped and counted (CNT_OGATE_GRANT_DROP, global row) when the list is
+full, when its start or its release time (below) is less than one clock
+away, or when it would start before a grant that has already been
+released. The list and the input FIFO are emptied when ``onu_registered``
+falls.
+
+Grant execution
+---------------
+
+For a grant with start S and length L (TQ), with laser-on time ON, sync time
+SYNC and laser-off time OFF from the registers, the unit uses these times:
+
+=============  ==============================  ==================================
+event          local time                      effect
+=============  ==============================  ==================================
+laser on       {S, 0}                          ``laser_en`` rises
+first data     {S + ON + SYNC, 0} at the pins  frames may start at the pins
+release        first data - A clocks           ``grant_exec`` pulses
+laser off      {S + L - OFF, 0}                ``laser_en`` falls, entry retired
+=============  ==============================  ==================================
+
+A is OGATE_DELAY plus OGATE_TX_LEAD clocks, the delay line plus the
+transmit latency of gep_mac and gep_rs. Idle is therefore sent for ON plus
+SYNC from the start, as the OLT's receiver needs to lock. ``grant_exec``
+carries length L - ON - SYNC - OFF (zero when the guards exceed L), the
+grant's kind and its force-report flag. gep_orpt sends only within that
+length, so sending stops OFF before the end of the grant. An entry leaves
+the list at its laser-off time.
+
+The unit converts A and the guard times into TQ over a few pipeline stages.
+A write to OGATE_LASER_ON, OGATE_SYNC, OGATE_LASER_OFF, OGATE_DELAY or
+OGATE_TX_LEAD applies to grants that arrive from the eighth cycle after it.
+
+Delay line and laser
+--------------------
+
+The delay line delays ``rs_tx`` by exactly OGATE_DELAY clocks (0 to 160,
+512 ns) on its way to ``xgmii_tx``, and ``tx_delay_clocks`` carries the same
+value. Lengths of 3 and more use a 256-word RAM, shorter ones use flops. For
+as many clocks as the line is long after reset, or after OGATE_DELAY
+changes, the pins carry idle. Change OGATE_DELAY only while nothing is
+being sent.
+
+``laser_en`` is high during every grant's laser window (above). When
+DETECT_EN is set it is also high from the cycle after a non-idle word enters
+the delay line until OGATE_IDLE_RUN clocks after that word has left the
+pins, and at least in the cycle after it entered. With OGATE_DELAY of 1 or
+more, data at the pins is therefore always covered by the laser.
+LASER_FORCE holds the laser on.
+
+Registers
+---------
+
+Offsets are byte addresses in unit window 10. An access to any other
+offset, or a table access, ends with an error. Every register access is
+answered in the cycle after the request.
+
+======  ===============  ====  =====  ======================================================
+offset  name             type  reset  fields
+======  ===============  ====  =====  ======================================================
+0x000   OGATE_CTRL       RW    0x3    bit 0 DRIFT_DEREG_EN, bit 1 DETECT_EN, bit 2
+                                      LASER_FORCE
+0x004   OGATE_GUARD      RW    8      bits 15:0 drift guard threshold, TQ
+0x008   OGATE_LASER_ON   RW    16     bits 15:0 laser-on time ON, TQ
+0x00C   OGATE_LASER_OFF  RW    16     bits 15:0 laser-off time OFF, TQ
+0x010   OGATE_SYNC       RW    0      bits 15:0 sync time SYNC, TQ, from the discovery
+                                      GATE
+0x014   OGATE_DELAY      RW    80     bits 7:0 delay line length in clocks, writes above
+                                      160 are taken as 160
+0x018   OGATE_TX_LEAD    RW    16     bits 7:0 transmit latency of gep_mac and gep_rs
+                                      in clocks, from the accepted first beat to the
+                                      Start word at ``rs_tx``
+0x01C   OGATE_IDLE_RUN   RW    8      bits 7:0 idle clocks at the pins before the
+                                      detector lets the laser go off
+0x020   OGATE_STATUS     RO    0      bits 2:0 grants in the list, bit 8 ``laser_en``
+0x024   OGATE_DRIFT      RO    0      bits 31:0 last drift, timestamp minus arrival, TQ
+======  ===============  ====  =====  ======================================================
+
+Verification
+------------
+
+The unit tests are in ``dv/tests/onu_units`` (``test_ogate``) and run on the
+simulator and on Verilator. The testbench keeps the local time with the load
+rule of gep_mpcp, and expected values come from the test's own arithmetic.
+
+=========================  ==========================================================
+test                       what it checks
+=========================  ==========================================================
+time_sync_and_drift        loaded time exact to the clock across the 2^32 wrap and
+                           every phase, drift at and beyond the guard both ways,
+                           no deregistration while unregistered
+grant_order_and_timing     grants given out of order run by start time across the
+                           2^32 wrap, release at first data less the advance, laser
+                           on at the start and off laser-off before the end, drops
+                           on a full list and on a start in the past, flush on
+                           deregistration
+delay_line_and_detector    pins equal ``rs_tx`` exactly OGATE_DELAY clocks later for
+                           0, 1, 2, 3, 7, 80 and 160 clocks, detector window to the
+                           clock, no data at the pins without the laser
+reset_with_grants_pending  laser off and idle pins in reset, empty list after it
+=========================  ==========================================================

@@ -1,0 +1,152 @@
+ONU priority queues and REPORT values (gep_orpt)
+================================================
+
+gep_orpt takes the host's upstream frames from the AXI4-Stream ingress into
+eight priority queues, keeps the values that the REPORT carries, and packs
+frames into every grant. It is present in the ONU build only and answers on
+the configuration bus as unit 11 (``GEP_U_ORPT``).
+
+Ports
+-----
+
+=======================  ===  ============================================================
+port                     dir  description
+=======================  ===  ============================================================
+clk, rst_n               in   core clock and core reset
+core_ready               in   every unit has initialised
+init_done                out  high from the second cycle after reset
+cfg_req, cfg_rsp         in   configuration bus request and this unit's response
+                         out
+cnt_evt                  out  counter events
+now                      in   local time
+s_axis_*                 in   host frames, TUSER[2:0] is the priority queue
+s_axis_tready            out  the unit takes the beat
+grant_exec               in   grant released by gep_ogate
+onu_llid                 in   the ONU's LLID, put on data and host frames
+onu_report               out  REPORT values and busy bits for gep_mpcp
+mpcp_beat, mpcp_valid    in   MPCPDUs from gep_mpcp
+mpcp_ready               out
+host_beat, host_valid    in   transmit frames from gep_host
+host_ready               out
+mac_beat, mac_valid      out  frames to gep_mac
+mac_ready                in
+=======================  ===  ============================================================
+
+Queues
+------
+
+Queue 0 has the highest priority and queue 7 the lowest. TUSER is sampled
+on the first beat of a frame. The data RAM holds 8,192 words of 64 bits
+with a 4-bit tag. It is split into eight circular regions of 1,024 words
+(8 KiB), one per queue. Each queue also has a ring of 128 frame entries,
+each holding the frame's byte count and its length in TQ.
+
+A frame is written behind the queue's last frame as it arrives. If the
+region fills before its last beat, if the frame grows past 2,000 bytes, or
+if the queue already holds 128 frames at its last beat, the frame is
+dropped whole and counted (CNT_ORPT_DROP, global row, amount in bytes). Otherwise the frame is committed after its
+last beat. ``s_axis_tready`` is low for 5 to 9 cycles after every last
+beat while the frame is committed. A frame is visible to the REPORT and to
+the transmitter only once committed.
+
+The length of a frame of B bytes (DA to end of payload, as received) is
+
+  T = ceil((max(B, 60) + ORPT_OVERHEAD) x ORPT_STRETCH / 2^16)  TQ
+
+where ORPT_OVERHEAD covers FCS, preamble and the minimum gap (24 bytes) and
+ORPT_STRETCH is the FEC stretch divided by 20 bytes per TQ, as an unsigned
+fraction of 2^16. The reset value 3,748 is 2^16 x (255 / 223) / 20,
+rounded up. The unit uses one multiply per frame and no divider.
+
+REPORT values
+-------------
+
+``onu_report.qlen[s][q]`` is the length in TQ of the longest run of whole
+frames from the head of queue q whose byte counts add up to no more than
+ORPT_THRESHOLD(s). With the reset value 65,535, set 3 reports the whole
+queue. Each threshold has its own boundary in each queue, 32 in all. One
+boundary engine moves one boundary by one frame per cycle as frames enter
+and leave, so the values settle a few cycles after each change and no walk
+is needed when a REPORT is built. ``onu_report.busy[q]`` is high while any
+boundary of queue q has not settled. A write to a threshold restarts that
+set's boundaries from the queue heads.
+
+Packing
+-------
+
+A grant starts with the ``grant_exec`` pulse, and its frames must end by
+the end time E = local time at the pulse + ``grant_exec.length``. A frame
+of length T (TQ) is started only when
+
+  E - now >= T + ORPT_TAIL
+
+with the local time rounded up to whole TQ and taken one clock before the
+decision. ORPT_TAIL covers the end of the previous frame still inside
+gep_mac. At every frame boundary the unit takes the first of these that is
+waiting and fits:
+
+1. an MPCPDU from ``mpcp_beat``, charged as ORPT_MPCP_BYTES;
+2. a host transmit frame from ``host_beat``, charged as ORPT_HOST_BYTES;
+3. the head frame of the highest-priority queue whose head frame fits.
+
+For ORPT_MPCP_WAIT cycles after ``grant_exec`` (16 after reset) only an
+MPCPDU can start, so gep_mpcp can present its REPORT first. A discovery
+grant carries MPCPDUs only. Nothing is offered on ``mac_beat`` outside a
+grant. A queue whose head frame does not fit is passed over for a lower
+queue whose head frame does, and frames of one queue always leave in order.
+Host and MPCP frames longer than their charged length may overrun the
+grant, so software must keep host frames within ORPT_HOST_BYTES.
+
+On ``mac_beat`` the unit puts ``onu_llid`` on data and host frames and
+passes the header of an MPCPDU from gep_mpcp unchanged. A data frame is
+offered only once two words are fetched, and the RAM read rate then equals
+the beat rate, so a data frame never underruns.
+
+Registers
+---------
+
+Offsets are byte addresses in unit window 11. An access to any other
+offset, or a table access, ends with an error. Every register access is
+answered in the cycle after the request.
+
+======  ================  ====  =====  =====================================================
+offset  name              type  reset  fields
+======  ================  ====  =====  =====================================================
+0x000   ORPT_STRETCH      RW    3748   bits 15:0 TQ per wire byte, fraction of 2^16
+0x004   ORPT_OVERHEAD     RW    24     bits 7:0 bytes added to every frame
+0x008   ORPT_TAIL         RW    2      bits 7:0 TQ kept free at the end of a grant
+0x00C   ORPT_MPCP_BYTES   RW    89     bits 11:0 bytes charged for an MPCPDU
+0x010   ORPT_HOST_BYTES   RW    1514   bits 11:0 bytes charged for a host frame
+0x014   ORPT_MPCP_WAIT    RW    16     bits 4:0 cycles reserved for the MPCPDU
+0x020   ORPT_THRESHOLD0   RW    2000   bits 15:0 queue-set 0 threshold, bytes
+0x024   ORPT_THRESHOLD1   RW    4000   bits 15:0 queue-set 1 threshold, bytes
+0x028   ORPT_THRESHOLD2   RW    6000   bits 15:0 queue-set 2 threshold, bytes
+0x02C   ORPT_THRESHOLD3   RW    65535  bits 15:0 queue-set 3 threshold, bytes
+0x040   ORPT_QUEUE0       RO    0      bits 7:0 frames, bits 26:16 words in use,
+        to 0x05C                       one register per queue
+0x060   ORPT_STATUS       RO    0      bits 7:0 busy, bit 8 grant open
+======  ================  ====  =====  =====================================================
+
+Verification
+------------
+
+The unit tests are in ``dv/tests/onu_units`` (``test_orpt``) and run on the
+simulator and on Verilator. A Python model of the queues, the admission rule
+and the REPORT definition above gives every expected value. A stand-in for
+gep_mac holds ``mac_ready`` low for 2 to 6 cycles after every frame.
+
+=====================  ==============================================================
+test                   what it checks
+=====================  ==============================================================
+report_values_random   all 32 values after random frame mixes, threshold changes and
+                       grants, queue status registers
+admission_drops        region full, ring full and oversize frames dropped and counted
+packing_and_priority   MPCPDU first, then host, then data; every data frame ends
+                       inside the grant; no higher queue had a fitting head; a
+                       fitting head is always sent; discovery grants carry the MPCPDU
+                       alone; nothing is offered between grants
+reset_mid_traffic      reset while frames enter and leave, register answer in the
+                       first cycle after it, empty queues, traffic resumes
+ingress_commit_gap     ``s_axis_tready`` low for 5 to 9 cycles after each last beat
+registers              reset values, read back, busy bits settle, errors
+=====================  ==============================================================

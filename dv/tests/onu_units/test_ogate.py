@@ -1,0 +1,301 @@
+"""ONU grant execution: time sync, drift, grant list, execution timing, delay line and laser."""
+
+import cocotb
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from onu_bench import (CNT_OGATE_GRANT_DROP, LLID_BCAST, TIME_MOD, CounterMonitor, cfg_read,
+                       cfg_write, seed_rng, start, val)
+
+INPUTS = ["time_load", "time_load_tq", "time_load_phase", "cfg_valid", "cfg_is_table",
+          "cfg_index", "cfg_write", "cfg_wdata", "ts_valid", "ts_timestamp", "ts_arrival",
+          "ts_arrival_phase", "grant_valid", "grant_start", "grant_length", "grant_discovery",
+          "grant_force_report", "onu_registered", "rs_txd", "rs_txc"]
+
+REG_CTRL, REG_GUARD, REG_LASER_ON, REG_LASER_OFF, REG_SYNC = 0, 1, 2, 3, 4
+REG_DELAY, REG_TX_LEAD, REG_IDLE_RUN, REG_STATUS, REG_DRIFT = 5, 6, 7, 8, 9
+CLOCK_MOD = TIME_MOD * 5
+IDLE_WORD = (0x07070707, 0xF)
+
+
+def clocks(tq, phase):
+    return (tq * 5 + phase) % CLOCK_MOD
+
+
+def clock_diff(a, b):
+    d = (a - b) % CLOCK_MOD
+    return d - CLOCK_MOD if d >= CLOCK_MOD // 2 else d
+
+
+class Trace:
+    """Record the unit's outputs every cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rows = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.rows.append({
+                "now": clocks(val(dut.now_tq), val(dut.now_phase)),
+                "exec": val(dut.exec_valid),
+                "length": val(dut.exec_length),
+                "laser": val(dut.laser_en),
+                "dereg": val(dut.drift_dereg),
+                "irq": val(dut.irq_drift),
+                "rs": (val(dut.rs_txd), val(dut.rs_txc)),
+                "pins": (val(dut.xgmii_txd), val(dut.xgmii_txc)),
+            })
+
+
+async def set_time(dut, tq, phase=0):
+    await RisingEdge(dut.clk)
+    dut.time_load.value = 1
+    dut.time_load_tq.value = tq % TIME_MOD
+    dut.time_load_phase.value = phase
+    await RisingEdge(dut.clk)
+    dut.time_load.value = 0
+
+
+async def now_clocks(dut):
+    await ReadOnly()
+    value = clocks(val(dut.now_tq), val(dut.now_phase))
+    await RisingEdge(dut.clk)
+    return value
+
+
+async def idle_tx(dut):
+    dut.rs_txd.value = IDLE_WORD[0]
+    dut.rs_txc.value = IDLE_WORD[1]
+
+
+@cocotb.test()
+async def time_sync_and_drift(dut):
+    """Every timestamp loads the local time exactly; drift beyond the guard deregisters."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    guard = 8
+    await cfg_write(dut, REG_GUARD, guard)
+    cases = [(0xFFFFFFF0, 3), (1000, 0), (123456, 4)]
+    cases += [(rng.getrandbits(32), rng.randrange(5)) for _ in range(31)]
+    drifts = [(8, 0), (9, 0), (-8, 0), (-8, 1), (-9, 0), (0, 4), (3, 2), (-2, 1), (40, 0)]
+    drifts += [(rng.randint(-12, 12), rng.randrange(5)) for _ in range(25)]
+    for number, ((base, phase), (offset, arr_phase)) in enumerate(zip(cases, drifts)):
+        registered = number != 8
+        dut.onu_registered.value = 1 if registered else 0
+        await set_time(dut, base, phase)
+        await ClockCycles(dut.clk, rng.randint(10, 60))
+        # Drive the event at every phase against every arrival phase
+        event_phase = number % 5
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if val(dut.now_phase) == (event_phase + 4) % 5:
+                break
+        now = clocks(val(dut.now_tq), val(dut.now_phase))
+        await RisingEdge(dut.clk)
+        now += 1  # the time in the cycle the event is driven
+        back = rng.randint(20, 300)
+        arrival_clock = (now - back) // 5 * 5 + arr_phase
+        if arrival_clock > now - 5:
+            arrival_clock -= 5
+        arrival = (arrival_clock // 5) % TIME_MOD
+        timestamp = (arrival + offset) % TIME_MOD
+        dut.ts_valid.value = 1
+        dut.ts_timestamp.value = timestamp
+        dut.ts_arrival.value = arrival
+        dut.ts_arrival_phase.value = arr_phase
+        await ReadOnly()
+        event_now = clocks(val(dut.now_tq), val(dut.now_phase))
+        assert event_now == now % CLOCK_MOD and val(dut.now_phase) == event_phase
+        await RisingEdge(dut.clk)
+        dut.ts_valid.value = 0
+        dereg = irq = 0
+        for _ in range(8):
+            await ReadOnly()
+            dereg |= val(dut.drift_dereg)
+            irq |= val(dut.irq_drift)
+            await RisingEdge(dut.clk)
+        await ReadOnly()
+        later = clocks(val(dut.now_tq), val(dut.now_phase))
+        # Model: {timestamp, 0} plus the clocks since the arrival
+        expect = (clocks(timestamp, 0) + (event_now - arrival_clock) + 9) % CLOCK_MOD
+        assert later == expect, f"case {number}: local time {later}, model {expect}"
+        drift_clocks = 5 * offset - arr_phase
+        beyond = abs(drift_clocks) > 5 * guard and registered
+        assert dereg == int(beyond) and irq == int(beyond), \
+            f"case {number}: drift {drift_clocks} clocks, dereg {dereg}, irq {irq}"
+        await RisingEdge(dut.clk)
+        drift = await cfg_read(dut, REG_DRIFT)
+        assert drift == offset % TIME_MOD
+        dut._log.info(f"case {number}: time {later} ok, drift {drift_clocks} clocks, dereg {dereg}")
+    dog.stop()
+
+
+async def program(dut, on, off, sync, delay, lead, ctrl=0x1, idle_run=8):
+    await cfg_write(dut, REG_LASER_ON, on)
+    await cfg_write(dut, REG_LASER_OFF, off)
+    await cfg_write(dut, REG_SYNC, sync)
+    await cfg_write(dut, REG_DELAY, delay)
+    await cfg_write(dut, REG_TX_LEAD, lead)
+    await cfg_write(dut, REG_IDLE_RUN, idle_run)
+    await cfg_write(dut, REG_CTRL, ctrl)
+
+
+async def send_grant(dut, start_tq, length, discovery=False):
+    dut.grant_valid.value = 1
+    dut.grant_start.value = start_tq % TIME_MOD
+    dut.grant_length.value = length
+    dut.grant_discovery.value = 1 if discovery else 0
+    dut.grant_force_report.value = 0
+    await RisingEdge(dut.clk)
+    dut.grant_valid.value = 0
+
+
+def edges(rows, key):
+    """Clocks of local time at which a signal rose and fell."""
+    rises, falls = [], []
+    for before, after in zip(rows, rows[1:]):
+        if not before[key] and after[key]:
+            rises.append(after["now"])
+        if before[key] and not after[key]:
+            falls.append(after["now"])
+    return rises, falls
+
+
+@cocotb.test()
+async def grant_order_and_timing(dut):
+    """Grants run in start order: laser at start, release after laser-on and sync, off early."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    counters = CounterMonitor(dut)
+    on, off, sync, delay, lead = 10, 6, 20, 50, 12
+    await program(dut, on, off, sync, delay, lead, ctrl=0x1)
+    base = TIME_MOD - 300  # starts wrap past 2^32
+    await set_time(dut, base)
+    trace = Trace(dut)
+    starts = [base + 100 + i * 200 for i in range(4)]
+    lengths = [rng.randint(60, 150) for _ in starts]
+    order = list(range(4))
+    rng.shuffle(order)
+    for index in order:
+        await send_grant(dut, starts[index], lengths[index])
+        await ClockCycles(dut.clk, rng.randint(0, 3))
+    # A fifth grant finds the list full
+    await ClockCycles(dut.clk, 10)
+    await send_grant(dut, base + 2000, 80)
+    assert (await cfg_read(dut, REG_STATUS)) & 0x7 == 4
+    await ClockCycles(dut.clk, 5 * 1000)
+    # A grant whose start has passed is dropped
+    now = await now_clocks(dut)
+    await send_grant(dut, now // 5 - 10, 80)
+    await ClockCycles(dut.clk, 10)
+    rows = trace.rows
+    execs = [(row["now"], row["length"]) for row in rows if row["exec"]]
+    expect_exec = [((clocks(s, 0) + (on + sync) * 5 - delay - lead) % CLOCK_MOD,
+                    max(0, length - on - sync - off)) for s, length in zip(starts, lengths)]
+    assert execs == expect_exec, f"releases {execs}, model {expect_exec}"
+    rises, falls = edges(rows, "laser")
+    assert rises == [clocks(s, 0) for s in starts], f"laser on at {rises}"
+    assert falls == [clocks(s + length - off, 0) for s, length in zip(starts, lengths)], \
+        f"laser off at {falls}"
+    drops = counters.of(CNT_OGATE_GRANT_DROP)
+    assert drops == [(CNT_OGATE_GRANT_DROP, LLID_BCAST, 0)] * 2, f"drop events {drops}"
+    assert (await cfg_read(dut, REG_STATUS)) & 0x7 == 0
+    dut._log.info(f"{len(execs)} grants released on time, 2 dropped")
+
+    # Deregistration empties the list
+    now = await now_clocks(dut)
+    await send_grant(dut, now // 5 + 400, 100)
+    await ClockCycles(dut.clk, 5)
+    assert (await cfg_read(dut, REG_STATUS)) & 0x7 == 1
+    dut.onu_registered.value = 0
+    await ClockCycles(dut.clk, 3)
+    assert (await cfg_read(dut, REG_STATUS)) & 0x7 == 0
+    dog.stop()
+
+
+@cocotb.test()
+async def delay_line_and_detector(dut):
+    """The pins carry rs_tx exactly OGATE_DELAY clocks later; the detector covers the data."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    for delay in [0, 1, 2, 3, 7, 80, 160]:
+        idle_run = rng.randint(0, 12)
+        await program(dut, 16, 16, 0, delay, 16, ctrl=0x2, idle_run=idle_run)
+        assert val(dut.tx_delay_clocks) == delay
+        await ClockCycles(dut.clk, 200)
+        trace = Trace(dut)
+        # Idle, a burst of data, idle again
+        quiet = rng.randint(5, 20)
+        burst = rng.randint(20, 60)
+        for _ in range(quiet):
+            await RisingEdge(dut.clk)
+        for _ in range(burst):
+            dut.rs_txd.value = rng.getrandbits(32)
+            dut.rs_txc.value = rng.choice([0, 0, 0, 1])
+            await RisingEdge(dut.clk)
+        await idle_tx(dut)
+        await ClockCycles(dut.clk, delay + idle_run + 20)
+        trace.task.cancel()
+        rows = trace.rows
+        for t in range(delay, len(rows)):
+            assert rows[t]["pins"] == rows[t - delay]["rs"], f"delay {delay}: cycle {t} differs"
+        first = next(t for t, row in enumerate(rows) if row["rs"] != IDLE_WORD)
+        last = max(t for t, row in enumerate(rows) if row["rs"] != IDLE_WORD)
+        laser = [t for t, row in enumerate(rows) if row["laser"]]
+        final = max(last + 1, last + delay + idle_run)
+        assert laser == list(range(first + 1, final + 1)), \
+            f"delay {delay}: laser from {laser[:1]} to {laser[-1:]}, data {first}..{last}"
+        if delay >= 1:
+            for row in rows:
+                assert row["laser"] or row["pins"] == IDLE_WORD, "data at the pins without laser"
+        dut._log.info(f"delay {delay}, idle run {idle_run}: line and laser match")
+    await cfg_write(dut, REG_DELAY, 200)
+    assert await cfg_read(dut, REG_DELAY) == 160
+    dog.stop()
+
+
+@cocotb.test()
+async def reset_with_grants_pending(dut):
+    """A reset drops the grant list, turns the laser off and idles the pins at once."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    await program(dut, 10, 6, 20, 40, 12, ctrl=0x3)
+    now = await now_clocks(dut)
+    for number in range(3):
+        await send_grant(dut, now // 5 + 30 + 100 * number, 80)
+    await ClockCycles(dut.clk, 5 * 40)
+    dut.rs_txd.value = 0x12345678
+    dut.rs_txc.value = 0
+    await ClockCycles(dut.clk, 60)
+    await ReadOnly()
+    assert val(dut.laser_en) == 1
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert val(dut.laser_en) == 0, "laser on in reset"
+    assert (val(dut.xgmii_txd), val(dut.xgmii_txc)) == IDLE_WORD, "pins not idle in reset"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    value = await cfg_read(dut, REG_DELAY)
+    assert value == 80, "register access in the first cycle after reset"
+    await idle_tx(dut)
+    dut.core_ready.value = 1
+    assert (await cfg_read(dut, REG_STATUS)) & 0x7 == 0, "grants survived the reset"
+    trace = Trace(dut)
+    await ClockCycles(dut.clk, 5 * 400)
+    assert not any(row["exec"] for row in trace.rows), "a grant from before the reset ran"
+    del rng
+    dog.stop()

@@ -1,0 +1,438 @@
+"""ONU priority queues: REPORT values against a model, admission, packing inside grants."""
+
+import collections
+
+import cocotb
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from onu_bench import (CNT_ORPT_DROP, LLID_BCAST, CounterMonitor, cfg_read, cfg_write,
+                       frame_beats, seed_rng, start, val)
+
+INPUTS = ["time_load", "time_load_tq", "cfg_valid", "cfg_is_table", "cfg_index", "cfg_write",
+          "cfg_wdata", "s_axis_tdata", "s_axis_tkeep", "s_axis_tlast", "s_axis_tuser",
+          "s_axis_tvalid", "exec_valid", "exec_length", "exec_discovery", "onu_llid",
+          "mpcp_data", "mpcp_keep", "mpcp_sof", "mpcp_eof", "mpcp_llid", "mpcp_valid",
+          "host_data", "host_keep", "host_sof", "host_eof", "host_valid", "mac_ready"]
+
+REG_STRETCH, REG_OVERHEAD, REG_TAIL, REG_MPCP_BYTES, REG_HOST_BYTES, REG_MPCP_WAIT = range(6)
+REG_THRESHOLD = 8
+REG_QUEUE = 16
+QUEUES, SETS = 8, 4
+REGION_WORDS = 1024
+RING_FRAMES = 128
+ONU_LLID = 0x123
+
+
+class Model:
+    """Queues, admission and REPORT values as the specification states them."""
+
+    def __init__(self):
+        self.queues = [collections.deque() for _ in range(QUEUES)]
+        self.stretch = 3748
+        self.overhead = 24
+        self.tail = 2
+        self.thresholds = [2000, 4000, 6000, 65535]
+
+    def tq(self, length):
+        wire = max(length, 60) + self.overhead
+        return -(-(wire * self.stretch) // 65536)
+
+    def admit(self, queue, payload):
+        words = sum((len(p) + 7) // 8 for p in self.queues[queue])
+        if (len(payload) > 2000 or words + (len(payload) + 7) // 8 > REGION_WORDS
+                or len(self.queues[queue]) >= RING_FRAMES):
+            return False
+        self.queues[queue].append(payload)
+        return True
+
+    def report(self, queue, qset):
+        total_bytes = total_tq = 0
+        for payload in self.queues[queue]:
+            if total_bytes + len(payload) > self.thresholds[qset]:
+                break
+            total_bytes += len(payload)
+            total_tq += self.tq(len(payload))
+        return total_tq
+
+
+async def send_axis(dut, rng, payload, queue, gap_prob=0.1):
+    for data, keep, _, last in frame_beats(payload):
+        while rng.random() < gap_prob:
+            dut.s_axis_tvalid.value = 0
+            await RisingEdge(dut.clk)
+        dut.s_axis_tvalid.value = 1
+        dut.s_axis_tdata.value = data
+        dut.s_axis_tkeep.value = keep
+        dut.s_axis_tlast.value = 1 if last else 0
+        dut.s_axis_tuser.value = queue
+        while True:
+            await ReadOnly()
+            ready = val(dut.s_axis_tready)
+            await RisingEdge(dut.clk)
+            if ready:
+                break
+    dut.s_axis_tvalid.value = 0
+    dut.s_axis_tlast.value = 0
+
+
+async def send_source(dut, prefix, rng, payload, llid=0):
+    """Stream one frame on the MPCP or host port without gaps once it is taken."""
+    for data, keep, first, last in frame_beats(payload):
+        getattr(dut, f"{prefix}_valid").value = 1
+        getattr(dut, f"{prefix}_data").value = data
+        getattr(dut, f"{prefix}_keep").value = keep
+        getattr(dut, f"{prefix}_sof").value = 1 if first else 0
+        getattr(dut, f"{prefix}_eof").value = 1 if last else 0
+        if prefix == "mpcp":
+            dut.mpcp_llid.value = llid
+        while True:
+            await ReadOnly()
+            ready = val(getattr(dut, f"{prefix}_ready"))
+            await RisingEdge(dut.clk)
+            if ready:
+                break
+    getattr(dut, f"{prefix}_valid").value = 0
+    del rng
+
+
+def read_report(dut):
+    flat = val(dut.report_qlen)
+    return [[(flat >> (16 * (s * QUEUES + q))) & 0xFFFF for q in range(QUEUES)]
+            for s in range(SETS)]
+
+
+async def settle(dut, limit=2000):
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if val(dut.report_busy) == 0 and val(dut.s_axis_tready):
+            await RisingEdge(dut.clk)
+            return
+    raise AssertionError("REPORT values did not settle")
+
+
+async def compare_report(dut, model, label):
+    await settle(dut)
+    await ReadOnly()
+    got = read_report(dut)
+    expect = [[model.report(q, s) for q in range(QUEUES)] for s in range(SETS)]
+    await RisingEdge(dut.clk)
+    assert got == expect, f"{label}: REPORT {got}, model {expect}"
+    dut._log.info(f"{label}: 32 REPORT values match")
+
+
+class MacSink:
+    """gep_mac stand-in: ready between frames after a gap, never dropped inside a frame."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.frames = []
+        self.partial = None
+        self.gap = 0
+        self.valid_cycles = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            ready = self.partial is not None or self.gap == 0
+            if self.gap:
+                self.gap -= 1
+            dut.mac_ready.value = 1 if ready else 0
+            await ReadOnly()
+            if not val(dut.rst_n):
+                # A frame cut by the reset is gep_mac's to close
+                self.partial = None
+                self.gap = 0
+                continue
+            now = val(dut.now_tq) * 5 + val(dut.now_phase)
+            if val(dut.mac_valid):
+                self.valid_cycles.append(now)
+            if not (ready and val(dut.mac_valid)):
+                assert self.partial is None or not ready, "underrun inside a frame"
+                continue
+            keep = val(dut.mac_keep)
+            data = val(dut.mac_data).to_bytes(4, "little")[:bin(keep).count("1")]
+            if val(dut.mac_sof):
+                assert self.partial is None, "sof inside a frame"
+                self.partial = {"start": now, "data": bytearray(), "llid": val(dut.mac_llid),
+                                "mpcpdu": val(dut.mac_mpcpdu)}
+            assert self.partial is not None, "beat outside a frame"
+            self.partial["data"] += data
+            if val(dut.mac_eof):
+                self.partial["data"] = bytes(self.partial["data"])
+                self.frames.append(self.partial)
+                self.partial = None
+                self.gap = self.rng.randint(2, 6)
+
+
+async def fill_queues(dut, rng, model, counters, count, low=60, high=1514):
+    expected_drops = []
+    earlier = len(counters.of(CNT_ORPT_DROP))
+    for _ in range(count):
+        queue = rng.randrange(QUEUES)
+        payload = bytes(rng.getrandbits(8) for _ in range(rng.randint(low, high)))
+        if not model.admit(queue, payload):
+            expected_drops.append((CNT_ORPT_DROP, LLID_BCAST, len(payload)))
+        await send_axis(dut, rng, payload, queue)
+    await settle(dut)
+    assert counters.of(CNT_ORPT_DROP)[earlier:] == expected_drops, \
+        "drop events differ from the model"
+    return expected_drops
+
+
+async def run_grant(dut, rng, model, sink, length, mpcp=None, host=None, discovery=False):
+    """Release one grant and check what was packed into it."""
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    exec_tq, exec_phase = val(dut.now_tq), val(dut.now_phase)
+    await RisingEdge(dut.clk)
+    dut.exec_valid.value = 1
+    dut.exec_length.value = length
+    dut.exec_discovery.value = 1 if discovery else 0
+    await RisingEdge(dut.clk)
+    dut.exec_valid.value = 0
+    # The grant was taken in the cycle after the sample
+    exec_phase += 1
+    if exec_phase == 5:
+        exec_tq, exec_phase = exec_tq + 1, 0
+    end_tq, end_phase = exec_tq + length, exec_phase
+    end_clock = end_tq * 5 + end_phase
+    first = len(sink.frames)
+    tasks = []
+    if mpcp is not None:
+        await ClockCycles(dut.clk, 5)
+        tasks.append(cocotb.start_soon(send_source(dut, "mpcp", rng, mpcp, llid=LLID_BCAST)))
+    if host is not None:
+        tasks.append(cocotb.start_soon(send_source(dut, "host", rng, host)))
+    while (val(dut.now_tq) * 5 + val(dut.now_phase)) < end_clock + 40:
+        await RisingEdge(dut.clk)
+    for task in tasks:
+        task.cancel()
+    dut.mpcp_valid.value = 0
+    dut.host_valid.value = 0
+    sent = sink.frames[first:]
+    for frame in sent:
+        assert frame["start"] >= exec_tq * 5 + exec_phase, "frame started before the grant"
+    # Walk the frames in order against the model
+    for position, frame in enumerate(sent):
+        start_clock = frame["start"]
+        left = end_tq - start_clock // 5 - (1 if start_clock % 5 > end_phase else 0)
+        if frame["mpcpdu"]:
+            assert frame["data"] == mpcp and position == 0, "MPCPDU not first"
+            continue
+        assert not discovery, "data or host frame inside a discovery grant"
+        if host is not None and frame["data"] == host:
+            assert frame["llid"] == ONU_LLID
+            continue
+        queue = next((q for q in range(QUEUES)
+                      if model.queues[q] and model.queues[q][0] == frame["data"]), None)
+        assert queue is not None, "frame is not the head of any queue"
+        tq = model.tq(len(frame["data"]))
+        assert start_clock + 5 * tq <= end_clock, \
+            f"frame of {tq} TQ at {start_clock} runs past the grant end {end_clock}"
+        for higher in range(queue):
+            if model.queues[higher]:
+                head_tq = model.tq(len(model.queues[higher][0]))
+                assert head_tq + model.tail > left, \
+                    f"queue {queue} sent while queue {higher} had a fitting head"
+        assert frame["llid"] == ONU_LLID
+        model.queues[queue].popleft()
+    return sent
+
+
+@cocotb.test()
+async def report_values_random(dut):
+    """REPORT values follow the model for random frame mixes and thresholds."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS, watchdog_cycles=600_000)
+    dut.onu_llid.value = ONU_LLID
+    counters = CounterMonitor(dut)
+    sink = MacSink(dut, rng)
+    model = Model()
+    await compare_report(dut, model, "empty")
+    for round_number in range(3):
+        model.thresholds = [rng.randint(100, 3000), rng.randint(1000, 6000),
+                            rng.randint(2000, 9000), rng.choice([65535, rng.randint(3000, 9000)])]
+        for qset, value in enumerate(model.thresholds):
+            await cfg_write(dut, REG_THRESHOLD + qset, value)
+        await compare_report(dut, model, f"round {round_number} thresholds")
+        await fill_queues(dut, rng, model, counters, 30, low=40, high=1600)
+        await compare_report(dut, model, f"round {round_number} after ingress")
+        await run_grant(dut, rng, model, sink, rng.randint(100, 600))
+        await compare_report(dut, model, f"round {round_number} after a grant")
+    for queue in range(QUEUES):
+        status = await cfg_read(dut, REG_QUEUE + queue)
+        assert status & 0xFF == len(model.queues[queue]), f"queue {queue} frame count"
+        words = sum((len(p) + 7) // 8 for p in model.queues[queue])
+        assert (status >> 16) & 0x7FF == words, f"queue {queue} word count"
+    dog.stop()
+
+
+@cocotb.test()
+async def admission_drops(dut):
+    """A frame that does not fit its region or its ring is dropped whole and counted."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS, watchdog_cycles=600_000)
+    counters = CounterMonitor(dut)
+    model = Model()
+    big = [bytes(rng.getrandbits(8) for _ in range(1000)) for _ in range(10)]
+    for payload in big:
+        model.admit(3, payload)
+        await send_axis(dut, rng, payload, 3, gap_prob=0.0)
+    small = [bytes([n % 256]) * 40 for n in range(RING_FRAMES + 3)]
+    for payload in small:
+        model.admit(5, payload)
+        await send_axis(dut, rng, payload, 5, gap_prob=0.0)
+    oversize = bytes(2100)
+    model.admit(0, oversize)
+    await send_axis(dut, rng, oversize, 0, gap_prob=0.0)
+    await settle(dut)
+    drops = counters.of(CNT_ORPT_DROP)
+    assert drops == [(CNT_ORPT_DROP, LLID_BCAST, 1000)] * 2 + [(CNT_ORPT_DROP, LLID_BCAST, 40)] * 3 \
+        + [(CNT_ORPT_DROP, LLID_BCAST, 2100)], f"drops {drops}"
+    assert len(model.queues[3]) == 8 and len(model.queues[5]) == RING_FRAMES
+    await compare_report(dut, model, "full queues")
+    dog.stop()
+
+
+@cocotb.test()
+async def packing_and_priority(dut):
+    """Grants carry the MPCPDU first, then host frames, then data by priority, never past the end."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS, watchdog_cycles=800_000)
+    dut.onu_llid.value = ONU_LLID
+    counters = CounterMonitor(dut)
+    sink = MacSink(dut, rng)
+    model = Model()
+    await fill_queues(dut, rng, model, counters, 60, low=60, high=1514)
+    total = 0
+    for grant in range(12):
+        if grant % 4 == 3:
+            await fill_queues(dut, rng, model, counters, 15, low=60, high=1514)
+        length = rng.randint(40, 900)
+        # Margin for the MPCPDU wait, the MPCPDU and a short host frame
+        could_fit = any(model.queues[q] and model.tq(len(model.queues[q][0])) + model.tail + 25
+                        <= length for q in range(QUEUES))
+        mpcp = bytes([0x01, 0x80, 0xC2, 0, 0, 1]) + bytes(rng.getrandbits(8) for _ in range(54)) \
+            if rng.random() < 0.7 else None
+        host = bytes(rng.getrandbits(8) for _ in range(rng.randint(64, 200))) \
+            if rng.random() < 0.3 else None
+        sent = await run_grant(dut, rng, model, sink, length, mpcp=mpcp, host=host)
+        kinds = ["mpcp" if f["mpcpdu"] else ("host" if f["data"] == host else "data") for f in sent]
+        order = {"mpcp": 0, "host": 1, "data": 2}
+        assert [order[k] for k in kinds] == sorted(order[k] for k in kinds), f"order {kinds}"
+        if mpcp is not None and length > 20:
+            assert kinds and kinds[0] == "mpcp", "MPCPDU did not go first"
+        if could_fit:
+            assert "data" in kinds, "a head frame fitted the grant but none was sent"
+        total += len(sent)
+        dut._log.info(f"grant {grant}: {length} TQ carried {kinds.count('data')} data frames")
+    assert total > 12, "grants carried too little"
+    # Discovery grant: MPCPDU only
+    mpcp = bytes(60)
+    sent = await run_grant(dut, rng, model, sink, 200, mpcp=mpcp, host=bytes(80), discovery=True)
+    assert [f["mpcpdu"] for f in sent] == [1], "discovery grant must carry the MPCPDU alone"
+    # Nothing is offered between grants
+    before = len(sink.valid_cycles)
+    await ClockCycles(dut.clk, 200)
+    assert len(sink.valid_cycles) == before, "mac_valid outside a grant"
+    dog.stop()
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """A reset while frames enter and leave empties the queues; the bus answers at once after it."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS, watchdog_cycles=400_000)
+    dut.onu_llid.value = ONU_LLID
+    counters = CounterMonitor(dut)
+    sink = MacSink(dut, rng)
+    model = Model()
+    await fill_queues(dut, rng, model, counters, 12, low=200, high=1000)
+    dut.exec_valid.value = 1
+    dut.exec_length.value = 2000
+    await RisingEdge(dut.clk)
+    dut.exec_valid.value = 0
+    ingress = cocotb.start_soon(send_axis(dut, rng, bytes(1400), 2))
+    for _ in range(5000):
+        await RisingEdge(dut.clk)
+        if sink.partial is not None and len(sink.partial["data"]) > 100:
+            break
+    assert sink.partial is not None, "no frame in progress"
+    dut._log.info("reset with a frame leaving and one arriving")
+    ingress.cancel()
+    dut.rst_n.value = 0
+    dut.core_ready.value = 0
+    dut.s_axis_tvalid.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert val(dut.mac_valid) == 0 and val(dut.s_axis_tready) == 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    value = await cfg_read(dut, REG_TAIL)
+    assert value == 2, "register access in the first cycle after reset"
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert val(dut.s_axis_tready) == 0, "ingress open before core_ready"
+    await RisingEdge(dut.clk)
+    dut.core_ready.value = 1
+    await compare_report(dut, Model(), "after reset")
+    for queue in range(QUEUES):
+        assert await cfg_read(dut, REG_QUEUE + queue) == 0, f"queue {queue} not empty"
+    # Traffic resumes
+    model = Model()
+    await fill_queues(dut, rng, model, counters, 6, low=100, high=300)
+    await compare_report(dut, model, "traffic after reset")
+    await run_grant(dut, rng, model, sink, 600)
+    assert not any(model.queues), "frames left behind after the reset"
+    dog.stop()
+
+
+@cocotb.test()
+async def ingress_commit_gap(dut):
+    """s_axis_tready drops for 5 to 9 cycles after every last beat while the frame commits."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS)
+    gaps = []
+    for number in range(12):
+        payload = bytes(rng.getrandbits(8) for _ in range(rng.randint(40, 300)))
+        await send_axis(dut, rng, payload, number % QUEUES, gap_prob=0.0)
+        low = 0
+        while True:
+            await ReadOnly()
+            if val(dut.s_axis_tready):
+                break
+            low += 1
+            await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        gaps.append(low)
+    dut._log.info(f"tready low after each last beat: {gaps}")
+    assert all(5 <= gap <= 9 for gap in gaps), f"commit gaps {gaps}"
+    dog.stop()
+
+
+@cocotb.test()
+async def registers(dut):
+    """Every register resets, reads back, and unknown accesses answer with an error."""
+    from onu_bench import cfg_access
+    dog = await start(dut, INPUTS)
+    resets = {REG_STRETCH: 3748, REG_OVERHEAD: 24, REG_TAIL: 2, REG_MPCP_BYTES: 89,
+              REG_HOST_BYTES: 1514, REG_MPCP_WAIT: 16, REG_THRESHOLD: 2000,
+              REG_THRESHOLD + 1: 4000, REG_THRESHOLD + 2: 6000, REG_THRESHOLD + 3: 65535}
+    for index, value in resets.items():
+        assert await cfg_read(dut, index) == value, f"register {index} reset value"
+    for index in resets:
+        value = 7 + index
+        await cfg_write(dut, index, value)
+        assert await cfg_read(dut, index) == value, f"register {index} read back"
+    # Busy bits clear within one pass of the boundary engine over the empty queues
+    await ClockCycles(dut.clk, 40)
+    assert await cfg_read(dut, 24) == 0
+    for index, table in ((6, False), (12, False), (25, False), (0x400, False), (0, True)):
+        _, err, cycles = await cfg_access(dut, index, table=table)
+        assert err and cycles <= 2, f"access {index} table {table} must fail"
+    dog.stop()

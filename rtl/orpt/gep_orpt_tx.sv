@@ -1,0 +1,361 @@
+// ONU grant packing and transmit
+
+module gep_orpt_tx
+  import gep_pkg::*;
+#(
+    parameter type tx_beat_t = gep_tx_beat_t,
+    parameter int unsigned QUEUES = ONU_QUEUES,
+    parameter int unsigned BYTES_W = 11,
+    parameter int unsigned TQ_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic core_ready,
+
+    input gep_now_t        now,
+    input gep_grant_exec_t grant_exec,
+    input gep_llid_t       onu_llid,
+
+    // Programmed charges and margins
+    input logic [TQ_W-1:0] mpcp_charge,
+    input logic [TQ_W-1:0] host_charge,
+    input logic [     7:0] tail_tq,
+    input logic [     4:0] mpcp_wait,
+
+    // Queue heads
+    input  logic [        QUEUES-1:0]              queue_nonempty,
+    input  logic [        QUEUES-1:0]              head_valid,
+    input  logic [        QUEUES-1:0][BYTES_W-1:0] head_bytes,
+    input  logic [        QUEUES-1:0][   TQ_W-1:0] head_tq,
+    output logic                                   dequeue_valid,
+    output logic [$clog2(QUEUES)-1:0]              dequeue_queue,
+
+    // Data RAM reads, one per read slot
+    input  logic                      read_slot,
+    output logic                      read_issue,
+    output logic [$clog2(QUEUES)-1:0] read_queue,
+    input  logic                      read_valid,
+    input  logic [              67:0] read_word,
+
+    // Frame sources and gep_mac
+    input  tx_beat_t mpcp_beat,
+    input  logic     mpcp_valid,
+    output logic     mpcp_ready,
+    input  tx_beat_t host_beat,
+    input  logic     host_valid,
+    output logic     host_ready,
+    output tx_beat_t mac_beat,
+    output logic     mac_valid,
+    input  logic     mac_ready,
+
+    output logic grant_open
+);
+
+  localparam int unsigned QW = $clog2(QUEUES);
+  localparam int unsigned PQ_DEPTH = 4;
+  localparam int unsigned PQ_AW = 2;
+  localparam int unsigned WORDS_W = BYTES_W - 2;
+
+  typedef enum logic [1:0] {
+    TX_SELECT = 2'd0,
+    TX_MPCP   = 2'd1,
+    TX_HOST   = 2'd2,
+    TX_DATA   = 2'd3
+  } tx_state_e;
+
+  function automatic logic [3:0] keep_mask(logic [2:0] bytes);
+    case (bytes)
+      3'd1: return 4'b0001;
+      3'd2: return 4'b0011;
+      3'd3: return 4'b0111;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  logic unused_grant_fields;
+
+  assign unused_grant_fields = grant_exec.force_report;
+
+  // Grant window
+
+  gep_phase_t               end_phase;
+  logic                     discovery;
+  logic        [       4:0] wait_count;
+  logic                     mpcp_sent;
+  gep_time_t                margin_end_tq;
+  logic signed [TIME_W-1:0] room_tq;
+  gep_time_t                room_raw;
+  tx_state_e                state;
+
+  // Whole TQ left before the end less the tail margin, with the local time rounded up
+  assign room_raw = margin_end_tq - now.tq - TIME_W'(now.phase > end_phase);
+
+  // The first value after a release comes from the grant, as the end is loaded with it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) room_tq <= '0;
+    else if (grant_exec.valid && core_ready) begin
+      room_tq <= $signed(TIME_W'(grant_exec.length) - TIME_W'(tail_tq) - TIME_W'(1));
+    end else room_tq <= $signed(room_raw);
+  end
+
+  function automatic logic fits(logic [TQ_W-1:0] length, logic signed [TIME_W-1:0] room);
+    return $signed({1'b0, TIME_W'(length)}) <= $signed({room[TIME_W-1], room});
+  endfunction
+
+  logic          wait_done;
+  logic          mpcp_fits;
+  logic          host_fits;
+  logic          pick_mpcp;
+  logic          pick_host;
+  logic          pick_data;
+  logic [QW-1:0] pick_queue;
+
+  assign wait_done = mpcp_sent || (wait_count == '0);
+  assign mpcp_fits = fits(mpcp_charge, room_tq);
+  assign host_fits = fits(host_charge, room_tq);
+  assign pick_mpcp = grant_open && mpcp_valid && mpcp_beat.beat.sof && mpcp_fits;
+  assign pick_host = grant_open && !discovery && wait_done && host_valid && host_beat.beat.sof &&
+                     host_fits;
+
+  // Pick by strict priority
+  // A queue whose head is still being fetched holds back the lower ones.
+  always_comb begin
+    logic blocked;
+    pick_data  = 1'b0;
+    pick_queue = '0;
+    blocked    = 1'b0;
+    for (int q = 0; q < QUEUES; q++) begin
+      if (!blocked && !pick_data && queue_nonempty[q]) begin
+        if (!head_valid[q]) blocked = 1'b1;
+        else if (fits(head_tq[q], room_tq)) begin
+          pick_data  = 1'b1;
+          pick_queue = QW'(q);
+        end
+      end
+    end
+    pick_data = pick_data && grant_open && !discovery && wait_done;
+  end
+
+  // Frame sequencing
+
+  logic                   start_data;
+  logic     [WORDS_W-1:0] words_to_read;
+  logic     [     QW-1:0] data_queue;
+  logic                   data_sof;
+  logic                   beat_take;
+  logic                   beat_last;
+  tx_beat_t               data_beat;
+  logic                   data_valid;
+
+  assign start_data    = (state == TX_SELECT) && !pick_mpcp && !pick_host && pick_data;
+  assign dequeue_valid = start_data;
+  assign dequeue_queue = pick_queue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= TX_SELECT;
+      grant_open    <= 1'b0;
+      margin_end_tq <= '0;
+      end_phase     <= '0;
+      discovery     <= 1'b0;
+      wait_count    <= '0;
+      mpcp_sent     <= 1'b0;
+      data_queue    <= '0;
+    end else begin
+      if (grant_exec.valid && core_ready) begin
+        grant_open <= 1'b1;
+        margin_end_tq <= now.tq + TIME_W'(grant_exec.length) - TIME_W'(tail_tq);
+        end_phase <= now.phase;
+        discovery <= grant_exec.kind == WIN_DISCOVERY;
+        wait_count <= mpcp_wait;
+        mpcp_sent <= 1'b0;
+      end else begin
+        if (wait_count != '0) wait_count <= wait_count - 1'b1;
+        // Close the grant once nothing can fit any more
+        if (grant_open && (room_tq <= 0)) grant_open <= 1'b0;
+      end
+
+      case (state)
+        TX_SELECT: begin
+          if (pick_mpcp) state <= TX_MPCP;
+          else if (pick_host) state <= TX_HOST;
+          else if (pick_data) begin
+            state      <= TX_DATA;
+            data_queue <= pick_queue;
+          end
+        end
+        TX_MPCP: begin
+          if (mpcp_valid && mac_ready && mpcp_beat.beat.eof) begin
+            state     <= TX_SELECT;
+            mpcp_sent <= 1'b1;
+          end
+        end
+        TX_HOST: begin
+          if (host_valid && mac_ready && host_beat.beat.eof) state <= TX_SELECT;
+        end
+        TX_DATA: begin
+          if (beat_take && beat_last) state <= TX_SELECT;
+        end
+        default: state <= TX_SELECT;
+      endcase
+    end
+  end
+
+  // Data word reads
+
+  logic [PQ_AW:0] pq_count;
+  logic [    2:0] read_credit;
+  logic           read_pending;
+
+  assign read_credit = 3'(pq_count) + 3'(read_pending) + 3'(read_valid);
+  assign read_issue  = (state == TX_DATA) && read_slot && (words_to_read != '0) &&
+                       (read_credit < 3'(PQ_DEPTH));
+  assign read_queue = data_queue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_to_read <= '0;
+      read_pending  <= 1'b0;
+    end else begin
+      read_pending <= read_issue;
+      if (start_data) words_to_read <= WORDS_W'((head_bytes[pick_queue] + BYTES_W'(7)) >> 3);
+      else if (read_issue) words_to_read <= words_to_read - 1'b1;
+    end
+  end
+
+  // Prefetch queue of words
+
+  logic [PQ_DEPTH-1:0][67:0] pq_mem;
+  logic [     PQ_AW:0]       pq_wp;
+  logic [     PQ_AW:0]       pq_rp;
+  logic [        67:0]       pq_head;
+  logic                      pq_pop;
+  logic                      second_half;
+  logic                      all_read;
+  logic [         3:0]       word_bytes;
+
+  assign pq_count   = pq_wp - pq_rp;
+  assign pq_head    = pq_mem[pq_rp[PQ_AW-1:0]];
+  assign all_read   = (words_to_read == '0) && !read_pending && !read_valid;
+  assign word_bytes = 4'(pq_head[66:64]) + 4'd1;
+
+  always_ff @(posedge clk) begin
+    if (read_valid) pq_mem[pq_wp[PQ_AW-1:0]] <= read_word;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pq_wp <= '0;
+      pq_rp <= '0;
+    end else begin
+      if (read_valid) pq_wp <= pq_wp + 1'b1;
+      if (pq_pop) pq_rp <= pq_rp + 1'b1;
+    end
+  end
+
+  // Unpack words into beats
+  // The first beat waits for two words, so the frame cannot underrun.
+
+  always_comb begin
+    data_beat           = '0;
+    data_beat.beat.data = second_half ? pq_head[63:32] : pq_head[31:0];
+    data_beat.beat.keep = 4'hf;
+    data_beat.beat.sof  = data_sof;
+    data_beat.llid      = onu_llid;
+    beat_last           = 1'b0;
+    if (!second_half) begin
+      if (pq_head[67] && (word_bytes <= 4'd4)) begin
+        data_beat.beat.keep = keep_mask(word_bytes[2:0]);
+        beat_last           = 1'b1;
+      end
+    end else if (pq_head[67]) begin
+      data_beat.beat.keep = keep_mask(3'(word_bytes - 4'd4));
+      beat_last           = 1'b1;
+    end
+    data_beat.beat.eof = beat_last;
+  end
+
+  assign data_valid = (state == TX_DATA) && (pq_count != '0) &&
+                      (!data_sof || (pq_count >= (PQ_AW + 1)'(2)) || all_read);
+  assign beat_take = data_valid && mac_ready;
+  assign pq_pop = beat_take && (second_half || beat_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_half <= 1'b0;
+      data_sof    <= 1'b1;
+    end else begin
+      if (start_data) begin
+        second_half <= 1'b0;
+        data_sof    <= 1'b1;
+      end else if (beat_take) begin
+        second_half <= !second_half && !beat_last;
+        data_sof    <= beat_last;
+      end
+    end
+  end
+
+  // Output mux towards gep_mac
+
+  always_comb begin
+    mac_beat   = data_beat;
+    mac_valid  = 1'b0;
+    mpcp_ready = 1'b0;
+    host_ready = 1'b0;
+    case (state)
+      TX_MPCP: begin
+        mac_beat   = mpcp_beat;
+        mac_valid  = mpcp_valid;
+        mpcp_ready = mac_ready;
+      end
+      TX_HOST: begin
+        mac_beat              = host_beat;
+        mac_beat.llid         = onu_llid;
+        mac_beat.mpcpdu       = 1'b0;
+        mac_beat.has_deadline = 1'b0;
+        mac_valid             = host_valid;
+        host_ready            = mac_ready;
+      end
+      TX_DATA: begin
+        mac_beat  = data_beat;
+        mac_valid = data_valid;
+      end
+      default: ;
+    endcase
+  end
+
+`ifndef SYNTHESIS
+  // Check from the first reset on, because flops start random
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) checks_on <= 1'b1;
+  end
+
+  a_pq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) pq_count <= (PQ_AW + 1)'(PQ_DEPTH));
+
+  a_pq_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) pq_pop |-> pq_count != '0);
+
+  a_data_no_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    (state == TX_DATA) && !data_sof && !beat_last && beat_take |=> data_valid);
+
+  a_mac_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    mac_valid && !mac_ready && (state == TX_DATA) |=> mac_valid && $stable(
+      mac_beat
+  ));
+
+  a_select_in_grant :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    (state == TX_SELECT) && (pick_mpcp || pick_host || pick_data) |-> grant_open);
+
+  a_read_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) read_issue |-> read_slot);
+`endif
+
+endmodule
