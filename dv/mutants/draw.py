@@ -65,12 +65,14 @@ def apply_operator(text, operator):
     code = text.split("//")[0]
     if old not in code:
         return None
-    if old == "<=" and re.match(r"\s*[\w\[\]\.:]+\s*<=", code):
-        # A non-blocking assignment, not a comparison: only a later '<=' qualifies
-        head, _, tail = code.partition("<=")
-        if "<=" not in tail:
-            return None
-        return head + "<=" + tail.replace("<=", "<", 1)
+    if old == "<=":
+        # Only a '<=' inside parentheses is a comparison, the rest are assignments
+        depth = 0
+        for index, char in enumerate(code):
+            depth += (char == "(") - (char == ")")
+            if depth > 0 and code.startswith("<=", index):
+                return code[:index] + "<" + code[index + 2:]
+        return None
     if old == "!" and ("!=" in code or not re.search(r"!\s*[\w(]", code)):
         return None
     return code.replace(old, new, 1).rstrip()
