@@ -1,0 +1,413 @@
+MPCP engine (gep_mpcp)
+======================
+
+gep_mpcp owns the local time, builds every MPCPDU the block sends, parses the
+MPCPDUs it receives and keeps the registration state of every link. The same
+RTL runs in both builds and ``CFG.variant`` selects the mode. In the OLT build
+the per-LLID state lives in the link table and the free-LLID ring, both in
+SRAM. In the ONU build the one link is held in registers and neither table
+exists.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Message ports are one-cycle pulses
+qualified by their ``valid`` field. Ports marked OLT or ONU are idle in the
+other build. Two frames on ``rx_beat`` must be separated by at least one cycle
+without ``rx_valid``, which the preamble of the next frame always provides,
+and an assertion checks it.
+
+==================  ======  =====  ==================================================
+port                dir     build  description
+==================  ======  =====  ==================================================
+clk, rst_n          in      both   core clock, active-low asynchronous reset
+core_ready          in      both   all units initialised, no transfer before it
+init_done           out     both   link table and free ring written
+cfg_req, cfg_rsp    in/out  both   configuration bus
+cnt_evt             out     both   counter events, at most one a cycle
+irq_evt             out     both   interrupt pulses
+now                 out     both   local time
+time_set            in      ONU    load of the local time from gep_ogate
+rx_beat, rx_valid   in      both   received MPCPDUs from gep_mac
+tx_beat, tx_valid,  out/in  both   MPCPDUs towards gep_dss (OLT) or gep_orpt (ONU)
+tx_ready
+lookup_req,         in/out  OLT    RS filter lookup and its answer
+lookup_rsp
+report              out     OLT    REPORT contents towards gep_dba
+reg_msg             out     OLT    registration and deregistration to gep_dba and
+                                   gep_usmon
+dba_retired         in      OLT    gep_dba has unlinked a deregistered LLID
+qctl                out     OLT    queue open and close towards gep_dsq
+dsq_flushed         in      OLT    gep_dsq has returned a closed queue's cells
+gate_req, valid,    in/out  OLT    GATE requests from gep_usched
+ready
+ltim, ltim_ack      out/in  OLT    link timing write to gep_usched and its ack
+usmon_dereg         in      OLT    deregistration after repeated misses
+onu_llid,           out     ONU    the ONU's LLID (0x7FFF when unregistered) and
+onu_registered                     registration state
+onu_grant           out     ONU    grants towards gep_ogate
+ts_evt              out     ONU    timestamp and arrival of each received MPCPDU
+grant_exec          in      ONU    grant being executed by gep_ogate
+onu_report          in      ONU    REPORT values from gep_orpt
+onu_dereg           in      ONU    drift deregistration from gep_ogate
+==================  ======  =====  ==================================================
+
+Reset
+-----
+
+A core reset clears every register to its reset value. The OLT build then
+writes every link entry to free and every ring slot to its own index, one
+LLID a cycle, and raises ``init_done`` after ``CFG.llids`` cycles. The ONU
+build raises it one cycle after reset. Until ``core_ready``,
+``gate_req_ready`` is low, received MPCPDUs are ignored and nothing is sent.
+Registrations do not survive a core reset, and every ONU must discover again.
+
+Local time
+----------
+
+``now.tq`` counts time quanta (16 ns) and ``now.phase`` counts clocks 0 to 4
+inside the TQ. ``tq`` increments in the cycle where ``phase`` wraps from 4 to
+0. A load takes effect in the cycle after it is requested, so ``now`` holds
+the loaded ``{tq, phase}`` one cycle after the request and counts on from
+there. In the OLT build software loads the time by writing TIME_SET and then
+TIME_LOAD with the phase. In the ONU build ``time_set`` from gep_ogate loads
+it, and the registers only read it.
+
+Every MPCPDU leaves gep_mpcp with the timestamp field (bytes 16 to 19) set to
+zero. gep_mac writes the timestamp and holds the frame so that its DA leaves
+at phase 0.
+
+Registers
+---------
+
+Registers sit in the unit window of ``GEP_U_MPCP`` (5). Word addresses are
+given, and the APB byte offset is four times the word address. A write to a
+read-only register or an access to an unknown address is acknowledged with
+``err`` set and has no effect. A read of a write-only
+register returns 0. A register access is acknowledged in the cycle after the
+request.
+
+======  ==============  ======  ==============  ==================================================
+word    name            access  reset           description
+======  ==============  ======  ==============  ==================================================
+0x00    CTRL            RW      0x0000_0003     bit 0: deregister on drift (OLT). bit 1: MPCP
+                                                timeout enabled (both modes)
+0x01    TIME_NOW        RO      0               ``now.tq``
+0x02    TIME_SET        RW      0               TQ value for the next load
+0x03    TIME_LOAD       WO      n/a             OLT: loads ``{TIME_SET, wdata[2:0]}``. The
+                                                phase must be 0 to 4. ONU: error
+0x04    SA_HI           RW      0               own MAC address bytes 0 and 1 (byte 0 in
+                                                bits 15:8, it leaves first)
+0x05    SA_LO           RW      0               own MAC address bytes 2 to 5 (byte 2 in bits
+                                                31:24)
+0x06    TIMEOUT         RW      3,125,000       MPCP timeout in TQ (50 ms)
+0x07    DRIFT_GUARD     RW      16              OLT: largest RTT change in TQ that is not drift
+0x08    QUARANTINE      RW      6,250,000       OLT: quarantine of a retired LLID in TQ (100 ms).
+                                                It must exceed the ONU's MPCP timeout
+0x09    SYNC_TIME       RW      32              OLT: sync time in TQ sent in REGISTER and in
+                                                the discovery GATE
+0x0A    DISC_INFO       RW      0x0020          discovery information. OLT: sent in the
+                                                discovery GATE. ONU: sent in REGISTER_REQ
+0x0B    LASER           RW      0x0000_0808     bits 7:0 laser-on, bits 15:8 laser-off, in TQ.
+                                                OLT: smallest target times in REGISTER. ONU:
+                                                the times advertised in REGISTER_REQ
+0x0C    SCAN_INTERVAL   RW      16              OLT: clocks between two timeout scanner visits,
+                                                values below 4 act as 4
+0x0D    DEREG           WO      n/a             OLT: deregisters the LLID in bits 14:0. ONU:
+                                                any write deregisters the link
+0x0E    STATUS          RO      see text        OLT: bits 9:0 free LLIDs, bits 19:16 pending
+                                                registrations. ONU: bit 0 registered, bits 2:1
+                                                state, bits 30:16 LLID
+0x0F    SEED            RW      0x0000_ACE1     ONU: backoff LFSR seed, loaded when written.
+                                                Zero is replaced by 1
+0x10    REQ_LEN         RW      8               ONU: TQ that a REGISTER_REQ needs in a
+                                                discovery window, gap and FEC stretch included
+======  ==============  ======  ==============  ==================================================
+
+ONU states reported in STATUS bits 2:1 are 0 unregistered, 1 waiting for the
+REGISTER, 2 registered and waiting to send REGISTER_ACK, 3 registered.
+
+Tables (OLT)
+------------
+
+Software reaches the tables with ``is_table`` set. A link-table access
+enters the link pipeline as the software source, so it is ordered with every
+other event on that LLID and sees their writes. It is acknowledged within 16
+cycles while the deregistration message queue has room. A burst of
+deregistrations that fills the queue delays it until their REGISTERs have
+been sent. A table write replaces the whole entry and sends no message to other
+units, so it is meant for diagnosis and test. An index at or above
+``CFG.llids``, a write to table 1 or an unknown table id is acknowledged with
+``err``.
+
+========  =========  ======  =========================================================
+table_id  name       access  entry
+========  =========  ======  =========================================================
+0         LINK       RW      link state of one LLID, layout below
+1         FREE_RING  RO      slot ``index`` of the free-LLID ring, LLID in bits 8:0
+========  =========  ======  =========================================================
+
+=========  ==========  =========================================================
+bits       field       meaning
+=========  ==========  =========================================================
+31:0       last        local time in TQ of the last accepted MPCPDU, or the start
+                       of the quarantine
+47:32      rtt         round-trip time in TQ
+95:48      mac         ONU MAC address (byte 0 in bits 95:88)
+99:96      gen         registration generation
+102:100    state       0 free, 1 pending, 2 registered, 3 retiring, 4 quarantine
+103        dba_done    retiring: ``dba_retired`` seen
+104        dsq_done    retiring: ``dsq_flushed`` seen
+=========  ==========  =========================================================
+
+After reset every entry reads 0 (free, generation 0) and the ring holds LLIDs
+0 to ``CFG.llids`` - 1 in order. The link is enabled for the RS filter in the
+pending and registered states.
+
+Counters and interrupts
+-----------------------
+
+===================  ======  =====================================================
+counter              row     event
+===================  ======  =====================================================
+CNT_MPCP_RX          LLID    MPCPDU received without error
+CNT_MPCP_TX          LLID    MPCPDU accepted by gep_mac (sof beat)
+CNT_MPCP_BAD_OPCODE  LLID    opcode this mode does not parse, or a malformed frame
+CNT_MPCP_STALE       LLID    REPORT or REGISTER_ACK from a link that is not enabled,
+                             or an MPCPDU lost to a full source FIFO
+CNT_MPCP_REG_DROP    global  REGISTER_REQ dropped, no LLID or no pending place
+CNT_MPCP_DRIFT       LLID    RTT moved by more than DRIFT_GUARD
+CNT_MPCP_TIMEOUT     LLID    MPCP timeout
+CNT_MPCP_REG         LLID    registration completed (REGISTER_ACK)
+CNT_MPCP_DEREG       LLID    deregistration, any cause
+===================  ======  =====================================================
+
+``IRQ_REGISTERED`` pulses with CNT_MPCP_REG, ``IRQ_DEREGISTERED`` with
+CNT_MPCP_DEREG, ``IRQ_DRIFT`` with CNT_MPCP_DRIFT and ``IRQ_REG_DROP`` with
+CNT_MPCP_REG_DROP. In the ONU build the rows are the global row.
+
+OLT operation
+-------------
+
+Registration
+~~~~~~~~~~~~
+
+A REGISTER_REQ must arrive with LLID 0x7FFF and flags 1. It takes the next
+LLID from the free ring and a place among the ``CFG.reg_fifo`` pending
+registrations. The link entry becomes pending with the generation
+incremented, the ONU MAC address, the measured RTT and ``last`` = now. The
+link is enabled from that write on. The registration then runs these steps
+in order:
+
+1. The REGISTER (flags 3) is queued. In the next cycle ``ltim`` carries the
+   LLID, RTT and the target laser times to gep_usched and ``qctl`` opens the
+   queue.
+2. On ``ltim_ack`` the ``reg_msg`` with ``registered`` = 1 and the generation
+   goes to gep_dba and gep_usmon.
+
+The target laser-on time is the larger of the ONU's advertised time and
+LASER bits 7:0, and likewise for laser-off. A REGISTER_ACK with flags 1 and
+the echoed port equal to its LLID moves a pending link to registered. A NACK
+deregisters it. A REGISTER_ACK to a registered link refreshes ``last`` only.
+
+Without a free LLID or pending place the REGISTER_REQ is dropped and counted,
+and the ONU retries in a later discovery window. An ONU that registers again
+before its old LLID has timed out gets a second LLID, and the old one times
+out.
+
+RTT and drift
+~~~~~~~~~~~~~
+
+Every REGISTER_REQ, REPORT and REGISTER_ACK measures the RTT as
+``d = arrival.tq - timestamp`` (modular) plus 1 when ``arrival.phase`` is 3
+or 4. This is the clock count ``5 * arrival.tq + phase - 5 * timestamp``
+rounded to the nearest TQ. A negative result reads 0 and a result above
+0xFFFF reads 0xFFFF. On a REPORT or REGISTER_ACK the measured RTT is
+compared with the stored one. A difference above DRIFT_GUARD in either
+direction is counted and raises ``IRQ_DRIFT``. With CTRL bit 0 set the link
+is deregistered, and the REPORT is not passed on. With the bit clear the
+stored RTT is kept.
+
+REPORT
+~~~~~~
+
+A REPORT from an enabled link gives one ``report`` message with its LLID,
+the link's generation, the number of queue sets and each set's total, the
+saturating 16-bit sum of its queue reports. Sets above the count read 0. A
+REPORT from a link that is not enabled, including one that meets a
+deregistration issued one cycle earlier, is dropped and counted as stale.
+
+Deregistration and retirement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pending or registered link is deregistered by the MPCP timeout, drift,
+``usmon_dereg``, a NACK or software (DEREG). The entry becomes retiring. The
+deregistration then queues the deregistering REGISTER (flags 2, DA = the
+ONU's MAC address, port = the LLID), and in the next cycle sends ``reg_msg``
+with ``registered`` = 0 and ``qctl`` closing the queue. Registration and
+deregistration messages leave in the order their events passed the link
+pipeline, so a link deregistered while its registration is still waiting
+for ``ltim_ack`` is closed after it was opened.
+
+The retiring entry records ``dba_retired`` and ``dsq_flushed`` for its LLID
+in either order. When both are in, the entry enters quarantine with
+``last`` = now. The timeout scanner returns it to the free ring once
+``now - last`` exceeds QUARANTINE. A deregistration request for a link that
+is not pending or registered, and a retirement message for a link that is not
+retiring, are ignored.
+
+Timeout scanner
+~~~~~~~~~~~~~~~
+
+The scanner visits LLIDs 0 to ``CFG.llids`` - 1 in turn, one every
+SCAN_INTERVAL clocks. A pending or registered link whose ``now - last``
+exceeds TIMEOUT is deregistered and counted (CTRL bit 1 set). A full sweep
+of 512 LLIDs at the reset interval takes 8,192 clocks (26 us).
+
+Link pipeline
+~~~~~~~~~~~~~
+
+Every event on the link table enters one read-modify-write pipeline through
+its own source FIFO. The sources are the received MPCPDUs (4 entries), the
+timeout scanner (1), ``usmon_dereg``, ``dba_retired``, ``dsq_flushed``, the
+DEREG register (4 each) and software table access (1). Drift is decided
+inside the pipeline on the event that measured it. A round-robin arbiter
+issues at most one event a cycle.
+
+=======  =====================================================================
+stage    work
+=======  =====================================================================
+S0       arbitrate and present the read address (a REGISTER_REQ takes its LLID
+         from the free ring here)
+S1       SRAM read
+S2       register the read word, forward newer writes, compute the new entry
+         and the actions
+S3       write the entry, send the report, counter, interrupt and message
+=======  =====================================================================
+
+An event reads its entry in S0 and uses it in S2. The writes made in the
+cycle of the read and in the next two cycles are not in the word it reads,
+so S2 takes the entry from the youngest of the three writes in S3 and the two
+before it that hit the same LLID. Back-to-back events on one LLID therefore
+behave as if they were processed one at a time, in issue order. A REPORT
+issued one cycle after a deregistration of its LLID sees the retiring state
+and is dropped as stale.
+
+A received MPCPDU is dropped and counted (CNT_MPCP_STALE) when its source
+FIFO is full. Events are issued only while the deregistration message queue
+(16 entries) has room for four more, so the pipeline never
+has to hold a result. A source FIFO of ``usmon_dereg``, ``dba_retired``,
+``dsq_flushed`` or DEREG must not overflow, and an assertion checks it.
+
+RS filter lookup
+~~~~~~~~~~~~~~~~
+
+A ``lookup_req`` takes the SRAM read port in the cycle it is valid, and the
+pipeline issues no event in that cycle. ``lookup_rsp`` is valid exactly
+``LOOKUP_LATENCY`` (4) cycles after the request. It reflects every link-table
+write made up to two cycles after the request. Requests may come every cycle.
+LLID 0x7FFF is always enabled, and an LLID at or above ``CFG.llids`` is not.
+
+Rules settled by the model checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules come from the model checks of the registration protocol and
+the link pipeline, and the directed tests check each of them.
+
+1. QUARANTINE must exceed the ONU's MPCP timeout. With the reset values it is
+   100 ms against 50 ms. A shorter quarantine lets an LLID reach a second ONU
+   while a first ONU that missed its deregistering REGISTER still uses it.
+2. Only MPCPDUs with the ONU's own LLID restart its MPCP timeout. A
+   discovery GATE or any other broadcast never does.
+3. Retirement needs both ``dba_retired`` and ``dsq_flushed``, in either order
+   and in any cycles, before the quarantine starts.
+4. An ONU takes a REGISTER only while it waits for one, and a deregistering
+   REGISTER only for its current port. A second REGISTER after a repeated
+   REGISTER_REQ is ignored and the OLT times that LLID out.
+5. The pipeline forwards from the three youngest writes. Two are not enough.
+
+Transmit
+~~~~~~~~
+
+Each accepted ``gate_req`` becomes one GATE with one grant. A normal GATE
+has LLID = ``gate_req.llid``, flags 0x11 (one grant, force report) and is 27
+bytes long. A discovery GATE has LLID 0x7FFF, flags 0x09 (one grant,
+discovery), SYNC_TIME and DISC_INFO after the grant, and is 31 bytes long.
+Both carry ``has_deadline`` = 1 with the request's deadline and slot. A
+REGISTER is 28 bytes, LLID 0x7FFF. Frames end after the last field, without
+padding. Their DA is 01-80-C2-00-00-01, except REGISTER's, which is the ONU's
+MAC address. GATE requests and REGISTERs share a queue of ``CFG.mpcp_fifo``
+frames and take turns when both are waiting. ``gate_req_ready`` is low while
+the queue is full. A frame's beats follow each other without gaps.
+
+ONU operation
+-------------
+
+The ONU starts unregistered with LLID 0x7FFF. A discovery GATE (LLID 0x7FFF,
+discovery flag) gives one ``onu_grant`` of kind ``WIN_DISCOVERY``. At the
+``grant_exec`` of that window the ONU draws a 16-bit LFSR value ``r`` and,
+when the window length ``len`` is at least REQ_LEN, waits
+``(r * (len - REQ_LEN + 1)) >> 16`` TQ and presents the REGISTER_REQ (flags
+1, pending grants ``CFG.onu_grants``, DISC_INFO, LASER). A window shorter than
+REQ_LEN is skipped. A REGISTER with DA equal to the ONU's own address and
+flags 3 (ack) while it waits for it sets ``onu_llid`` to the assigned port
+and ``onu_registered``. Flags 4 (nack) return it to unregistered. At the
+next normal ``grant_exec`` the REGISTER_ACK (flags 1, echoed port and sync
+time) is presented, followed by the REPORT.
+
+While registered, every GATE with the ONU's LLID gives one ``onu_grant`` per
+grant, in order, one per cycle, with its force-report bit. At every normal
+``grant_exec`` the REPORT is presented within 16 cycles. It carries
+``ONU_SETS`` queue sets, each with the ``busy`` bitmap of ``onu_report``
+and the values ``qlen[set][queue]`` of the busy queues, sampled at
+``grant_exec``.
+
+The link is deregistered by a REGISTER with flags 2 (or 1) whose DA is the
+ONU's address and whose port is its current LLID, by ``onu_dereg``, by a
+DEREG write, or by the MPCP timeout: TIMEOUT TQ without an MPCPDU whose LLID
+is the ONU's own. Broadcast MPCPDUs never restart the timeout. A
+deregistering REGISTER for another port is ignored, because it retires an
+earlier registration of the same ONU.
+
+Every received MPCPDU without error gives a ``ts_evt`` with its timestamp
+and its arrival time and phase, four cycles after its last beat.
+
+Unit tests
+----------
+
+The unit tests are in ``dv/tests/mpcp/`` and run on the testbench wrappers
+``tb_mpcp_olt`` (16 LLIDs) and ``tb_mpcp_onu``. Expected frames, RTTs and
+REPORT totals come from ``mpcp_frames.py``, which is written from the frame
+formats and not from the RTL. They pass on the simulator and on Verilator
+with assertions on and random initial state.
+
+===========================================  =========================================================
+test                                         checks
+===========================================  =========================================================
+test_local_time_and_load                     TQ and phase against a testbench counter, load, 2^32 wrap
+test_gate_builder                            GATE and discovery GATE bytes and header fields,
+                                             ``gate_req_ready`` low with the queue full, backpressure
+test_rtt_rounding_r5                         RTT rounding at every arrival phase (R5)
+test_registration_sequence_r3                LLID enabled at assignment, ltim and REGISTER before
+                                             ``reg_msg``, ``reg_msg`` after ``ltim_ack`` (R3), REPORT
+                                             totals
+test_stale_report_after_dereg                REPORT one to four cycles after a deregistration dropped
+                                             and counted, REPORT ahead of it passed
+test_back_to_back_events                     deregistration and both retirement messages in
+                                             consecutive cycles
+test_retirement_r4_and_ring_exhaustion       ring exhaustion, retirement waits for both messages and
+                                             the quarantine, LLID reuse with a new generation (R4),
+                                             deregistering REGISTER (review case 3)
+test_timeout_and_drift                       MPCP timeout, missing REGISTER_ACK, drift with and
+                                             without deregistration
+test_lookup_and_tables                       lookup latency, table and register errors, bad opcode
+test_reset_mid_traffic                       core reset during traffic, access in the first cycle
+                                             after initialisation
+test_onu_registration_and_ack                discovery, REGISTER_REQ in the window, REGISTER,
+                                             grants from a GATE, REGISTER_ACK and REPORT bytes
+test_onu_timestamps                          ``ts_evt`` of every MPCPDU, ``time_set`` across the wrap
+test_onu_deregistration_case3                deregistering REGISTER for the own port only, unicast
+                                             MPCPDUs alone restart the timeout, ``onu_dereg`` (review
+                                             case 3)
+test_onu_short_window_and_nack               short discovery window skipped, NACK
+===========================================  =========================================================

@@ -1,0 +1,498 @@
+"""Directed tests of gep_mpcp in OLT mode."""
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import mpcp_frames as mf
+from mpcp_env import CNT, Env, IRQ_DEREGISTERED, IRQ_DRIFT, IRQ_REG_DROP, IRQ_REGISTERED, val
+
+OLT_MAC = 0x0A0B0C0D0E0F
+LLIDS = 16
+SYNC_TIME = 40
+
+
+def onu_mac(index):
+    return 0x020000000100 + index
+
+
+async def setup(dut, **kwargs):
+    env = Env(dut, olt=True, **kwargs)
+    await env.start()
+    await env.write_reg("SA_HI", OLT_MAC >> 32)
+    await env.write_reg("SA_LO", OLT_MAC & 0xFFFFFFFF)
+    await env.write_reg("SYNC_TIME", SYNC_TIME)
+    return env
+
+
+async def register_onu(env, index, rtt=100, laser=(8, 8), ack=True):
+    """Run one ONU through REGISTER_REQ and REGISTER_ACK; return its LLID and generation."""
+    now = val(env.dut.now_tq)
+    timestamp = now - rtt
+    start = env.mark()
+    frame = mf.pad(mf.register_req(mf.mac_bytes(onu_mac(index)), timestamp,
+                                   laser_on=laser[0], laser_off=laser[1]))
+    await env.send_frame(frame, mf.LLID_BCAST, arrival=now, phase=0)
+    registrations = lambda: [e for _, e in env.of_kind("reg_msg", start) if e["registered"]]
+    await env.wait_for(registrations, what="reg_msg")
+    msg = registrations()[0]
+    assert msg["registered"] == 1
+    if ack:
+        llid = msg["llid"]
+        now = val(env.dut.now_tq)
+        ack_frame = mf.pad(mf.register_ack(mf.mac_bytes(onu_mac(index)), now - rtt, llid,
+                                           SYNC_TIME))
+        mark = env.mark()
+        await env.send_frame(ack_frame, llid, arrival=now)
+        await env.wait_for(lambda: env.counted("REG", llid, mark), what="registration count")
+    return msg["llid"], msg["gen"]
+
+
+async def send_report(env, llid, sets, rtt=100, phase=0, gaps=False):
+    now = val(env.dut.now_tq)
+    frame = mf.pad(mf.report(mf.mac_bytes(onu_mac(llid)), now - rtt, sets))
+    await env.send_frame(frame, llid, arrival=now, phase=phase, gaps=gaps)
+
+
+@cocotb.test()
+async def test_local_time_and_load(dut):
+    """now counts one TQ every five clocks and loads from TIME_SET and TIME_LOAD."""
+    env = await setup(dut)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    tq, phase = val(dut.now_tq), val(dut.now_phase)
+    for _ in range(23):
+        await RisingEdge(dut.clk)
+        phase += 1
+        if phase == 5:
+            phase, tq = 0, tq + 1
+        await ReadOnly()
+        assert (val(dut.now_tq), val(dut.now_phase)) == (tq, phase)
+    dut._log.info("time counts at one TQ per five clocks")
+
+    # Load just below the wrap
+    await RisingEdge(dut.clk)
+    await env.write_reg("TIME_SET", 0xFFFFFFFE)
+    dut.cfg_valid.value = 1
+    dut.cfg_is_table.value = 0
+    dut.cfg_index.value = 0x03
+    dut.cfg_write.value = 1
+    dut.cfg_wdata.value = 3
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert val(dut.cfg_ack)
+    await RisingEdge(dut.clk)
+    dut.cfg_valid.value = 0
+    await ReadOnly()
+    tq, phase = 0xFFFFFFFE, 3
+    assert (val(dut.now_tq), val(dut.now_phase)) == (tq, phase), "load did not land next cycle"
+    for _ in range(12):
+        await RisingEdge(dut.clk)
+        phase += 1
+        if phase == 5:
+            phase, tq = 0, (tq + 1) & 0xFFFFFFFF
+        await ReadOnly()
+        assert (val(dut.now_tq), val(dut.now_phase)) == (tq, phase)
+    assert tq < 2, "the check did not cross the wrap"
+    dut._log.info("load and wrap at 2^32 checked")
+
+
+@cocotb.test()
+async def test_gate_builder(dut):
+    """GATE and discovery GATE bytes, header fields and back-pressure on gate_req."""
+    env = await setup(dut)
+    await env.write_reg("DISC_INFO", 0x0020)
+    env.tx_ready_prob = 0.0
+    requests = [
+        dict(llid=3, start=0x12345678, length=300, deadline=0xFFFFFFF0, discovery=0, slot=7),
+        dict(llid=0, start=0xFFFFFFFF, length=2000, deadline=0x100, discovery=1, slot=8),
+        dict(llid=9, start=5, length=64, deadline=77, discovery=0, slot=9),
+        dict(llid=15, start=0x80000000, length=1, deadline=0x80000000, discovery=0, slot=10),
+        dict(llid=1, start=99, length=99, deadline=99, discovery=0, slot=11),
+    ]
+    accepted = 0
+    for request in requests:
+        dut.gate_valid.value = 1
+        dut.gate_llid.value = request["llid"]
+        dut.gate_start.value = request["start"]
+        dut.gate_length.value = request["length"]
+        dut.gate_deadline.value = request["deadline"]
+        dut.gate_discovery.value = request["discovery"]
+        dut.gate_slot.value = request["slot"]
+        for _ in range(20):
+            await ReadOnly()
+            ready = val(dut.gate_ready)
+            await RisingEdge(dut.clk)
+            if ready:
+                accepted += 1
+                break
+        else:
+            break
+    dut.gate_valid.value = 0
+    assert accepted == 4, f"{accepted} GATEs taken with the queue of four full"
+    dut._log.info("gate_req_ready fell with four frames queued")
+    env.tx_ready_prob = 0.6
+    await env.wait_for(lambda: len(env.frames) == 4, what="four GATEs")
+    env.tx_ready_prob = 1.0
+    dut.gate_valid.value = 1
+    request = requests[4]
+    await ReadOnly()
+    await RisingEdge(dut.clk)
+    dut.gate_valid.value = 0
+    await env.wait_for(lambda: len(env.frames) == 5, what="fifth GATE")
+
+    sa = mf.mac_bytes(OLT_MAC)
+    for (cycle, frame, hdr), request in zip(env.frames, requests):
+        expected = mf.gate(sa, request["start"], request["length"],
+                           discovery=bool(request["discovery"]), sync_time=SYNC_TIME,
+                           disc_info=0x0020)
+        assert frame == expected, f"GATE bytes {frame.hex()} != {expected.hex()}"
+        assert hdr["llid"] == (mf.LLID_BCAST if request["discovery"] else request["llid"])
+        assert hdr["mpcpdu"] == 1 and hdr["has_deadline"] == 1
+        assert hdr["deadline"] == request["deadline"] and hdr["slot"] == request["slot"]
+    assert len(env.counted("TX")) == 5
+    dut._log.info("five GATEs match the reference layout")
+
+
+@cocotb.test()
+async def test_rtt_rounding_r5(dut):
+    """R5: RTT in clocks rounded to the nearest TQ, for every arrival phase."""
+    env = await setup(dut)
+    await env.write_reg("QUARANTINE", 1)
+    await env.write_reg("SCAN_INTERVAL", 4)
+    index = 0
+    for delta in (0, 1, 1250, 12499):
+        for phase in range(5):
+            now = val(dut.now_tq)
+            timestamp = (now - delta) & 0xFFFFFFFF
+            mark = env.mark()
+            frame = mf.pad(mf.register_req(mf.mac_bytes(onu_mac(index)), timestamp))
+            await env.send_frame(frame, mf.LLID_BCAST, arrival=now, phase=phase)
+            await env.wait_for(lambda: env.of_kind("ltim", mark), what="ltim")
+            ltim = env.of_kind("ltim", mark)[0][1]
+            expected = mf.rtt_tq(now, phase, timestamp)
+            assert ltim["rtt"] == expected, \
+                f"delta {delta} phase {phase}: RTT {ltim['rtt']} expected {expected}"
+            llid = ltim["llid"]
+            await env.write_reg("DEREG", llid)
+            await env.pulse({"dba_retired_valid": 1, "dba_retired_llid": llid})
+            await env.pulse({"dsq_flushed_valid": 1, "dsq_flushed_llid": llid})
+            index += 1
+    dut._log.info("RTT rounding checked at 4 distances and 5 phases")
+
+
+@cocotb.test()
+async def test_registration_sequence_r3(dut):
+    """R3: LLID enabled at assignment, ltim and REGISTER before reg_msg, reg_msg after ltim_ack."""
+    env = await setup(dut)
+    env.ltim_delay = 40
+    await env.write_reg("LASER", (6 << 8) | 12)
+    mark = env.mark()
+    now = val(dut.now_tq)
+    frame = mf.pad(mf.register_req(mf.mac_bytes(onu_mac(1)), now - 700, pending=4,
+                                   laser_on=10, laser_off=9))
+    await env.send_frame(frame, mf.LLID_BCAST, arrival=now, phase=1)
+    await env.wait_for(lambda: env.of_kind("ltim", mark), what="ltim")
+    ltim_cycle, ltim = env.of_kind("ltim", mark)[0]
+    llid = ltim["llid"]
+    assert (ltim["rtt"], ltim["laser_on"], ltim["laser_off"]) == (700, 12, 9)
+
+    # RS filter passes the new LLID before the REGISTER_ACK
+    dut.lookup_valid.value = 1
+    dut.lookup_llid.value = llid
+    await RisingEdge(dut.clk)
+    dut.lookup_valid.value = 0
+    await env.clocks(6)
+    assert env.of_kind("lookup", ltim_cycle)[-1][1]["enabled"] == 1, "new LLID not enabled"
+
+    await env.wait_for(lambda: env.of_kind("reg_msg", mark), what="reg_msg")
+    reg_cycle, reg = env.of_kind("reg_msg", mark)[0]
+    assert reg == {"llid": llid, "gen": 1, "registered": 1}
+    assert reg_cycle >= ltim_cycle + env.ltim_delay, "reg_msg before ltim_ack"
+    qctl_cycle, qctl = env.of_kind("qctl", mark)[0]
+    assert qctl == {"llid": llid, "open": 1} and qctl_cycle < reg_cycle
+    await env.wait_for(lambda: env.frames, what="REGISTER")
+    register_cycle, frame, hdr = env.frames[0]
+    expected = mf.register(mf.mac_bytes(onu_mac(1)), mf.mac_bytes(OLT_MAC), llid, 3,
+                           SYNC_TIME, 4, 12, 9)
+    assert frame == expected, f"REGISTER {frame.hex()} != {expected.hex()}"
+    assert hdr["llid"] == mf.LLID_BCAST and hdr["has_deadline"] == 0
+    assert register_cycle < reg_cycle
+    dut._log.info("ltim at %d, REGISTER at %d, reg_msg at %d", ltim_cycle, register_cycle,
+                  reg_cycle)
+
+    # REGISTER_ACK completes, REPORT reaches the allocator
+    mark = env.mark()
+    now = val(dut.now_tq)
+    await env.send_frame(mf.pad(mf.register_ack(mf.mac_bytes(onu_mac(1)), now - 700, llid,
+                                                SYNC_TIME)), llid, arrival=now, phase=1)
+    await env.wait_for(lambda: env.counted("REG", llid, mark), what="CNT_MPCP_REG")
+    assert env.irq_cycles(IRQ_REGISTERED, mark)
+    sets = [(0b10000101, {0: 100, 2: 2000, 7: 65535}), (0, {}), (0b00000010, {1: 7})]
+    await send_report(env, llid, sets, rtt=700, gaps=True)
+    await env.wait_for(lambda: env.of_kind("report", mark), what="report")
+    report = env.of_kind("report", mark)[0][1]
+    assert report["llid"] == llid and report["gen"] == 1 and report["sets"] == 3
+    assert report["total"] == mf.report_totals(sets), report
+    dut._log.info("registration sequence and REPORT totals checked")
+
+
+async def watch_issues(env, log):
+    """Record which link-pipeline source issues in each cycle (white-box probe)."""
+    source = env.dut.u_mpcp.g_olt.u_link.u_src
+    while True:
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        if val(source.issue):
+            log.append((env.cycle, val(source.grant)))
+
+
+async def stale_case(env, offset, issues):
+    """Register a link, then deregister it with the REPORT's last beat offset cycles later.
+
+    Returns whether the REPORT passed, whether it was counted stale, and the
+    cycles from the deregistration's issue to the REPORT's issue.
+    """
+    llid, _ = await register_onu(env, 40 + offset)
+    await env.clocks(20)
+    mark = env.mark()
+    now = val(env.dut.now_tq)
+    frame = mf.pad(mf.report(mf.mac_bytes(onu_mac(llid)), now - 100, [(1, {0: 50})]))
+    words = (len(frame) + 3) // 4
+    dereg_at = words - 1 - offset
+
+    async def dereg():
+        await env.clocks(max(dereg_at, 0))
+        await env.pulse({"usmon_dereg_valid": 1, "usmon_dereg_llid": llid})
+
+    if dereg_at >= 0:
+        cocotb.start_soon(dereg())
+    await env.send_frame(frame, llid, arrival=now)
+    if dereg_at < 0:
+        await env.clocks(-dereg_at - 2)
+        await env.pulse({"usmon_dereg_valid": 1, "usmon_dereg_llid": llid})
+    await env.clocks(30)
+    passed = bool(env.of_kind("report", mark))
+    stale = bool(env.counted("STALE", llid, mark))
+    report_issue = [c for c, grant in issues if c >= mark and grant == 1 << 0]
+    dereg_issue = [c for c, grant in issues if c >= mark and grant == 1 << 2]
+    assert len(report_issue) == 1 and len(dereg_issue) == 1, (report_issue, dereg_issue)
+    await env.pulse({"dba_retired_valid": 1, "dba_retired_llid": llid})
+    await env.pulse({"dsq_flushed_valid": 1, "dsq_flushed_llid": llid})
+    return passed, stale, report_issue[0] - dereg_issue[0]
+
+
+@cocotb.test()
+async def test_stale_report_after_dereg(dut):
+    """A REPORT issued one cycle after a deregistration on its LLID is dropped and counted."""
+    env = await setup(dut)
+    await env.write_reg("SCAN_INTERVAL", 0xFFFF)
+    issues = []
+    cocotb.start_soon(watch_issues(env, issues))
+    distances = set()
+    for offset in range(-7, 3):
+        passed, stale, distance = await stale_case(env, offset, issues)
+        distances.add(distance)
+        dut._log.info("REPORT issued %+d cycles from the deregistration: passed %s stale %s",
+                      distance, passed, stale)
+        if distance > 0:
+            assert not passed and stale, f"REPORT {distance} cycles after passed"
+        else:
+            assert passed and not stale, f"REPORT {-distance} cycles ahead was dropped"
+    assert 1 in distances and -1 in distances, distances
+    dut._log.info("REPORTs from %d to %+d cycles around a deregistration checked",
+                  min(distances), max(distances))
+
+
+@cocotb.test()
+async def test_back_to_back_events(dut):
+    """Events on one LLID in consecutive cycles see each other's writes (forwarding)."""
+    env = await setup(dut)
+    await env.write_reg("SCAN_INTERVAL", 0xFFFF)
+    llid, _ = await register_onu(env, 2)
+    mark = env.mark()
+    # Deregistration and both retirement messages in consecutive cycles
+    dut.usmon_dereg_valid.value = 1
+    dut.usmon_dereg_llid.value = llid
+    await RisingEdge(dut.clk)
+    dut.usmon_dereg_valid.value = 0
+    dut.dba_retired_valid.value = 1
+    dut.dba_retired_llid.value = llid
+    await RisingEdge(dut.clk)
+    dut.dba_retired_valid.value = 0
+    dut.dsq_flushed_valid.value = 1
+    dut.dsq_flushed_llid.value = llid
+    await RisingEdge(dut.clk)
+    dut.dsq_flushed_valid.value = 0
+    await env.clocks(10)
+    data, err, _ = await env.cfg(llid, table=True, table_id=0)
+    state = (data >> 100) & 0x7
+    assert not err and state == 4, f"state {state} after back-to-back retirement, expected 4"
+    assert (data >> 103) & 0x3 == 0
+    dut._log.info("deregistration and both retirement messages in three cycles: quarantine")
+    assert len(env.counted("DEREG", llid, mark)) == 1
+
+
+@cocotb.test()
+async def test_retirement_r4_and_ring_exhaustion(dut):
+    """R4: an LLID returns to the ring only after both messages and the quarantine."""
+    env = await setup(dut, watchdog=400_000)
+    quarantine = 400
+    await env.write_reg("QUARANTINE", quarantine)
+    await env.write_reg("SCAN_INTERVAL", 4)
+    llids = []
+    for index in range(LLIDS):
+        llid, _ = await register_onu(env, index, ack=False)
+        llids.append(llid)
+    assert sorted(llids) == list(range(LLIDS)), llids
+    assert (await env.read_reg("STATUS")) & 0x3FF == 0
+
+    # Ring exhausted: the next REGISTER_REQ is dropped and counted
+    mark = env.mark()
+    now = val(dut.now_tq)
+    await env.send_frame(mf.pad(mf.register_req(mf.mac_bytes(onu_mac(99)), now)),
+                         mf.LLID_BCAST, arrival=now)
+    await env.wait_for(lambda: env.counted("REG_DROP", since=mark), what="REG_DROP")
+    assert env.irq_cycles(IRQ_REG_DROP, mark) and not env.of_kind("ltim", mark)
+    dut._log.info("REGISTER_REQ with an empty ring dropped")
+
+    victim = llids[5]
+    await env.write_reg("DEREG", victim)
+    await env.wait_for(lambda: env.of_kind("reg_msg", mark), what="deregistration")
+    assert env.of_kind("reg_msg", mark)[0][1]["registered"] == 0
+    assert env.of_kind("qctl", mark)[0][1] == {"llid": victim, "open": 0}
+    assert env.irq_cycles(IRQ_DEREGISTERED, mark)
+    await env.wait_for(lambda: len(env.frames) > LLIDS, what="deregistering REGISTER")
+    frame = env.frames[-1][1]
+    assert frame == mf.register(mf.mac_bytes(onu_mac(5)), mf.mac_bytes(OLT_MAC), victim, 2,
+                                SYNC_TIME, 0, 0, 0), frame.hex()
+    dut._log.info("deregistering REGISTER sent")
+
+    # Only one retirement message: the LLID stays out
+    await env.pulse({"dba_retired_valid": 1, "dba_retired_llid": victim})
+    await env.clocks(5 * quarantine + 500)
+    assert (await env.read_reg("STATUS")) & 0x3FF == 0, "LLID freed without dsq_flushed"
+    dut._log.info("LLID held with dba_retired alone")
+
+    await env.pulse({"dsq_flushed_valid": 1, "dsq_flushed_llid": victim})
+    start_tq = val(dut.now_tq)
+    while (await env.read_reg("STATUS")) & 0x3FF == 0:
+        assert val(dut.now_tq) - start_tq <= quarantine + 100, "quarantine never ended"
+    waited = val(dut.now_tq) - start_tq
+    assert waited > quarantine, f"LLID back on the ring after {waited} TQ"
+    dut._log.info("LLID back on the ring %d TQ after the second message", waited)
+    mark = env.mark()
+    llid, gen = await register_onu(env, 77, ack=False)
+    assert llid == victim and gen == 2
+    dut._log.info("LLID %d reused with generation %d", llid, gen)
+
+
+@cocotb.test()
+async def test_timeout_and_drift(dut):
+    """MPCP timeout, a missing REGISTER_ACK, and drift with and without deregistration."""
+    env = await setup(dut)
+    await env.write_reg("TIMEOUT", 300)
+    await env.write_reg("SCAN_INTERVAL", 4)
+    silent, _ = await register_onu(env, 1)
+    unacked, _ = await register_onu(env, 2, ack=False)
+    mark = env.mark()
+    await env.wait_for(lambda: env.counted("TIMEOUT", silent, mark)
+                       and env.counted("TIMEOUT", unacked, mark), what="timeouts")
+    assert len(env.of_kind("reg_msg", mark)) == 2
+    dut._log.info("silent and unacknowledged links timed out")
+
+    await env.write_reg("TIMEOUT", 100000)
+    await env.write_reg("DRIFT_GUARD", 10)
+    llid, _ = await register_onu(env, 3, rtt=500)
+    mark = env.mark()
+    await send_report(env, llid, [(1, {0: 10})], rtt=510)
+    await env.clocks(20)
+    assert env.of_kind("report", mark) and not env.counted("DRIFT", llid, mark)
+    await env.write_reg("CTRL", 0x2)
+    await send_report(env, llid, [(1, {0: 10})], rtt=511)
+    await env.clocks(20)
+    assert len(env.of_kind("report", mark)) == 2 and env.counted("DRIFT", llid, mark)
+    assert env.irq_cycles(IRQ_DRIFT, mark) and not env.of_kind("reg_msg", mark)
+    dut._log.info("drift counted without deregistration")
+    await env.write_reg("CTRL", 0x3)
+    await send_report(env, llid, [(1, {0: 10})], rtt=489)
+    await env.wait_for(lambda: env.of_kind("reg_msg", mark), what="drift deregistration")
+    assert env.of_kind("reg_msg", mark)[0][1]["registered"] == 0
+    assert len(env.of_kind("report", mark)) == 2
+    dut._log.info("drift deregistered the link")
+
+
+@cocotb.test()
+async def test_lookup_and_tables(dut):
+    """RS lookup at fixed latency, table access, unknown opcode and register errors."""
+    env = await setup(dut)
+    llid, _ = await register_onu(env, 4)
+    for target, enabled in ((llid, 1), ((llid + 1) % LLIDS, 0), (mf.LLID_BCAST, 1), (200, 0)):
+        mark = env.mark()
+        dut.lookup_valid.value = 1
+        dut.lookup_llid.value = target
+        await RisingEdge(dut.clk)
+        dut.lookup_valid.value = 0
+        await env.clocks(8)
+        rsp = env.of_kind("lookup", mark)
+        req = env.of_kind("lookup_req", mark)
+        assert len(rsp) == 1 and len(req) == 1 and rsp[0][0] - req[0][0] == 4, (req, rsp)
+        assert rsp[0][1]["enabled"] == enabled, (target, rsp)
+    dut._log.info("lookup answered exactly 4 cycles after each request")
+
+    data, err, waited = await env.cfg(llid, table=True, table_id=0)
+    assert not err and waited <= 16
+    assert (data >> 48) & 0xFFFFFFFFFFFF == onu_mac(4) and (data >> 100) & 7 == 2
+    entry = (0x7 << 96) | (0x123 << 32) | 0x55
+    _, err, _ = await env.cfg(9, write=True, wdata=entry, table=True, table_id=0)
+    data, err2, _ = await env.cfg(9, table=True, table_id=0)
+    assert not err and not err2 and data == entry
+    _, err, _ = await env.cfg(3, table=True, table_id=1)
+    assert not err
+    _, err, _ = await env.cfg(3, write=True, table=True, table_id=1)
+    assert err
+    _, err, _ = await env.cfg(0x3F)
+    assert err
+    _, err, _ = await env.cfg(0x01, write=True, wdata=5)
+    assert err
+    dut._log.info("table and register errors checked")
+
+    mark = env.mark()
+    now = val(dut.now_tq)
+    await env.send_frame(mf.pad(mf.gate(mf.mac_bytes(1), 0, 10)), llid, arrival=now)
+    await env.send_frame(mf.pad(mf.report(mf.mac_bytes(1), now, [(1, {0: 1})])), llid,
+                         arrival=now, err=True)
+    await env.clocks(10)
+    assert env.counted("BAD_OPCODE", llid, mark) and not env.of_kind("report", mark)
+    dut._log.info("GATE at the OLT counted as a bad opcode, errored REPORT ignored")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Core reset during a REPORT and a registration: every link is free again."""
+    env = await setup(dut)
+    llid, _ = await register_onu(env, 6)
+    now = val(dut.now_tq)
+    report = cocotb.start_soon(env.send_frame(
+        mf.pad(mf.report(mf.mac_bytes(onu_mac(6)), now - 100, [(1, {0: 9})])), llid,
+        arrival=now))
+    await env.clocks(6)
+    await env.reset()
+    report.cancel()
+    await RisingEdge(dut.clk)
+
+    # First cycle after initialisation: a register access answers at once
+    data, err, waited = await env.cfg(0x0E)
+    assert not err and waited == 1 and data & 0x3FF == LLIDS, (data, err, waited)
+    data, err, _ = await env.cfg(llid, table=True, table_id=0)
+    assert not err and data == 0, f"link entry {data:#x} survived the reset"
+    await env.write_reg("SA_HI", OLT_MAC >> 32)
+    await env.write_reg("SA_LO", OLT_MAC & 0xFFFFFFFF)
+    await env.write_reg("SYNC_TIME", SYNC_TIME)
+    mark = env.mark()
+    await send_report(env, llid, [(1, {0: 9})])
+    await env.clocks(20)
+    assert not env.of_kind("report", mark) and env.counted("STALE", llid, mark)
+    dut._log.info("REPORT after the reset counted as stale")
+    new_llid, gen = await register_onu(env, 7)
+    assert new_llid == 0 and gen == 1, (new_llid, gen)
+    dut._log.info("registration works again after the reset")
