@@ -13,7 +13,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 
 
-def run_mutant(row, seed):
+def run_mutant(row, seed, timeout):
     """Return 'killed', 'survived' or 'no-build' for one mutant."""
     work = ROOT / "build" / "mutants" / row["id"]
     if work.exists():
@@ -33,7 +33,13 @@ def run_mutant(row, seed):
            "--testcase", testcase, "--testdir", str(ROOT / testdir), "--build", str(work / "sim"),
            "--seed", str(seed), "-f", str(work / "rtl" / f"{row['build']}.f"),
            "-f", str(work / "rtl" / "macros.f"), *extra]
-    proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
+                              start_new_session=True)
+    except subprocess.TimeoutExpired as expired:
+        # A wall-clock time-out is no kill, only the testbench's cycle watchdog is
+        (work / "run.log").write_text(str(expired.stdout or ""))
+        return row, "timeout"
     (work / "run.log").write_text(proc.stdout + proc.stderr)
     if not (work / "sim" / "results.xml").exists():
         return row, "no-build"
@@ -44,6 +50,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per mutant")
     parser.add_argument("--units", default="", help="comma-separated units, default all enabled")
     args = parser.parse_args()
 
@@ -54,7 +61,7 @@ def main():
     print(f"[mutants] {len(rows)} mutants with a catching test", flush=True)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_mutant(row, args.seed), rows))
+        results = list(pool.map(lambda row: run_mutant(row, args.seed, args.timeout), rows))
 
     waived = {row["id"] for row in rows if row.get("waiver")}
     survivors = 0
