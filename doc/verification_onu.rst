@@ -1,0 +1,149 @@
+Verification of the ONU build and the end-to-end link
+=====================================================
+
+The ONU build (``gep_onu``) is tested at its ports against an OLT emulator,
+and one end-to-end test joins an OLT build and two ONU builds through a fiber
+model. Expected values come from the interface specification, the frame
+formats of 10G-EPON MPCP and the Python models in ``dv/model``. No expected
+value is read from the design.
+
+ONU testbench
+-------------
+
+The ONU tests use the shared bench of ``dv/env`` with the OLT emulator. The
+emulator sends every MPCPDU so that its timestamp is the TQ in which the DA
+reaches the receive pins. The testbench also records, every clock, the
+receive Start words, ``laser_en`` and any non-idle transmit word while the
+laser is off. It takes the ONU's local time from the clock at which each
+injected DA was seen at the pins, with phase 0 there, so a testbench offset of
+a clock cannot hide a timestamp error.
+
+Before the tests, each ONU is programmed as an OLT would program it:
+
+=================  =======  ====================================================
+register           value    reason
+=================  =======  ====================================================
+LASER              0x1010   laser-on and laser-off of 16 TQ advertised
+OGATE_LASER_ON     16       same as advertised
+OGATE_LASER_OFF    16       same as advertised
+OGATE_SYNC         32       sync time of the REGISTER and the discovery GATE
+OGATE_IDLE_RUN     8        reset value, used by the laser-off check
+OGATE_TX_LEAD      2        Start word two clocks after the sof handshake
+=================  =======  ====================================================
+
+OGATE_TX_LEAD keeps its reset value in the registration test, which shows
+the effect of that value.
+
+The checks that apply to every grant are listed below. S and L are the
+grant's start and length in TQ, and ON, SYNC and OFF are the values above.
+
+====================  =========================================================
+check                 rule
+====================  =========================================================
+laser on              ``laser_en`` rises in the clock of local time {S, 0}
+first frame           no Start word at the pins before {S + ON + SYNC, 0}
+last frame            every frame ends before {S + L - OFF, 0}
+laser off             ``laser_en`` falls at {S + L - OFF, 0}, or up to
+                      OGATE_IDLE_RUN clocks after the last word when it ends
+                      later
+light                 no non-idle word at the pins while ``laser_en`` is low
+timestamp             every upstream MPCPDU leaves with its DA at phase 0 and
+                      carries the local time of that clock, with 0 TQ error
+====================  =========================================================
+
+REPORT values are compared with a model of the eight queues. A frame of B
+bytes counts ceil((max(B, 60) + 24) x 3748 / 2^16) TQ, and each of the four
+queue sets holds the whole frames from the head whose bytes fit its
+threshold (2,000, 4,000, 6,000 and 65,535 bytes). A queue that the bitmap
+leaves out counts as 0.
+
+ONU tests
+---------
+
+Run the ONU tests with::
+
+  python3 dv/run_cocotb.py --top gep_onu --module test_onu_top --testdir dv/tests/onu \
+      -f rtl/onu.f -f rtl/macros.f --build build/verify_onu/x --seed 7
+
+===================================  ==========================================================
+test                                 what it checks
+===================================  ==========================================================
+test_discovery_and_registration      REGISTER_REQ inside the discovery window with mode 0,
+                                     LLID 0x7FFF and its fields, REGISTER, REGISTER_ACK then
+                                     REPORT in the next grant with the new LLID, STATUS
+                                     states, the grant and timestamp checks
+test_reports_and_grants              REPORT values against the queue model in every grant,
+                                     data frames byte for byte, queue order, strict priority
+                                     among head frames that fit, every frame sent once
+test_deregistering_register          a deregistering REGISTER for another port is ignored,
+                                     one for the own port is obeyed, no answer to the old
+                                     LLID, registration again with a new LLID
+test_mpcp_timeout_case3              unicast GATEs keep the link for three timeouts,
+                                     discovery GATEs alone do not, and the deregistration
+                                     interrupt comes TIMEOUT after the last unicast DA
+test_egress_delivery                 own LLID and broadcast frames reach the egress byte
+                                     for byte with TUSER = LLID, frames for other LLIDs and
+                                     mode 1 frames with the own LLID do not
+test_core_reset_mid_traffic          core reset inside a frame on both streams, quiet ports
+                                     in reset, PSLVERR without wait states in the first
+                                     clock after it, a write in the first access after
+                                     ready, null egress beat, discard of the cut ingress
+                                     frame, registration lost
+===================================  ==========================================================
+
+End-to-end test
+---------------
+
+The wrapper ``dv/tb/tb_e2e.sv`` holds one ``gep_olt`` with ``LLIDS`` = 64 and
+two ``gep_onu``, with every port brought out under the prefixes ``olt_``,
+``onu0_`` and ``onu1_``. All three share ``clk``, ``pclk`` and both resets,
+because the ONUs are loop-timed. The file list ``dv/tests/onu/e2e.f`` names
+every source once. Run the test with::
+
+  python3 dv/run_cocotb.py --top tb_e2e --module test_end_to_end --testdir dv/tests/onu \
+      -f dv/tests/onu/e2e.f --build build/verify_onu/e2e --seed 7
+
+The fiber delays the downstream words to each ONU by 5 us per km, in whole
+clocks. Upstream, every word that an ONU sends with ``laser_en`` high enters
+the burst-mode PCS model of ``dv/env`` after the same delay. The model sends
+idle where no light arrives, turns overlapping light into error characters
+and loses everything in the first 140 clocks of each burst, its lock time,
+which is 20 clocks shorter than the sync time. The ONUs sit at 0.5 and 2 km,
+which keeps the run near two minutes of wall clock.
+
+The test programs a discovery period of 4,000 TQ with 256 TQ windows, sets
+MAX_RTT_TQ to the larger fiber RTT plus 64 TQ and the allocator's lead limit
+to match, and then checks:
+
+* both ONUs discover and register with different LLIDs;
+* the RTT in each link entry of the OLT is within 1 TQ of the fiber's
+  round trip;
+* broadcast and unicast downstream frames reach the right ONUs byte for byte
+  with the right TUSER;
+* upstream frames of both ONUs reach the OLT egress byte for byte with the
+  ONU's LLID in TUSER;
+* no bursts collide after registration, no frame byte is lost in the lock
+  time, no word is sent without light, and both links stay registered.
+
+Results
+-------
+
+Results of seed 7 on the simulator:
+
+===================================  ======  ===================================================
+test                                 result  note
+===================================  ======  ===================================================
+test_discovery_and_registration      fail    frames start 7 clocks early with OGATE_TX_LEAD at
+                                             its reset value
+test_reports_and_grants              fail    every REPORT has empty bitmaps
+test_deregistering_register          pass
+test_mpcp_timeout_case3              pass
+test_egress_delivery                 pass
+test_core_reset_mid_traffic          fail    the tail of the cut ingress frame goes upstream
+test_end_to_end                      fail    registration, RTT (312 and 1,250 TQ against 312.4
+                                             and 1,250) and downstream pass, no upstream data
+                                             is granted
+===================================  ======  ===================================================
+
+Each failure is described in ``dv/tests/onu/FAILURES.md``. Verilator runs and
+other seeds were not done.

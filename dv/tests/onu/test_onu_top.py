@@ -1,0 +1,330 @@
+# ONU build top-level tests
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+from cocotbext.axi import AxiStreamFrame
+
+from env.bench import BROADCAST_LLID, EGRESS_ERROR
+from model.gep_model import frames, rs
+from onu_env import (ONU_MAC, SETS, TQ_CLOCKS, Olt, QueueModel, flush, frame_tq,
+                     grant_checks, lines_in, mpcp_timestamp_checks, register, report_values,
+                     run_onu)
+
+LLID = 0x0015
+IRQ_DEREGISTERED = 1
+
+
+def upstream_data(olt, mark=0):
+    return [(line, body) for line, _, _, kind, body in olt.upstream[mark:] if kind == "data"]
+
+
+@cocotb.test()
+async def test_discovery_and_registration(dut):
+    """REGISTER_REQ inside the discovery window, REGISTER, then REGISTER_ACK in the next grant."""
+
+    async def body(bench):
+        olt = Olt(bench)
+
+        # Keep the reset value of OGATE_TX_LEAD here, and the MAC's own latency elsewhere
+        await register(bench, olt, LLID, tx_lead=None)
+
+        # Run a few more grants for the timestamp and laser checks
+        for length in (120, 300, 90):
+            mark = len(olt.upstream)
+            start, length = await olt.gate(LLID, start_after=400, length=length)
+            await bench.clocks(TQ_CLOCKS * (start + length - olt.now()) + 200)
+            lines = lines_in(olt, start, length, mark)
+            kinds = [kind for _, _, _, kind, _ in lines]
+            bench.check(kinds == ["report"], f"grant of {length} TQ carried {kinds}, "
+                                             "expected one REPORT")
+            grant_checks(bench, olt, start, length, [item[0] for item in lines])
+        checked = mpcp_timestamp_checks(bench, olt)
+        bench.check(checked >= 5, f"only {checked} upstream MPCPDUs to check")
+        bench.say(f"{checked} upstream timestamps checked")
+
+    await run_onu(dut, body, watchdog_cycles=200000)
+
+
+@cocotb.test()
+async def test_reports_and_grants(dut):
+    """REPORT values follow the queued frames; data leaves only inside grants, by priority."""
+
+    async def body(bench):
+        olt = Olt(bench)
+        await register(bench, olt, LLID)
+        flushed = await flush(bench, olt, LLID)
+        bench.say(f"queues flushed, {len(flushed)} frames were left from start-up")
+
+        # Fill the eight queues
+        # Keep every queue well inside its 8 KiB region, so nothing is dropped
+        model = QueueModel()
+        for sequence in range(40):
+            size = bench.rng.choice([60, 64, 100, 300, 700, 1200, 1514,
+                                     bench.rng.randint(60, 1514)])
+            room = [q for q in range(8) if sum(map(len, model.queues[q])) + size <= 6000]
+            priority = bench.rng.choice(room)
+            frame = frames.data_frame(size, bench.rng, priority, sequence)
+            model.add(priority, frame)
+            await bench.send(frame, priority)
+        await bench.ingress.wait()
+        await bench.clocks(400)
+        bench.say(f"40 frames queued, model REPORT set 3 {model.report()[3]}")
+
+        # Grant windows of assorted sizes until every frame has left
+        mark = len(olt.upstream)
+        grants = 0
+        while not model.empty() and grants < 20:
+            grant_mark = len(olt.upstream)
+            expected = model.report()
+            length = bench.rng.choice([80, 200, 450, 900])
+            start, length = await olt.gate(LLID, start_after=400, length=length)
+            await bench.clocks(TQ_CLOCKS * (start + length - olt.now()) + 300)
+            grants += 1
+            lines = lines_in(olt, start, length, grant_mark)
+            grant_checks(bench, olt, start, length, [item[0] for item in lines])
+            reports = [body for _, _, _, kind, body in lines if kind == "report"]
+            if bench.check(len(reports) == 1, f"grant {grants}: {len(reports)} REPORTs"):
+                seen = report_values(reports[0])
+                bench.check(len(seen) == SETS and seen == expected,
+                            f"grant {grants}: REPORT {seen} (bytes 20 on: "
+                            f"{reports[0][20:40].hex()}), model {expected}")
+
+            # Check order, priority and bytes of every data frame
+            for line, _, frame_llid, kind, body in lines:
+                if kind != "data":
+                    continue
+                source = next((f for q in model.queues for f in q if frames.pad(f) == body),
+                              None)
+                if not bench.check(source is not None and frames.fcs_ok(line.body),
+                                   f"grant {grants}: upstream frame of {len(body)} bytes matches "
+                                   "no queued frame or has a bad FCS"):
+                    continue
+                priority, position = model.find(source)
+                bench.check(position == 0, f"grant {grants}: frame {position} of queue "
+                                           f"{priority} left before the head")
+                for higher in range(priority):
+                    head = model.queues[higher][0] if model.queues[higher] else None
+                    bench.check(head is None or frame_tq(len(head)) > frame_tq(len(source)),
+                                f"grant {grants}: queue {priority} sent while queue {higher} "
+                                f"held a head frame that fits ({len(head or b'')} bytes)")
+                bench.check(frame_llid == LLID, f"data frame with LLID {frame_llid:#x}")
+                model.remove(source)
+            bench.say(f"grant {grants} of {length} TQ: "
+                      f"{sum(1 for item in lines if item[3] == 'data')} data frames")
+        bench.check(model.empty(), f"{sum(map(len, model.queues))} frames never left the ONU")
+        checked = mpcp_timestamp_checks(bench, olt, mark)
+        bench.say(f"{grants} grants, {checked} timestamps checked")
+
+    await run_onu(dut, body, watchdog_cycles=600000)
+
+
+@cocotb.test()
+async def test_deregistering_register(dut):
+    """A deregistering REGISTER for another port is ignored, one for the own port is obeyed."""
+
+    async def body(bench):
+        olt = Olt(bench)
+        await register(bench, olt, LLID)
+        mac = frames.mac_text(ONU_MAC)
+
+        # Ignore a deregistration of another port
+        await olt.deregister(mac, LLID + 1)
+        await bench.clocks(200)
+        status = await bench.read("STATUS", unit="mpcp")
+        bench.check(status & 1 and (status >> 16) & 0x7FFF == LLID,
+                    f"STATUS {status:#x} after a deregistering REGISTER for another port")
+        mark = len(olt.upstream)
+        start, length = await olt.gate(LLID, length=120)
+        await bench.clocks(TQ_CLOCKS * (start + length - olt.now()) + 200)
+        bench.check([k for _, _, _, k, _ in olt.upstream[mark:]] == ["report"],
+                    "no REPORT after a deregistration of another port")
+
+        # Obey one for the own port
+        await olt.deregister(mac, LLID)
+        await bench.clocks(200)
+        status = await bench.read("STATUS", unit="mpcp")
+        bench.check(not status & 1 and (status >> 16) & 0x7FFF == BROADCAST_LLID,
+                    f"STATUS {status:#x} after the deregistering REGISTER, expected "
+                    "unregistered with LLID 0x7fff")
+        mark = len(olt.upstream)
+        start, length = await olt.gate(LLID, length=120)
+        await bench.clocks(TQ_CLOCKS * (start + length - olt.now()) + 200)
+        bench.check(not olt.upstream[mark:], "a deregistered ONU answered a GATE to its old LLID")
+        bench.say("deregistered by REGISTER")
+
+        # Register again with another LLID
+        await register(bench, olt, LLID + 7)
+        mpcp_timestamp_checks(bench, olt)
+
+    await run_onu(dut, body, watchdog_cycles=300000)
+
+
+@cocotb.test()
+async def test_mpcp_timeout_case3(dut):
+    """Unicast MPCPDUs alone restart the MPCP timeout; broadcast ones never do."""
+
+    async def body(bench):
+        olt = Olt(bench)
+        timeout = 3000
+        await bench.write("TIMEOUT", timeout, unit="mpcp")
+        await bench.write("IRQ_ENABLE", 1 << IRQ_DEREGISTERED)
+        await register(bench, olt, LLID)
+        await bench.write("IRQ_STATUS", 0xFFFF)
+
+        # Keep the link with unicast GATEs for three timeouts
+        first = bench.cycle
+        while bench.cycle - first < 3 * TQ_CLOCKS * timeout:
+            await olt.gate(LLID, start_after=300, length=64)
+            await bench.clocks(TQ_CLOCKS * timeout // 3)
+            bench.check(not dut.irq.value, "deregistered while unicast GATEs arrive")
+        status = await bench.read("STATUS", unit="mpcp")
+        bench.check(status & 1, f"STATUS {status:#x}: link lost under unicast GATEs")
+        bench.say("link kept for three timeouts by unicast GATEs")
+
+        # Only discovery GATEs from now on
+        await olt.gate(LLID, start_after=300, length=64)
+        last_unicast = olt.sent[-1][0]
+        expected = last_unicast + TQ_CLOCKS * timeout
+        fired = None
+        while bench.cycle < expected + 4000 and fired is None:
+            await olt.discovery_gate(start_after=200, length=100)
+            for _ in range(TQ_CLOCKS * timeout // 5 // 16):
+                if dut.irq.value == 1:
+                    fired = bench.cycle
+                    break
+                await ClockCycles(dut.clk, 16)
+        bench.check(fired is not None and expected - 40 <= fired <= expected + 80,
+                    f"timeout deregistration at clock {fired}, expected about {expected} "
+                    f"({timeout} TQ after the last unicast DA at {last_unicast})")
+        status = await bench.read("STATUS", unit="mpcp")
+        bench.check(not status & 1, f"STATUS {status:#x} after the timeout")
+        bench.say(f"timeout deregistration {None if fired is None else fired - expected} "
+                  "clocks from the model")
+
+    await run_onu(dut, body, watchdog_cycles=300000)
+
+
+@cocotb.test()
+async def test_egress_delivery(dut):
+    """Downstream frames for the own LLID and broadcast reach the egress with TUSER = LLID."""
+
+    async def body(bench):
+        olt = Olt(bench)
+        await register(bench, olt, LLID)
+        model = rs.RsReceiver(rs.ONU, onu_llid=LLID, onu_registered=True)
+        cases = [(0, LLID), (1, BROADCAST_LLID), (0, LLID + 1), (1, LLID + 1), (1, LLID)]
+        mark = len(bench.egress_beats)
+        expected = []
+        for number in range(30):
+            mode, llid = bench.rng.choice(cases)
+            frame = frames.data_frame(bench.rng.randint(60, 1514), bench.rng, llid, number)
+            if model.accepts(mode, llid):
+                expected.append((frame, llid))
+            await bench.inject(rs.preamble(mode, llid) + frames.wire_frame(frame))
+            if number % 7 == 3:
+                await olt.gate(LLID, start_after=200, length=64)
+        await bench.clocks(2000)
+        seen = bench.egress_frames(mark)
+        bench.check(len(seen) == len(expected),
+                    f"{len(seen)} egress frames, model {len(expected)}")
+        for index, ((data, user, _), (frame, llid)) in enumerate(zip(seen, expected)):
+            bench.check(data == frame, f"egress frame {index}: {len(data)} bytes differ from "
+                                       f"the {len(frame)}-byte frame sent")
+            bench.check(user & 0x7FFF == llid and not user & EGRESS_ERROR,
+                        f"egress frame {index}: TUSER {user:#x}, expected LLID {llid:#x}")
+        bench.say(f"{len(seen)} of 30 frames delivered, model {len(expected)}")
+
+    await run_onu(dut, body, watchdog_cycles=300000)
+
+
+@cocotb.test()
+async def test_core_reset_mid_traffic(dut):
+    """Core reset in mid-frame on both streams, then an access in the first cycle after it."""
+
+    async def body(bench):
+        olt = Olt(bench)
+        await register(bench, olt, LLID)
+        await flush(bench, olt, LLID)
+
+        # Start a long frame each way
+        dut.m_axis_tready.value = 1
+        ingress_cut = frames.data_frame(1500, bench.rng, 0, 900)
+        downstream_cut = frames.data_frame(1500, bench.rng, LLID, 901)
+        egress_mark = len(bench.egress_beats)
+        await bench.inject(rs.preamble(0, LLID) + frames.wire_frame(downstream_cut), wait=False)
+        send_task = cocotb.start_soon(bench.ingress.send(AxiStreamFrame(ingress_cut, tuser=0)))
+        await bench.wait_for(lambda: len(bench.egress_beats) - egress_mark > 40, 2000,
+                             "the egress to be in mid-frame")
+        bench.check(bench.ingress_handshakes and not bench.ingress_handshakes[-1][1],
+                    "ingress not in mid-frame at the reset")
+        beats_in = len(bench.egress_beats) - egress_mark
+
+        # Hold the core reset alone
+        bench.say(f"core reset with {beats_in} egress beats out")
+        dut.rst_n.value = 0
+        reset_mark = len(bench.in_reset)
+        egress_cut = len(bench.egress_beats)
+        await ClockCycles(dut.clk, 40)
+        held = bench.in_reset[reset_mark:]
+        bench.check(all(ready == "0" and valid == "0" and word == (0x07070707, 0xF)
+                        and laser == 0 for _, ready, valid, word, laser in held[2:]),
+                    "tready, tvalid, XGMII idle or laser not quiet in reset: "
+                    f"{[row for row in held[2:] if row[1:] != ('0', '0', (0x07070707, 0xF), 0)][:3]}")
+
+        # Access in the first cycle after the reset ends
+        await FallingEdge(dut.pclk)
+        dut.rst_n.value = 1
+        early = await bench.apb.access(bench.regs.address("STATUS", "mpcp"),
+                                       on_falling_edge=True)
+        bench.check(early is not None and early.error and early.waits == 0,
+                    f"access in the first cycle after the core reset: {early}, expected "
+                    "PSLVERR without wait states")
+        ident = await bench.apb.access(bench.regs.address("HOST_ID"))
+        bench.check(ident.data == 0x47450100 and not ident.error, f"HOST_ID during init {ident}")
+
+        # Access in the first cycle the core is ready
+        while True:
+            ready = await bench.apb.access(bench.regs.address("HOST_READY"))
+            if ready.data is not None and ready.data & 1:
+                break
+        first = await bench.apb.access(bench.regs.address("SA_HI", "mpcp"), write=True,
+                                       data=0x1234)
+        back = await bench.apb.access(bench.regs.address("SA_HI", "mpcp"))
+        bench.check(not first.error and back.data == 0x1234,
+                    f"first access after ready {first}, read back {back}")
+        status = await bench.read("STATUS", unit="mpcp")
+        bench.check(not status & 1, f"STATUS {status:#x}: registration survived a core reset")
+        bench.say("core ready again")
+
+        # Egress opens with a null beat and nothing of the cut frame
+        await send_task
+        await bench.clocks(200)
+        after = bench.egress_beats[egress_cut:]
+        bench.check(after and after[0].keep == 0 and after[0].last
+                    and after[0].user == EGRESS_ERROR | BROADCAST_LLID,
+                    "first egress transfer after the reset is not a null beat: "
+                    f"{[(b.keep, b.last, hex(b.user)) for b in after[:2]]}")
+        bench.check(len(after) == 1, f"{len(after) - 1} egress beats of the cut frame after "
+                                     "the null beat")
+
+        # New traffic both ways
+        fresh = frames.data_frame(300, bench.rng, 0, 902)
+        await bench.send(fresh, 0)
+        down = frames.data_frame(200, bench.rng, BROADCAST_LLID, 903)
+        mark = len(bench.egress_beats)
+        await bench.inject(rs.preamble(1, BROADCAST_LLID) + frames.wire_frame(down))
+        await bench.clocks(300)
+        seen = bench.egress_frames(mark)
+        bench.check([d for d, _, _ in seen] == [down], "broadcast frame after the reset "
+                                                        f"delivered as {len(seen)} frames")
+        await bench.ingress.wait()
+        upstream_mark = len(olt.upstream)
+        await register(bench, olt, LLID)
+        await flush(bench, olt, LLID)
+        sent = [body for _, body in upstream_data(olt, upstream_mark)]
+        bench.check(sent == [frames.pad(fresh)],
+                    f"upstream after the reset: {[len(f) for f in sent]} byte frames, expected "
+                    f"only the {len(fresh)}-byte frame sent after it (the tail of the cut frame "
+                    "and the frame it ends must be discarded)")
+
+    await run_onu(dut, body, watchdog_cycles=400000)
