@@ -63,6 +63,8 @@ def main():
     for flist in args.filelists:
         sources += read_filelist(flist)
     sources += [str(Path(s).resolve()) for s in args.src]
+    # Name every file once when several lists share the common files
+    sources = list(dict.fromkeys(sources))
     results = build / "results.xml"
     if results.exists():
         results.unlink()
