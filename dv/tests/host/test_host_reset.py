@@ -1,0 +1,189 @@
+"""Core reset and APB reset, alone, in mid-access and just before an access."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+from host_env import (HOST_ID, HOST_ID_VALUE, HOST_READY, IRQ_ENABLE, IRQ_STATUS, IRQ_W,
+                      TXQ_DATA, TXQ_SEND, HostEnv, unit_addr)
+
+
+async def wait_request(env, count):
+    while len(env.cfg.requests) < count:
+        await RisingEdge(env.dut.clk)
+
+
+@cocotb.test()
+async def test_core_reset_answers_at_once(dut):
+    env = HostEnv(dut)
+    await env.reset()
+    await env.write(IRQ_ENABLE, 0x155)
+
+    env.log("core in reset: PSLVERR without waiting for the core")
+    dut.rst_n.value = 0
+    await ClockCycles(dut.pclk, 4)
+    for addr, write in [(IRQ_ENABLE, False), (IRQ_ENABLE, True), (unit_addr(1, 0x8), False),
+                        (unit_addr(2, 0x8), True)]:
+        _, err, waits = await env.raw_access(addr, write, 0xA5)
+        assert err == 1 and waits == 0, f"{addr:#x}: err {err} after {waits} wait states"
+    rdata, err, waits = await env.raw_access(HOST_ID)
+    assert (rdata, err, waits) == (HOST_ID_VALUE, 0, 0)
+    rdata, err, _ = await env.raw_access(HOST_READY)
+    assert (rdata, err) == (0, 0)
+
+    env.log("access in the first cycle after the core reset ends")
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    _, err, waits = await env.raw_access(IRQ_ENABLE)
+    assert err == 1 and waits <= 3
+
+    env.log("core initialised but other units still busy")
+    dut.units_ready.value = 0
+    while not int(dut.init_done.value):
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.pclk, 10)
+    _, err, _ = await env.raw_access(unit_addr(1, 0))
+    assert err == 1
+    dut.units_ready.value = 1
+
+    env.log("access in the first cycle after core ready is seen")
+    while True:
+        rdata, err, _ = await env.raw_access(HOST_READY)
+        if rdata:
+            break
+    rdata, err, _ = await env.raw_access(IRQ_ENABLE)
+    assert (rdata, err) == (0, 0), "host registers are back at reset values"
+    await env.write(unit_addr(1, 0x10), 77)
+    assert await env.read(unit_addr(1, 0x10)) == 77
+
+
+@cocotb.test()
+async def test_core_reset_mid_access(dut):
+    env = HostEnv(dut)
+    await env.reset()
+    for trial in range(6):
+        delay = random.randint(0, 30)
+        env.log(f"trial {trial}: core reset {delay} clk cycles into a held unit access")
+        env.cfg.hold = True
+        before = len(env.cfg.requests)
+        task = cocotb.start_soon(env.raw_access(unit_addr(5, 0x100), True, trial))
+        await wait_request(env, before + 1)
+        await ClockCycles(dut.clk, delay)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        start = cocotb.utils.get_sim_time("ns")
+        _, err, _ = await task
+        took = cocotb.utils.get_sim_time("ns") - start
+        assert err == 1, "aborted access must end with PSLVERR"
+        assert took < 8 * 10.0, f"abort took {took} ns"
+        env.cfg.hold = False
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+        await env.wait_ready()
+        assert len(env.cfg.requests) == before + 1, "the aborted request was replayed"
+        await env.write(unit_addr(5, 0x104), trial + 100)
+        assert await env.read(unit_addr(5, 0x104)) == trial + 100
+        assert len(env.cfg.requests) == before + 3
+
+
+@cocotb.test()
+async def test_core_reset_slow_pclk(dut):
+    # The reset and the initialisation can end before the APB side sees them,
+    # so the core side must fail the stale request and never serve it
+    env = HostEnv(dut, cycles=2_000_000, pclk_ns=40_000.0)
+    await env.reset()
+    env.log("core reset in mid-access with pclk slower than the table initialisation")
+    env.cfg.hold = True
+    before = len(env.cfg.requests)
+    task = cocotb.start_soon(env.raw_access(unit_addr(1, 0x10), True, 0x99))
+    await wait_request(env, before + 1)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    env.cfg.hold = False
+    dut.rst_n.value = 1
+    _, err, _ = await task
+    assert err == 1
+    await env.wait_ready()
+    await ClockCycles(dut.pclk, 4)
+    assert len(env.cfg.requests) == before + 1, "the aborted request was replayed"
+    await env.write(unit_addr(1, 0x14), 5)
+    assert len(env.cfg.requests) == before + 2
+
+
+@cocotb.test()
+async def test_apb_reset_mid_access(dut):
+    env = HostEnv(dut)
+    await env.reset()
+    for unit, index in [(1, 1), (1, 2), (2, 3), (9, 4)]:
+        env.cfg.regs[(unit, index)] = 0x1000 + index
+    for trial in range(10):
+        delay = random.randint(0, 12)
+        release = random.choice(["during", "after"])
+        env.log(f"trial {trial}: APB reset {delay} pclk cycles into an access, "
+                f"unit answers {release} the reset")
+        env.cfg.hold = True
+        task = cocotb.start_soon(env.raw_access(unit_addr(1, 4), False))
+        await ClockCycles(dut.pclk, delay)
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 0
+        task.cancel()
+        env.idle_bus()
+
+        # Core keeps running during the APB reset
+        bits = random.getrandbits(IRQ_W) | 1
+        await RisingEdge(dut.clk)
+        dut.irq_flat.value = bits << IRQ_W
+        await RisingEdge(dut.clk)
+        dut.irq_flat.value = 0
+
+        if release == "during":
+            env.cfg.hold = False
+        await ClockCycles(dut.pclk, 3)
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 1
+
+        # Access in the first cycle after the APB reset ends
+        if release == "after":
+            task = cocotb.start_soon(env.raw_access(unit_addr(9, 16), False))
+            await ClockCycles(dut.pclk, 20)
+            env.cfg.hold = False
+            rdata, err, _ = await task
+        else:
+            rdata, err, _ = await env.raw_access(unit_addr(9, 16), False)
+        assert (rdata, err) == (0x1004, 0), f"got {rdata:#x} err {err}: stale acknowledge taken"
+        assert await env.read(IRQ_STATUS) & bits == bits, "core lost events during APB reset"
+        await env.write(IRQ_STATUS, 0x7FFF)
+        assert await env.read(unit_addr(2, 12)) == 0x1003
+        assert await env.read(unit_addr(1, 8)) == 0x1002
+
+    env.log("transmit frames leave while the APB side is in reset")
+    dut.tx_ready.value = 0
+    for frame in range(3):
+        for word in range(16):
+            await env.write(TXQ_DATA, frame << 8 | word)
+        await env.write(TXQ_SEND, (frame << 16) | 64)
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 0
+    beats = []
+    dut.tx_ready.value = 1
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+        if int(dut.tx_valid.value):
+            beats.append(int(dut.tx_data.value))
+    dut.tx_ready.value = 0
+    assert beats == [frame << 8 | word for frame in range(3) for word in range(16)]
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 1
+
+    env.log("APB reset with no access in flight, then an access in its first cycle")
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 0
+    await ClockCycles(dut.pclk, 2)
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 1
+    rdata, err, _ = await env.raw_access(HOST_ID)
+    assert (rdata, err) == (HOST_ID_VALUE, 0)
+    await env.write(IRQ_ENABLE, 0x3)
+    assert await env.read(IRQ_ENABLE) == 0x3
