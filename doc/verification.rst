@@ -1,0 +1,277 @@
+Verification of framing, downstream and resets
+==============================================
+
+The top-level tests drive ``gep_olt`` and ``gep_onu`` at their ports only. A
+Python reference model, written from the interface specification and the EFM
+Clause 65 Test Suite, gives every expected value. The model is the package
+``gep_model`` in ``dv/model``:
+
+============  ==============================================================
+module        contents
+============  ==============================================================
+``rs``        CRC-8, the transmit mode rule, the eight preamble bytes, and the
+              receive rules (SLD search, realignment, CRC-8 check, LLID
+              filter of both builds, restored preamble)
+``frames``    scapy builders for data frames and MPCPDUs, padding, FCS by
+              ``zlib.crc32``, and a classifier for captured frames
+``ipg``       the gap-stretch accumulator of the MAC page
+============  ==============================================================
+
+The shared testbench in ``dv/env`` serves both builds. It runs ``clk`` at
+3.2 ns and ``pclk`` at 10 ns, drives XGMII receive with the cocotbext-eth
+``XgmiiSource`` and samples XGMII transmit every clock with its own monitor,
+so that start cycles and idle words are exact. The AXI4-Stream ports use the
+cocotbext-axi source and sink, and a passive monitor records every egress
+beat with its TUSER. Registers are reached through the cocotbext-apb master,
+and a second, cycle-exact APB access reports PSLVERR and wait states for the
+reset tests. Register addresses are read from the offset and word columns of
+the unit pages of the interface specification, and counter ids from
+``gep_cnt_e``, so a register that the pages do not document fails the test
+that needs it.
+
+After every core reset the bench first sends one 4-byte frame on the ingress.
+The ingress cannot tell whether its first beat after a reset starts a frame,
+so it discards everything up to the first TLAST, and this frame closes that
+window. Only the reset test leaves it out, because it checks the discard of
+a frame cut by the reset.
+
+Two small emulators complete the bench. The ONU responder answers the OLT's
+discovery GATE with a REGISTER_REQ, the first GATE after a REGISTER with a
+REGISTER_ACK and a REPORT, and every later GATE with a REPORT. It takes the
+OLT's local time from the timestamp of each downstream MPCPDU, so its frames
+arrive with an RTT of zero. It sets MISS_LIMIT to 0, DISC_PERIOD_TQ to 2,000,
+DISC_LEN_TQ to 512 and MAX_RTT_TQ to 200, so that discovery windows are short
+and a link is never deregistered for a window that the responder missed.
+The first discovery window after a reset is placed at initialization with the
+full 20 km stretch, before any register can be written, so the first
+registration completes only after that window, about 70,000 clocks after
+reset. The OLT emulator drives the ONU build through
+discovery and registration with a time base of its own.
+
+Running the tests
+-----------------
+
+Run one module from the repository root, for example::
+
+   python3 dv/run_cocotb.py --top gep_olt --module test_olt_framing \
+       --testdir dv/tests/top -f rtl/olt.f -f rtl/macros.f \
+       --build build/verify_a/framing --seed 7 -G LLIDS=16
+
+Use ``-G LLIDS=16`` for the OLT, which is the top-level size of the
+requirements. The ONU build runs at its default. Every test has a cycle
+watchdog, logs its progress with the clock count, and reports every failed
+check at the end rather than stopping at the first one. Downstream captures
+are written as ``olt_downstream.pcap`` and ``onu_upstream.pcap`` in the build
+folder.
+
+The CRC-8 of every captured frame is checked twice: by the model, and by
+tshark's EPON dissector, run as ``tshark -r FILE -o eth.fcs:Always -o
+eth.check_fcs:TRUE``. The capture uses the EPON link type (259), and each
+record starts at the SLD, which is where the dissector expects it. The check
+fails when tshark or its EPON dissector is missing, when it decodes a
+different number of frames, or when it reports any CRC-8 or FCS as bad.
+
+Test plan
+---------
+
+All tests run on ``gep_olt`` unless the module name says ``onu``.
+
+================================ ================================================ =======================================
+test                             checks                                           cover points
+================================ ================================================ =======================================
+test_olt_framing.                preamble bytes 1 to 8 of every downstream frame  discovery GATE, REGISTER, normal GATE,
+test_transmit_mode_llid          against the model, mode and LLID per frame kind, unicast data and broadcast data each
+                                 FCS, CRC-8 by the model and by tshark            seen at least once
+test_olt_framing.                the eight SLD patterns below at the receive      every pattern, accepted and discarded
+test_sld_parsing                 pins: egress data and TUSER, or no egress frame  outcomes, realigned frame (case b),
+                                 and one CNT_RS_SLD_DISCARD; a control character  SFD in byte 4 (case h)
+                                 inside the preamble is discarded
+test_olt_framing.                good CRC-8 accepted, a flipped CRC-8 bit or a    CRC-8 byte corrupted, covered byte
+test_crc8_checking               flipped bit in bytes 4 to 7 discarded and        corrupted
+                                 counted in CNT_RS_CRC8_DISCARD
+test_olt_framing.                the seven OLT LLID cases below, egress and       each case
+test_llid_parsing                CNT_RS_LLID_DISCARD in the frame's row
+test_olt_downstream.             random frames of 64 to 1,518 bytes to three      every target LLID served
+test_random_frames               registered LLIDs and broadcast, each compared
+                                 byte for byte with the model (preamble, LLID,
+                                 CRC-8, payload, padding, FCS), per-LLID order,
+                                 gap at least 3 + E idle words with the FEC
+                                 stretch 32/223
+test_olt_downstream.test_latency first ingress beat to XGMII Start on an empty    worst of twelve samples reported
+                                 queue, at most 24 clocks
+test_olt_downstream.             150 minimum, 30 maximum and 20 mixed frames      back-to-back minimum and maximum
+test_line_rate                   back to back: every gap exactly 3 + E idle       frames
+                                 words, no frame lost
+test_olt_downstream.             random tvalid gaps inside cut-through frames:    at least one underrun
+test_underrun                    a cut frame matches the model up to its Error
+                                 character, CNT_MAC_TX_UNDERRUN equals the cut
+                                 frames, whole frames after the underruns
+test_olt_downstream.             broadcast queue behind a 2 Gb/s shaper with      drop at the threshold, XOFF, XON
+test_drops_xoff                  drop 24, XOFF 12 and XON 4 cells: sent plus
+                                 CNT_DSQ_DROP equals offered, kept frames in
+                                 order and exact, XOFF first, XOFF and XON
+                                 alternate, XON last
+test_olt_downstream.             frames to an LLID that never registered are      closed queue
+test_closed_queue                dropped and counted in its row
+test_olt_reset.                  core reset alone with an ingress frame and an    unit access during reset, access in the
+test_core_reset_mid_traffic      egress frame in flight: PSLVERR at once during   first cycle after it, ingress remainder,
+                                 reset and in the first cycle after it,           null beat
+                                 HOST_READY low, ``s_axis_tready`` low and the
+                                 XGMII idle while the counter table initializes,
+                                 the remainder of the cut frame discarded with
+                                 one CNT_DSQ_RESET_DISCARD, a clean frame sent
+                                 exactly, the first egress transfer a null beat,
+                                 then a good upstream frame
+test_olt_reset.                  APB reset alone in mid-access while twenty       aborted access, access in the first
+test_apb_reset_mid_access        downstream frames flow: the aborted access does  cycle after the APB reset
+                                 not complete, a write and read-back in the
+                                 first cycle after it succeed, no frame lost
+test_olt_reset.                  second review case 5: a link held by XOFF        XON at queue opening after reset
+test_xon_after_core_reset        registers again after a core reset and its
+                                 queue opens with an XON event
+test_olt_upstream.               random frames for three enabled LLIDs and        good and errored frames, every LLID
+test_upstream_delivery           broadcast reach the egress in order with TUSER
+                                 = LLID, one in five with a bad FCS never does
+                                 and is counted in CNT_MAC_RX_FCS_ERR
+test_olt_upstream.               random ``m_axis_tready`` gaps lose nothing, a    backpressure, buffer-full drop
+test_upstream_backpressure       stalled egress drops whole frames: delivered
+                                 plus CNT_USQ_DROP equals offered, delivered
+                                 frames exact and in order
+test_onu_framing.                ONU registration through the OLT emulator, then  REGISTER_REQ, REGISTER_ACK, REPORT and
+test_onu_transmit_mode_llid      every upstream frame has mode 0 and the LLID of  data each seen
+                                 its row, CRC-8 by the model and by tshark
+test_onu_framing.                the five ONU LLID cases below, and the           each case
+test_onu_llid_parsing            unregistered rule (mode 0 rejected, mode 1
+                                 accepted)
+test_onu_framing.                the eight SLD patterns on the ONU                every pattern
+test_onu_sld_parsing
+test_onu_framing.                good and corrupted CRC-8 on the ONU              both outcomes
+test_onu_crc8_checking
+================================ ================================================ =======================================
+
+The LLID filter of the OLT is opened for a test LLID by writing its link-table
+entry (gep_mpcp table 0) in the registered state, which the MPCP page allows
+for test. Downstream unicast queues open only at registration, so the
+downstream tests register their links through the ONU responder.
+
+SLD patterns
+------------
+
+The text copy of the EFM Clause 65 Test Suite (SLD parsing, procedure step 1)
+lost every 0x55 byte and the LLID fields of its pattern table. What is left
+is the outcome of each case, the position of some 0xD5 bytes, a 0x01 and a
+lone D in case g, a 0x00 in case h, and the rule of the discussion: the SLD is
+found in byte 3, or in byte 2 when one preamble byte was lost, and the frame
+is discarded otherwise. The patterns were rebuilt from that rule so that each
+case differs from a good preamble in one respect only. Bytes are given from
+byte 1, which the XGMII carries as the Start character. LL LL stands for the
+mode and LLID (mode 1, LLID 0x7FFF, which the OLT and an ONU both accept), and
+CC for a CRC-8 that is correct over the five bytes from the SLD position, so
+that only the SLD decides the outcome.
+
+=====  ===========================  ========  ====================================================
+case   bytes                        outcome   what it tests
+=====  ===========================  ========  ====================================================
+a      55 55 D5 55 55 LL LL CC      accept    the normal preamble
+b      55 D5 55 55 LL LL CC         accept    one preamble byte lost, SLD in byte 2, realigned
+c      55 55 55 55 55 LL LL CC      discard   no SLD
+d      55 55 55 55 LL LL CC         discard   a byte lost and no SLD
+e      55 55 55 D5 55 LL LL CC      discard   SLD in byte 4 only
+f      55 55 55 55 D5 LL LL CC      discard   SLD in byte 5
+g      55 01 D5 0D 55 LL LL CC      accept    bytes around the SLD are not 0x55 and must pass
+                                              unaltered
+h      55 55 D5 D5 00 LL LL CC      accept    0xD5 in byte 4 after a good SLD
+=====  ===========================  ========  ====================================================
+
+In case h the restored preamble is ``FB 55 55 D5 00 55 55 D5`` and the MAC
+takes byte 4 as the SFD, as the suite's note expects. The frame that the host
+receives therefore begins with ``00 55 55 D5``, and the test computes the FCS
+over that frame. The table is kept in ``dv/tests/cases/sld_patterns.txt``.
+
+LLID cases
+----------
+
+The suite's OLT procedure gives six cases. The seventh follows from the stated
+rule that an LLID beyond the link table is never enabled.
+
+======  =====  ==================  ========
+case    mode   LLID                outcome
+======  =====  ==================  ========
+1       0      0x7FFF              accept
+2       1      0x7FFF              accept
+3       0      enabled (3)         accept
+4       1      enabled (3)         accept
+5       0      disabled (5)        discard
+6       1      disabled (5)        discard
+7       1      0x7FFE, beyond the  discard
+               build's LLIDs
+======  =====  ==================  ========
+
+The suite's ONU procedure gives four cases. The fifth is the rule's explicit
+broadcast case.
+
+======  =====  ==================  ========
+case    mode   LLID                outcome
+======  =====  ==================  ========
+1       0      own (5)             accept
+3       0      other (9)           discard
+4       1      own (5)             discard
+5       1      other (9)           accept
+6       1      0x7FFF              accept
+======  =====  ==================  ========
+
+The case numbers follow the suite's procedure steps, where step 2 is the
+observation.
+
+Mode and LLID on transmit
+-------------------------
+
+======================  ======  =================
+OLT frame               mode    LLID
+======================  ======  =================
+discovery GATE          1       0x7FFF
+REGISTER                1       0x7FFF
+normal GATE             0       the link's LLID
+unicast data            0       the link's LLID
+broadcast data          1       0x7FFF
+======================  ======  =================
+
+The suite's OLT results (Mode and logical_link_id transmission, observable
+result d) give unicast data with mode 1. That contradicts the rule stated in
+the same test, that the OLT sets mode 0 on a unicast channel, and the suite's
+own ONU accept rule, under which an ONU discards a mode 1 frame that carries
+its own LLID. The stated rule decides, so the tests expect mode 0 for unicast
+data. Every ONU frame is expected with mode 0: REGISTER_REQ with 0x7FFF, and
+REGISTER_ACK, REPORT and data with the ONU's LLID.
+
+Results
+-------
+
+The table gives the runs on the simulator at seeds 1, 3 and 7, which agree,
+with ``-G LLIDS=16`` for the OLT. Run times are for seed 7. Each open failure
+is described, with its stimulus, in ``dv/tests/top/FAILURES.md``.
+
+=====================  ======  ======  ==========  ============================================
+module                 passed  failed  run time    failing test
+=====================  ======  ======  ==========  ============================================
+test_olt_framing       4       0       27 s
+test_olt_downstream    5       1       58 s        test_drops_xoff: two buffered frames cut by
+                                                   an Error character
+test_olt_reset         3       0       26 s
+test_olt_upstream      2       0       27 s
+test_onu_framing       3       1       11 s        test_onu_transmit_mode_llid: the frame that
+                                                   closes the ingress after reset is sent
+=====================  ======  ======  ==========  ============================================
+
+Under Verilator, from random initial state at seed 7, the four OLT modules
+give the same results. The ONU module stops at time 0 on a host assertion, so
+its four tests fail there.
+
+==========================================  =====================================
+measurement                                 result
+==========================================  =====================================
+downstream latency, first AXI beat to       18 clocks in each of 12 samples
+XGMII Start, empty queue                    (target 24)
+line rate, 200 broadcast frames back to     21,408 clocks, every gap exactly
+back with the stretch 32/223                3 + E idle words once queued
+==========================================  =====================================

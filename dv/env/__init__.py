@@ -1,0 +1,1 @@
+# Shared top-level testbench

@@ -1,0 +1,79 @@
+# Upstream timeline reference model
+
+from dataclasses import dataclass
+
+from model.mpcp import TIME_MOD, tq_add, tq_diff
+
+
+@dataclass
+class Guards:
+    laser_on: int = 8
+    sync: int = 16
+    laser_off: int = 8
+
+    @property
+    def total(self):
+        return self.laser_on + self.sync + self.laser_off
+
+
+@dataclass
+class Window:
+    llid: int
+    arrival: int        # OLT time at the receiver when the laser turns on
+    start: int          # ONU time in the GATE
+    gate_length: int    # guards included
+    granted: int        # guards excluded
+    kind: str = "normal"
+
+    @property
+    def end(self):
+        return tq_add(self.arrival, self.gate_length)
+
+    @property
+    def data_arrival(self):
+        """First TQ at which frames may arrive, after laser-on and sync."""
+        return self.arrival
+
+
+class Timeline:
+    """Window placement A = max(next_free, now + lead + RTT)."""
+
+    def __init__(self, guards=None, lead=2000, max_rtt=12500):
+        self.guards = guards or Guards()
+        self.lead = lead
+        self.max_rtt = max_rtt
+        self.next_free = 0
+        self.windows = []
+
+    def pull_up(self, now):
+        if tq_diff(self.next_free, now) < 0:
+            self.next_free = now
+
+    def place(self, llid, granted, rtt, now, kind="normal"):
+        self.pull_up(now)
+        earliest = tq_add(now, self.lead + rtt)
+        arrival = earliest if tq_diff(earliest, self.next_free) > 0 else self.next_free
+        gate_length = granted + self.guards.total
+        occupied = gate_length + (self.max_rtt if kind == "discovery" else 0)
+        window = Window(llid, arrival, (arrival - rtt) % TIME_MOD, gate_length, granted, kind)
+        self.next_free = tq_add(arrival, occupied)
+        self.windows.append(window)
+        return window
+
+
+def overlaps(first_start, first_length, second_start, second_length):
+    """Whether two modular intervals [start, start + length) share a TQ."""
+    return (tq_diff(second_start, first_start) < first_length
+            and tq_diff(first_start, second_start) < second_length)
+
+
+def find_overlaps(intervals):
+    """Pairs of overlapping (start, length, tag) intervals, in start order."""
+    ordered = sorted(intervals, key=lambda item: item[0])
+    found = []
+    for i in range(1, len(ordered)):
+        for j in range(max(0, i - 4), i):
+            a, b = ordered[j], ordered[i]
+            if overlaps(a[0], a[1], b[0], b[1]):
+                found.append((a, b))
+    return found
