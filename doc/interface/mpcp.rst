@@ -358,9 +358,14 @@ time) is presented, followed by the REPORT.
 While registered, every GATE with the ONU's LLID gives one ``onu_grant`` per
 grant, in order, one per cycle, with its force-report bit. At every normal
 ``grant_exec`` the REPORT is presented within 16 cycles. It carries
-``ONU_SETS`` queue sets, each with the ``busy`` bitmap of ``onu_report``
-and the values ``qlen[set][queue]`` of the busy queues, sampled at
-``grant_exec``.
+``ONU_SETS`` (4) queue sets with the values ``qlen[set][queue]`` of
+``onu_report`` sampled at ``grant_exec``. Every set has the bitmap 0xFF and
+a value for each of the eight queues, queue 0 first, so the REPORT is
+always 89 bytes (the reset value of ORPT_MPCP_BYTES) and each queue-set
+total at the OLT is the sum of all eight values. A queue with nothing to
+report in a set is sent as 0 rather than left out, because an OLT that keeps
+per-queue state would otherwise hold on to that queue's previous value.
+``onu_report.busy`` is not used.
 
 The link is deregistered by a REGISTER with flags 2 (or 1) whose DA is the
 ONU's address and whose port is its current LLID, by ``onu_dereg``, by a
@@ -404,7 +409,9 @@ test_lookup_and_tables                       lookup latency, table and register 
 test_reset_mid_traffic                       core reset during traffic, access in the first cycle
                                              after initialisation
 test_onu_registration_and_ack                discovery, REGISTER_REQ in the window, REGISTER,
-                                             grants from a GATE, REGISTER_ACK and REPORT bytes
+                                             grants from a GATE, REGISTER_ACK and REPORT bytes,
+                                             every queue listed whatever ``busy`` says, zero
+                                             values included
 test_onu_timestamps                          ``ts_evt`` of every MPCPDU, ``time_set`` across the wrap
 test_onu_deregistration_case3                deregistering REGISTER for the own port only, unicast
                                              MPCPDUs alone restart the timeout, ``onu_dereg`` (review

@@ -83,7 +83,15 @@ laser off      {S + L - OFF, 0}                ``laser_en`` falls, entry retired
 
 A is OGATE_DELAY plus OGATE_TX_LEAD clocks, the delay line plus the
 transmit latency of gep_mac and gep_rs. Idle is therefore sent for ON plus
-SYNC from the start, as the OLT's receiver needs to lock. ``grant_exec``
+SYNC from the start, as the OLT's receiver needs to lock.
+
+The reset value of OGATE_TX_LEAD is 2 clocks, the latency of gep_mac and
+gep_rs from the sof handshake to the Start word at ``rs_tx`` (MAC framing,
+Transmit). gep_orpt takes ``grant_exec`` into a register, so the first sof
+handshake of a grant comes at least one clock after the pulse, and the first
+Start word reaches the pins at first data or later, never before. You only
+need to change OGATE_TX_LEAD if another stage is placed between gep_orpt and
+gep_rs. A larger value makes frames start inside the sync time. ``grant_exec``
 carries length L - ON - SYNC - OFF (zero when the guards exceed L), the
 grant's kind and its force-report flag. gep_orpt sends only within that
 length, so sending stops OFF before the end of the grant. An entry leaves
@@ -129,7 +137,7 @@ offset  name             type  reset  fields
                                       GATE
 0x014   OGATE_DELAY      RW    80     bits 7:0 delay line length in clocks, writes above
                                       160 are taken as 160
-0x018   OGATE_TX_LEAD    RW    16     bits 7:0 transmit latency of gep_mac and gep_rs
+0x018   OGATE_TX_LEAD    RW    2      bits 7:0 transmit latency of gep_mac and gep_rs
                                       in clocks, from the accepted first beat to the
                                       Start word at ``rs_tx``
 0x01C   OGATE_IDLE_RUN   RW    8      bits 7:0 idle clocks at the pins before the

@@ -23,7 +23,7 @@ s_axis_*                 in   host frames, TUSER[2:0] is the priority queue
 s_axis_tready            out  the unit takes the beat
 grant_exec               in   grant released by gep_ogate
 onu_llid                 in   the ONU's LLID, put on data and host frames
-onu_report               out  REPORT values and busy bits for gep_mpcp
+onu_report               out  REPORT values for gep_mpcp, and busy bits
 mpcp_beat, mpcp_valid    in   MPCPDUs from gep_mpcp
 mpcp_ready               out
 host_beat, host_valid    in   transmit frames from gep_host
@@ -67,9 +67,14 @@ ORPT_THRESHOLD(s). With the reset value 65,535, set 3 reports the whole
 queue. Each threshold has its own boundary in each queue, 32 in all. One
 boundary engine moves one boundary by one frame per cycle as frames enter
 and leave, so the values settle a few cycles after each change and no walk
-is needed when a REPORT is built. ``onu_report.busy[q]`` is high while any
-boundary of queue q has not settled. A write to a threshold restarts that
+is needed when a REPORT is built. A write to a threshold restarts that
 set's boundaries from the queue heads.
+
+gep_mpcp puts all 32 values into every REPORT, zeros included (MPCP engine,
+ONU operation), so the REPORT bitmap does not depend on this unit.
+``onu_report.busy[q]`` is high while any boundary of queue q has not
+settled. It is a status bit only, readable in ORPT_STATUS, and neither
+delays nor masks the REPORT.
 
 Packing
 -------
@@ -101,6 +106,17 @@ On ``mac_beat`` the unit puts ``onu_llid`` on data and host frames and
 passes the header of an MPCPDU from gep_mpcp unchanged. A data frame is
 offered only once two words are fetched, and the RAM read rate then equals
 the beat rate, so a data frame never underruns.
+
+Reset
+-----
+
+``s_axis_tready`` stays low until ``core_ready``. The host may have been in
+mid-frame when the core reset, so the ingress then takes and discards every
+beat up to and including the first TLAST, whatever its TUSER, and counts one
+CNT_DSQ_RESET_DISCARD in the global row with amount 0. The OLT's downstream
+ingress counts the same event under the same id. Nothing of the discarded
+beats reaches a queue or the REPORT values, and the beat after that TLAST
+starts the first frame. The queues are empty after reset.
 
 Registers
 ---------
@@ -146,7 +162,11 @@ packing_and_priority   MPCPDU first, then host, then data; every data frame ends
                        fitting head is always sent; discovery grants carry the MPCPDU
                        alone; nothing is offered between grants
 reset_mid_traffic      reset while frames enter and leave, register answer in the
-                       first cycle after it, empty queues, traffic resumes
+                       first cycle after it, the cut frame's tail dropped and counted
+                       once, empty queues, traffic resumes
+reset_discard          after reset, beats up to the first TLAST dropped with one
+                       CNT_DSQ_RESET_DISCARD and no CNT_ORPT_DROP, a one-beat frame
+                       right behind them queued and sent
 ingress_commit_gap     ``s_axis_tready`` low for 5 to 9 cycles after each last beat
 registers              reset values, read back, busy bits settle, errors
 =====================  ==============================================================

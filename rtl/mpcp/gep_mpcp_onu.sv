@@ -245,55 +245,25 @@ module gep_mpcp_onu
     end
   end
 
+  // Lay out the REPORT
+  // Every set lists all eight queues, so the REPORT is always 89 bytes and a zero tells the
+  // OLT that the queue is empty rather than unreported.
+  localparam logic [7:0] REPORT_BITMAP = 8'((1 << ONU_QUEUES) - 1);
+  localparam logic [6:0] SET_BYTES = 7'(1 + 2 * ONU_QUEUES);
+  localparam logic [6:0] SET_START0 = 7'd21;
+  localparam logic [6:0] SET_START1 = SET_START0 + SET_BYTES;
+  localparam logic [6:0] SET_START2 = SET_START1 + SET_BYTES;
+  localparam logic [6:0] SET_START3 = SET_START2 + SET_BYTES;
+  localparam logic [6:0] REPORT_LEN = SET_START3 + SET_BYTES;
+
   // Snapshot the REPORT values
-  logic [  ONU_SETS-1:0][ONU_QUEUES-1:0][LEN_W-1:0] qlen;
-  logic [ONU_QUEUES-1:0]                            busy;
-  logic [ONU_QUEUES-1:0][           2:0]            busy_queue;
-  logic [           3:0]                            busy_count;
-  logic [           6:0]                            set_start1;
-  logic [           6:0]                            set_start2;
-  logic [           6:0]                            set_start3;
-  logic [           6:0]                            report_len;
-  logic                                             report_ready;
-  logic                                             snapshot;
+  logic [ONU_SETS-1:0][ONU_QUEUES-1:0][LEN_W-1:0] qlen;
+  logic                                           snapshot;
 
   assign snapshot = normal_exec && !(sending && (kind == TX_REPORT));
 
   always_ff @(posedge clk) begin
-    if (snapshot) begin
-      qlen <= onu_report.qlen;
-      busy <= onu_report.busy;
-    end
-  end
-
-  // List busy queues in order and place the queue sets
-  always_comb begin
-    logic [3:0] seen;
-    seen = '0;
-    busy_queue = '0;
-    for (int queue = 0; queue < ONU_QUEUES; queue++) begin
-      if (busy[queue]) begin
-        busy_queue[seen[2:0]] = 3'(queue);
-        seen = seen + 1'b1;
-      end
-    end
-    busy_count = seen;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      set_start1   <= '0;
-      set_start2   <= '0;
-      set_start3   <= '0;
-      report_len   <= '0;
-      report_ready <= 1'b0;
-    end else begin
-      report_ready <= snapshot;
-      set_start1   <= 7'd21 + 7'd1 + {2'b00, busy_count, 1'b0};
-      set_start2   <= 7'd21 + 7'd2 * (7'd1 + {2'b00, busy_count, 1'b0});
-      set_start3   <= 7'd21 + 7'd3 * (7'd1 + {2'b00, busy_count, 1'b0});
-      report_len   <= 7'd21 + 7'd4 * (7'd1 + {2'b00, busy_count, 1'b0});
-    end
+    if (snapshot) qlen <= onu_report.qlen;
   end
 
   // Pending frames
@@ -307,7 +277,7 @@ module gep_mpcp_onu
       if (pend_ack) begin
         start_frame = 1'b1;
         start_kind  = TX_ACK;
-      end else if (pend_report && !report_ready && !snapshot) begin
+      end else if (pend_report && !snapshot) begin
         start_frame = 1'b1;
         start_kind  = TX_REPORT;
       end else if (pend_req) begin
@@ -342,7 +312,7 @@ module gep_mpcp_onu
     logic [7:0] value;
     logic [6:0] offset;
     logic [1:0] set;
-    logic [2:0] slot;
+    logic [2:0] queue;
     logic [LEN_W-1:0] queue_len;
     value = 8'h00;
     if (position < 7'd6) begin
@@ -389,22 +359,22 @@ module gep_mpcp_onu
             if (position == 7'd20) begin
               value = 8'(ONU_SETS);
             end else begin
-              if (position >= set_start3) begin
+              if (position >= SET_START3) begin
                 set    = 2'd3;
-                offset = position - set_start3;
-              end else if (position >= set_start2) begin
+                offset = position - SET_START3;
+              end else if (position >= SET_START2) begin
                 set    = 2'd2;
-                offset = position - set_start2;
-              end else if (position >= set_start1) begin
+                offset = position - SET_START2;
+              end else if (position >= SET_START1) begin
                 set    = 2'd1;
-                offset = position - set_start1;
+                offset = position - SET_START1;
               end else begin
                 set    = 2'd0;
-                offset = position - 7'd21;
+                offset = position - SET_START0;
               end
-              slot      = 3'((offset - 7'd1) >> 1);
-              queue_len = qlen[set][busy_queue[slot]];
-              if (offset == '0) value = busy;
+              queue     = 3'((offset - 7'd1) >> 1);
+              queue_len = qlen[set][queue];
+              if (offset == '0) value = REPORT_BITMAP;
               else if (offset[0]) value = queue_len[15:8];
               else value = queue_len[7:0];
             end
@@ -427,7 +397,7 @@ module gep_mpcp_onu
     case (kind)
       TX_REQ:  frame_len = 7'd26;
       TX_ACK:  frame_len = 7'd25;
-      default: frame_len = report_len;
+      default: frame_len = REPORT_LEN;
     endcase
     last_beat = 5'((frame_len - 7'd1) >> 2);
     case (frame_len[1:0])
@@ -509,7 +479,7 @@ module gep_mpcp_onu
   assign unused_inputs = ^{cfgv.drift_dereg_en, cfgv.drift_guard, cfgv.quarantine,
                            cfgv.sync_time, cfgv.scan_interval, msg.sa, msg.rtt, msg.sets,
                            msg.total, msg.body[27:25], grant_exec.force_report, product[32],
-                           product[15:0]};
+                           product[15:0], onu_report.busy};
 
 `ifndef SYNTHESIS
   a_tx_stable :

@@ -111,7 +111,7 @@ module gep_ogate
       laser_off_tq   <= gep_len_t'(16);
       sync_tq        <= '0;
       delay_clocks   <= 8'd80;
-      tx_lead        <= 8'd16;
+      tx_lead        <= 8'd2;
       idle_run       <= 8'd8;
     end else begin
       cfg_rsp <= '0;

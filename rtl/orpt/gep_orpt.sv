@@ -294,11 +294,24 @@ module gep_orpt
   assign in_oversize = next_bytes > 16'(MAX_FRAME_BYTES);
   assign frame_total = (BYTES_W + 1)'(in_bytes);
 
+  // Drop the rest of a frame cut by a core reset
+  // The host may still be inside a frame when the core comes out of reset, so every beat up to
+  // and including the first TLAST is taken and thrown away, and counted once.
+  logic resync;
+  logic resync_end;
+
+  assign resync_end = resync && beat_take && s_axis_tlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) resync <= 1'b1;
+    else if (resync_end) resync <= 1'b0;
+  end
+
   // Pack beats into words
   always_comb begin
     word_emit = 1'b0;
     word_out  = '0;
-    if (beat_take && (in_frame || beat_first)) begin
+    if (beat_take && !resync && (in_frame || beat_first)) begin
       if (!half_full || beat_first) begin
         word_emit = s_axis_tlast;
         word_out  = {1'b1, beat_bytes - 3'd1, 32'd0, s_axis_tdata};
@@ -318,6 +331,7 @@ module gep_orpt
 
   logic ring_write;
   logic drop_event;
+  logic discard_event;
   logic commit_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -337,7 +351,7 @@ module gep_orpt
       drop_event <= 1'b0;
       case (in_state)
         IN_RECV: begin
-          if (beat_take) begin
+          if (beat_take && !resync) begin
             in_bytes <= next_bytes;
             if (beat_first) in_queue <= beat_queue;
             if (in_frame || beat_first) begin
@@ -392,11 +406,15 @@ module gep_orpt
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_evt <= '0;
+      discard_event <= 1'b0;
+      cnt_evt       <= '0;
     end else begin
-      cnt_evt <= '0;
+      discard_event <= resync_end;
+      cnt_evt       <= '0;
       if (drop_event) begin
         cnt_evt <= '{valid: 1'b1, id: CNT_ORPT_DROP, llid: LLID_BCAST, amount: in_bytes};
+      end else if (discard_event) begin
+        cnt_evt <= '{valid: 1'b1, id: CNT_DSQ_RESET_DISCARD, llid: LLID_BCAST, amount: '0};
       end
     end
   end
@@ -652,6 +670,12 @@ module gep_orpt
   a_wq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     wq_push |-> wq_count < (WQ_AW + 1)'(WQ_DEPTH));
+
+  a_one_counter_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(drop_event && discard_event));
+
+  a_no_write_while_resync :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) resync |-> !wq_push);
 
   a_axis_idle_before_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !core_ready |-> !s_axis_tready);

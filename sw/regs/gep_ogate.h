@@ -33,7 +33,7 @@
 
 #define GEP_OGATE_TX_LEAD              0x018u
 #define GEP_OGATE_TX_LEAD_MASK         0x000000ffu
-#define GEP_OGATE_TX_LEAD_RESET        16u
+#define GEP_OGATE_TX_LEAD_RESET        2u
 
 #define GEP_OGATE_IDLE_RUN             0x01cu
 #define GEP_OGATE_IDLE_RUN_MASK        0x000000ffu
