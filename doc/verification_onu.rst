@@ -97,11 +97,12 @@ End-to-end test
 The wrapper ``dv/tb/tb_e2e.sv`` holds one ``gep_olt`` with ``LLIDS`` = 64 and
 two ``gep_onu``, with every port brought out under the prefixes ``olt_``,
 ``onu0_`` and ``onu1_``. All three share ``clk``, ``pclk`` and both resets,
-because the ONUs are loop-timed. The file list ``dv/tests/onu/e2e.f`` names
-every source once. Run the test with::
+because the ONUs are loop-timed. The runner names every source of the two
+build lists once. Run the test with::
 
   python3 dv/run_cocotb.py --top tb_e2e --module test_end_to_end --testdir dv/tests/onu \
-      -f dv/tests/onu/e2e.f --build build/verify_onu/e2e --seed 7
+      -f rtl/olt.f -f rtl/onu.f -f rtl/macros.f --src dv/tb/tb_e2e.sv \
+      --build build/verify_onu/e2e --seed 7
 
 The fiber delays the downstream words to each ONU by 5 us per km, in whole
 clocks. Upstream, every word that an ONU sends with ``laser_en`` high enters

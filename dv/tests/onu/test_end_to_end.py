@@ -281,13 +281,14 @@ async def test_end_to_end(dut):
             for index, onu in enumerate(network.onus):
                 frame = frames.data_frame(network.rng.randint(60, 1500), network.rng,
                                           llids[index], 100 + number)
-                await onu.ingress.send(AxiStreamFrame(frame, tuser=network.rng.randrange(8)))
-                sent_up[index].append(frame)
+                priority = network.rng.randrange(8)
+                await onu.ingress.send(AxiStreamFrame(frame, tuser=priority))
+                sent_up[index].append((frame, priority))
 
         # Let polling carry the frames
         def upstream_done():
             got = [data for data, _ in network.olt.data_frames()]
-            return all(any(frame == data for data in got) for queue in sent_up for frame in queue)
+            return all(any(frame == data for data in got) for queue in sent_up for frame, _ in queue)
 
         try:
             await network.wait_for(upstream_done, 150000, "upstream frames at the OLT egress")
@@ -304,14 +305,19 @@ async def test_end_to_end(dut):
                 f"first mismatch {next(((len(d), hex(u)) for (d, u), (f, l) in zip(got, sent_down[index]) if d != f or u != l), None)}")
             network.say(f"ONU {index}: {len(got)} downstream frames")
 
-        # Check the upstream frames byte for byte and by LLID
+        # Check the upstream frames byte for byte and by LLID, in order within each priority,
+        # because strict priority may send a later frame of a higher priority first
         got = network.olt.data_frames()
         for index in range(2):
             mine = [data for data, user in got if user & 0x7FFF == llids[index]]
-            network.check(mine == sent_up[index],
+            network.check(sorted(mine) == sorted(frame for frame, _ in sent_up[index]),
                           f"OLT egress from ONU {index}: {len(mine)} frames "
                           f"({[len(f) for f in mine][:10]}), sent {len(sent_up[index])} "
-                          f"({[len(f) for f in sent_up[index]][:10]})")
+                          f"({[len(f) for f, _ in sent_up[index]][:10]})")
+            for priority in range(8):
+                queue = [frame for frame, level in sent_up[index] if level == priority]
+                network.check([data for data in mine if data in queue] == queue,
+                              f"OLT egress from ONU {index}: priority {priority} out of order")
         stray = [hex(user) for _, user in got if user & 0x7FFF not in llids]
         network.check(not stray, f"OLT egress frames with unknown TUSER {stray}")
         network.say(f"OLT egress: {len(got)} upstream frames")
