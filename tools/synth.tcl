@@ -1,13 +1,18 @@
-# Synthesis of one build at the slow corner: gatesyn tools/synth.tcl VARIANT LLIDS OUTDIR
+# Slow-corner synthesis of a build or of one unit
 
-lassign $argv variant llids outdir
+lassign $argv top llids outdir threads
 if {[info exists ::env(FLOW_HOME)]} {
   set flow $::env(FLOW_HOME)
 } else {
   set flow /opt/orfs/flow
 }
 set lib_dir $flow/platforms/asap7/lib/NLDM
-set top gep_$variant
+set unit [string range $top 4 end]
+set build [expr {$unit in {olt onu}}]
+if {$threads ne ""} {
+  set_thread_count $threads
+}
+puts "\[synth\] $top in $outdir"
 
 # Expand a file list, nested lists relative to their own folder
 proc read_filelist {path} {
@@ -27,6 +32,20 @@ proc read_filelist {path} {
   return $files
 }
 
+# Read the build that holds the unit, with default parameters for a unit
+if {$build} {
+  set params [list -G LLIDS=$llids]
+  set sdc syn/constraints.sdc
+  set sources [read_filelist rtl/$unit.f]
+} else {
+  set params {}
+  set sdc syn/unit.sdc
+  set sources [read_filelist rtl/olt.f]
+  if {"rtl/$unit/$top.sv" ni $sources} {
+    set sources [read_filelist rtl/onu.f]
+  }
+}
+
 # Read the slow-corner cells, macros last
 set cell_libs {}
 foreach group {AO INVBUF OA SEQ SIMPLE} {
@@ -39,19 +58,93 @@ foreach macro {fakeram7_256x32 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_12
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs {*}$macro_libs
 
 # Read the design with the macros as black boxes
-read_slang -top $top -D GEP_MACROS=1 -D SYNTHESIS=1 -G LLIDS=$llids [read_filelist rtl/$variant.f]
+read_slang -top $top -D GEP_MACROS=1 -D SYNTHESIS=1 {*}$params $sources
 link_design $top
-read_sdc syn/constraints.sdc
+read_sdc $sdc
 
+puts "\[synth\] synthesizing $top with [llength $sources] files and $sdc"
 synthesize -effort medium -goal balanced
 
-# Report timing and area
-set report [open $outdir/report.txt w]
-puts $report "build $variant llids $llids"
-close $report
-report_wns -max
-report_wns -min
-report_design_area
-report_cell_usage
-report_memories
+# Sum cell area apart from the macros
+set cell_area 0.0
+set macro_area 0.0
+set cell_count 0
+set macro_count 0
+set macro_pins {}
+foreach cell [get_cells *] {
+  if {[get_property $cell is_macro]} {
+    set macro_area [expr {$macro_area + [get_property $cell area]}]
+    incr macro_count
+    lappend macro_pins {*}[get_pins -of_objects $cell]
+  } else {
+    set cell_area [expr {$cell_area + [get_property $cell area]}]
+    incr cell_count
+  }
+}
+set register_count [llength [all_registers -cells]]
+
+# Keep the readable reports beside the summary
+puts "\[synth\] writing reports"
+report_results > $outdir/results.txt
+report_estimate -path_count 4 > $outdir/estimate.txt
+report_checks -path_count 1 > $outdir/worst_path.txt
+report_checks -path_count 1000 -format end > $outdir/endpoints.txt
+report_cell_usage > $outdir/cells.txt
+report_memories > $outdir/memories.txt
 write_verilog $outdir/$top.v
+
+# Time the paths between registers and macros apart from the port budgets
+set starts [concat [all_registers -clock_pins] $macro_pins]
+set ends [concat [all_registers -data_pins] $macro_pins]
+report_checks -from $starts -to $ends -path_count 200 -format end > $outdir/internal.txt
+
+# Find the worst path in the layout estimate and the ideal-clock reports
+proc worst_path {files internal} {
+  set worst {1e30 none none}
+  foreach path $files {
+    set handle [open $path]
+    set text [read $handle]
+    close $handle
+    set paths {}
+    foreach {- from to slack} [regexp -all -inline {Path from (\S+) to (\S+): [^\n]*slack (-?[0-9.]+)} $text] {
+      lappend paths $slack $from $to
+    }
+    foreach {- to slack from} [regexp -all -inline {Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $text] {
+      lappend paths $slack $from $to
+    }
+    foreach {slack from to} $paths {
+      set port [expr {[string first / $from] < 0 || [string first / $to] < 0}]
+      if {$slack < [lindex $worst 0] && !($internal && $port)} {
+        set worst [list $slack $from $to]
+      }
+    }
+  }
+  if {[lindex $worst 0] < 1e29} {
+    lset worst 0 [format %.1f [lindex $worst 0]]
+  } else {
+    lset worst 0 untimed
+  }
+  return $worst
+}
+lassign [worst_path [list $outdir/estimate.txt $outdir/endpoints.txt] 0] setup path_from path_to
+lassign [worst_path [list $outdir/estimate.txt $outdir/internal.txt] 1] internal internal_from internal_to
+
+# Write one figure a line for scripts
+set report [open $outdir/report.txt w]
+puts $report "top $top"
+puts $report "llids [expr {$build ? $llids : {default}}]"
+puts $report "setup_wns_ps $setup"
+puts $report "setup_tns_ps [format %.1f [total_negative_slack -max]]"
+puts $report "worst_from $path_from"
+puts $report "worst_to $path_to"
+puts $report "internal_wns_ps $internal"
+puts $report "internal_from $internal_from"
+puts $report "internal_to $internal_to"
+puts $report "hold_wns_ps untimed"
+puts $report "cell_area_um2 [format %.2f $cell_area]"
+puts $report "macro_area_um2 [format %.2f $macro_area]"
+puts $report "cells $cell_count"
+puts $report "registers $register_count"
+puts $report "macros $macro_count"
+close $report
+puts "\[synth\] setup $setup ps, cells [format %.2f $cell_area] um2, $macro_count macros"

@@ -15,10 +15,19 @@ elab-%:
 	cd rtl && gatesyn lint --top gep_$* --rules chip --no-latches \
 	  $(subst rtl/,,$(MACRO_MODELS)) -D SYNTHESIS -f $*.f
 
-# Synthesis of one build at the slow corner
+# Synthesis at the slow corner of a build, or of one unit with UNIT=mac
+ifdef UNIT
+SYNTH_TOP  := gep_$(UNIT)
+SYNTH_NAME := $(UNIT)
+else
+SYNTH_TOP  := gep_$(VARIANT)
+SYNTH_NAME := $(VARIANT)-$(LLIDS)
+endif
+
 synth:
-	@mkdir -p $(BUILD)/synth/$(VARIANT)-$(LLIDS)
-	gatesyn tools/synth.tcl $(VARIANT) $(LLIDS) $(BUILD)/synth/$(VARIANT)-$(LLIDS)
+	@mkdir -p $(BUILD)/synth/$(SYNTH_NAME)
+	gatesyn tools/synth.tcl $(SYNTH_TOP) $(LLIDS) $(BUILD)/synth/$(SYNTH_NAME) $(JOBS)
+	@cat $(BUILD)/synth/$(SYNTH_NAME)/report.txt
 
 # Layout through the stock flow with the router
 pnr: synth
