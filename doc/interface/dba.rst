@@ -1,0 +1,246 @@
+Allocator (gep_dba)
+===================
+
+The allocator walks a polling list of registered LLIDs and grants each link one
+upstream window per visit. The list is a circular linked list held in the
+service table, so a link joins and leaves it without a search. A visit reads the
+link's service, report and allowance entries, refills its tokens for the time
+since its last visit, sizes the grant and writes the service entry back. One
+visit engine serves all links, and it also applies the window-closed,
+registration and deregistration messages to the service table, so that table has
+exactly one writer.
+
+Grants
+------
+
+A visit to a link whose window is still outstanding passes it by. Every other
+visit grants a window. The granted length is the data part plus the REPORT
+allowance (``REPORT_TQ``), which is never charged against the report or the
+tokens, so a link with nothing reported still reports once per cycle.
+
+The data part is computed as follows, all in TQ.
+
+#. The elapsed time is ``now - last visit``, clamped to 65,535 TQ (and treated
+   as 65,535 when the modular difference is negative).
+#. Guaranteed tokens grow by ``committed rate x elapsed`` and saturate at the
+   guaranteed bucket. Peak tokens grow by ``peak rate x elapsed`` and saturate
+   at the peak bucket. Rates are fractions of the line rate in 0.16 fixed point
+   and tokens are kept in 16.16 fixed point.
+#. The allowance is ``min(maximum grant, G + min(P, excess))``, where G and P
+   are the whole TQ of guaranteed and peak tokens and excess is what is left of
+   the current cycle's excess budget.
+#. The data part is the largest reported queue-set total that does not exceed
+   the allowance. A report whose generation differs from the service entry's
+   counts as empty.
+#. When no total fits but some total is non-zero, and the allowance is at least
+   ``MAX_FRAME_TQ``, the data part is the allowance itself. Without this rule a
+   link whose smallest queue set exceeds its allowance would get only its REPORT
+   slot forever.
+#. The data part is charged to the guaranteed tokens first. Any remainder is
+   charged to both the peak tokens and the excess budget.
+
+The excess budget is reloaded with ``EXCESS_TQ`` every ``CYCLE_TQ``. No data
+part ever exceeds the largest reported total or the allowance, and this is
+asserted in the RTL and proved by the formal harness.
+
+Pacing
+------
+
+The engine starts no visit and no discovery grant while ``timeline_end``, the
+end of the last placed window, is more than ``AHEAD_LIMIT_TQ`` ahead of local
+time. The reset value is the lead (185 TQ) plus the largest RTT (12,500 TQ)
+plus one maximum window (614 TQ with the reset guard bands). A granting visit
+sets the link's outstanding flag, and the window-closed message from gep_usmon
+with the same generation clears it. A message with an older generation is
+ignored.
+
+A discovery grant (kind ``WIN_DISCOVERY``, LLID 0x7FFF, generation 0, length
+``DISC_LEN_TQ``) is issued at the first visit boundary after ``DISC_PERIOD_TQ``
+has elapsed since the previous one. While discovery is disabled the period
+timer is held at the current time, so the first discovery window follows the
+enable at once.
+
+Registration and retirement
+---------------------------
+
+A registration message links the LLID behind the link visited last, clears its
+tokens and outstanding flag, stamps its last visit with the local time and
+stores the generation. A deregistration message marks the link as leaving.
+When its turn comes and its outstanding window has closed, the link is unlinked
+and ``retired`` pulses for one cycle with its LLID. A deregistration for an LLID
+that is not in the list is retired at once.
+
+Messages are queued in four-entry FIFOs and applied between visits. The
+window-closed message has priority over registration messages, and both have
+priority over visits. A REPORT is written into the report table as it arrives,
+through the allocator's own write port. When a REPORT and a visit meet on one
+LLID in the same cycle, the visit reads the previous report.
+
+Timing
+------
+
+A granting visit takes 14 cycles plus the time ``grant_ready`` is held low. A
+visit that passes a link by takes 4 cycles, so a full walk of 512 links with
+every window outstanding takes about 6.6 us. A message takes 4 cycles, and a
+registration into a non-empty list or an unlink takes 3 more. You must keep
+registration and window-closed messages at least 8 cycles apart on average.
+Each FIFO absorbs a burst of four, and an overflow is asserted.
+
+Registers
+---------
+
+Register offsets are byte offsets in the unit's window (word index times 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - 0x00
+     - CTRL
+     - 0 POLL_EN, 1 DISC_EN
+     - 0x3
+     - Polling and discovery enables
+   * - 0x04
+     - DISC_PERIOD_TQ
+     - 31:0
+     - 62,500
+     - Discovery period (1 ms)
+   * - 0x08
+     - DISC_LEN_TQ
+     - 15:0
+     - 1,024
+     - Discovery window length as the ONU sees it
+   * - 0x0C
+     - REPORT_TQ
+     - 15:0
+     - 5
+     - REPORT allowance added to every grant
+   * - 0x10
+     - MAX_FRAME_TQ
+     - 15:0
+     - 88
+     - Maximum frame, 1,538 bytes with the FEC stretch
+   * - 0x14
+     - AHEAD_LIMIT_TQ
+     - 31:0
+     - 13,299
+     - Largest lead of ``timeline_end`` over local time
+   * - 0x18
+     - CYCLE_TQ
+     - 31:0
+     - 15,625
+     - Excess budget period (250 us)
+   * - 0x1C
+     - EXCESS_TQ
+     - 31:0
+     - 15,625
+     - Excess budget per period
+   * - 0x20
+     - STATUS
+     - 9:0 list length, 31 init done
+     - read only
+     - Polling list state
+
+Tables
+------
+
+Tables are reached with ``is_table=1``. A table access is acknowledged within
+16 cycles. Writes to read-only tables and unknown table ids are acknowledged
+with ``err=1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table id
+     - Name
+     - Access
+     - Entry bits
+     - Reset
+   * - 0
+     - Allowance
+     - read and write
+     - 15:0 committed rate, 31:16 peak rate, 47:32 guaranteed bucket (TQ),
+       63:48 peak bucket (TQ), 79:64 maximum grant (TQ)
+     - 0x0400, 0x0C00, 2,048, 2,048, 512
+   * - 1
+     - Service
+     - read only
+     - 31:0 guaranteed tokens, 63:32 peak tokens (16.16 TQ), 95:64 last visit,
+       96 outstanding, 100:97 generation, 109:101 next LLID, 110 linked,
+       111 leaving
+     - 0
+   * - 2
+     - Report
+     - read only
+     - 15:0, 31:16, 47:32, 63:48 queue-set totals 0 to 3 (TQ), 66:64 sets,
+       70:67 generation
+     - 0
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``report``
+     - in
+     - One-cycle REPORT contents from gep_mpcp, written into the report table
+   * - ``reg_msg``
+     - in
+     - One-cycle registration (``registered=1``) or deregistration message
+   * - ``wclose``
+     - in
+     - One-cycle window-closed message from gep_usmon
+   * - ``retired``
+     - out
+     - One-cycle pulse when a deregistered LLID has left the polling list
+   * - ``grant``, ``grant_valid``, ``grant_ready``
+     - out, out, in
+     - Grant to gep_usched. The grant is held stable until accepted.
+   * - ``timeline_end``
+     - in
+     - End of the last placed window, OLT time at the receiver
+
+Verification
+------------
+
+The unit tests run the allocator with 512 LLIDs against an independent Python
+model of the rules above. Local time is held still during each pass, so every
+visit sees a known time and every grant is compared exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_dba.test_grant_limits``
+     - 512 links over four passes with random reports, allowances and stale
+       generations: every grant equals the model's, stays within the report
+       and the allowance, and no link gets a second window before its
+       window-closed message
+   * - ``test_dba.test_case2_backlog_gets_allowance``
+     - Second review case 2, against a hand computation of the tokens
+   * - ``test_dba.test_discovery_period``
+     - Discovery grants at the programmed period
+   * - ``test_dba.test_r2_run_ahead_and_one_window``
+     - Design review R2: no visit or discovery while ``timeline_end`` is past
+       the limit, and one window per link
+   * - ``test_dba.test_stale_generation``
+     - Reports of another generation count as empty
+   * - ``test_dba.test_retire``
+     - Retirement waits for the outstanding window and leaves the list whole
+   * - ``test_dba.test_reset_values``, ``test_dba.test_reset_mid_traffic``
+     - Reset values, and a reset during visits
+
+The grant limits are also proved on the grant sizing pipeline
+(``formal/dba/grant.sby``, by induction and by a bounded run of 12 cycles): the
+data part never exceeds the allowance or the largest reported total, its
+charge adds up, and a backlog that fits nowhere gets the allowance. The same
+properties are concurrent assertions in the RTL.

@@ -1,0 +1,168 @@
+Burst monitor (gep_usmon)
+=========================
+
+The burst monitor follows the window ring from its head and compares the first
+frame of each burst (``burst_evt`` with ``burst_first=1``) with the current
+window. A window's end is its ring arrival plus its length, and a window stays
+current until its end plus ``TOL_TQ``. A burst whose LLID is not the current
+window's but is the next window's is judged against the next window. Frames
+other than the first of a burst are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Outcome
+   * - Same LLID, ``|arrival - window arrival| <= TOL_TQ``
+     - Good, clears the link's miss count
+   * - Same LLID, before ``window arrival - TOL_TQ``
+     - Early, counts ``CNT_USMON_EARLY``
+   * - Same LLID, after ``window arrival + TOL_TQ``
+     - Late, counts ``CNT_USMON_LATE``
+   * - Another LLID, or no window in the ring
+     - Foreign, counts ``CNT_USMON_FOREIGN`` against the burst's LLID
+   * - LLID 0x7FFF in a discovery window
+     - Accepted, any number of bursts
+   * - Second first frame for one normal window
+     - Ignored
+
+Times are compared in whole TQ of the burst's arrival, modulo 2^32. An early,
+late or good burst marks the window as served.
+
+Window close
+------------
+
+A window closes at its end plus the larger of ``CLOSE_MARGIN_TQ`` and
+``TOL_TQ``, which leaves time for its REPORT to reach the allocator's report
+table. On close the monitor sends
+``wclose`` with the window's LLID and generation (normal windows only) and
+frees the slot by moving ``ring_head``. A normal window that closes unserved is
+missing. It counts ``CNT_USMON_MISSING`` and increments the link's miss count.
+When the count reaches ``MISS_LIMIT``, ``dereg`` pulses with the LLID for
+gep_mpcp, ``IRQ_BURST_MISS`` pulses and the count restarts from zero. A limit of
+zero disables deregistration.
+
+If a window must move to the closing stage while the previous one is still in
+its margin, the previous one closes at once. You should keep
+``CLOSE_MARGIN_TQ`` below the shortest window plus its guard bands.
+
+Generations and withdrawn windows
+---------------------------------
+
+The miss table holds, for every LLID, the registered flag, the generation and
+the miss count. A registration message writes the new generation and clears
+the count, a deregistration message clears the registered flag. Early, late,
+good and missing outcomes count only when the link is registered with the
+window's generation. Foreign bursts are always counted.
+
+``gate_late`` from gep_dss withdraws the window in its slot. A withdrawn window
+accepts no burst, so a burst in it is foreign, and it closes without counting.
+Its ``wclose`` is still sent so the allocator can grant the link again.
+
+Outcomes that touch the miss table pass through a four-entry queue to one
+read-modify-write engine, which takes 4 cycles per outcome. Counter events are
+merged through a four-entry FIFO.
+
+After reset the monitor initializes its tables for 256 cycles or one cycle per
+LLID, whichever is longer.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - 0x00
+     - TOL_TQ
+     - 15:0
+     - 8
+     - Arrival tolerance
+   * - 0x04
+     - CLOSE_MARGIN_TQ
+     - 15:0
+     - 16
+     - Delay from window end to close
+   * - 0x08
+     - MISS_LIMIT
+     - 7:0
+     - 8
+     - Consecutive misses that deregister a link
+   * - 0x0C
+     - STATUS
+     - 7:0 head, 31 init done
+     - read only
+     - Ring head
+
+Tables
+------
+
+A table access is acknowledged within 12 cycles. The table is read only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table id
+     - Name
+     - Entry bits
+     - Reset
+   * - 0
+     - Miss
+     - 7:0 miss count, 11:8 generation, 12 registered
+     - 0
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``ring_rd_en``, ``ring_rd_slot``, ``ring_rd_data``
+     - out, out, in
+     - Window ring read, data two cycles after the request
+   * - ``ring_tail``, ``ring_head``
+     - in, out
+     - Next slot written, oldest slot in use
+   * - ``wclose``
+     - out
+     - One-cycle window-closed message to gep_dba
+   * - ``dereg``
+     - out
+     - One-cycle deregistration request to gep_mpcp
+   * - ``gate_late``
+     - in
+     - One-cycle withdrawal of a window slot
+
+Verification
+------------
+
+The unit tests drive a window ring model with the two-cycle read latency and
+compare every counter event, window-closed message and deregistration with an
+independent Python model. The LLID count is 512.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_usmon.test_outcomes``
+     - Good, early, late, foreign and missing bursts, and the close time
+   * - ``test_usmon.test_discovery_windows``
+     - Any number of bursts from 0x7FFF in a discovery window
+   * - ``test_usmon.test_deregister_at_limit``
+     - Deregistration and ``IRQ_BURST_MISS`` at the limit
+   * - ``test_usmon.test_generation_filter``
+     - Windows of another generation are not counted
+   * - ``test_usmon.test_withdrawn_windows``
+     - Windows withdrawn by ``gate_late`` before and after they are fetched
+   * - ``test_usmon.test_random_traffic``
+     - 60 random windows over 24 links
+   * - ``test_usmon.test_reset_values``, ``test_usmon.test_reset_mid_traffic``
+     - Reset values, and a reset with windows open

@@ -1,0 +1,142 @@
+// Allocator testbench wrapper
+
+module tb_dba
+  import gep_pkg::*;
+#(
+    parameter int unsigned LLIDS = 512
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+    output logic core_ready,
+
+    // Local time
+    input  logic        time_hold,
+    input  logic        time_load,
+    input  logic [31:0] time_load_tq,
+    output logic [31:0] now_tq,
+    output logic [ 2:0] now_phase,
+
+    // Configuration bus
+    input  logic         cfg_valid,
+    input  logic [  3:0] cfg_unit,
+    input  logic         cfg_is_table,
+    input  logic [  3:0] cfg_table_id,
+    input  logic [ 15:0] cfg_index,
+    input  logic         cfg_write,
+    input  logic [127:0] cfg_wdata,
+    output logic         cfg_ack,
+    output logic         cfg_err,
+    output logic [127:0] cfg_rdata,
+
+    // Messages
+    input  logic        report_valid,
+    input  logic [14:0] report_llid,
+    input  logic [ 3:0] report_gen,
+    input  logic [ 2:0] report_sets,
+    input  logic [63:0] report_totals,
+    input  logic        reg_valid,
+    input  logic [14:0] reg_llid,
+    input  logic [ 3:0] reg_gen,
+    input  logic        reg_registered,
+    output logic        retired_valid,
+    output logic [14:0] retired_llid,
+    input  logic        wclose_valid,
+    input  logic [14:0] wclose_llid,
+    input  logic [ 3:0] wclose_gen,
+
+    // Grants
+    output logic        grant_valid,
+    input  logic        grant_ready,
+    output logic [14:0] grant_llid,
+    output logic [ 3:0] grant_gen,
+    output logic [15:0] grant_length,
+    output logic [ 1:0] grant_kind,
+    input  logic [31:0] timeline_end
+);
+
+  localparam gep_cfg_t CFG = gep_cfg_make(GEP_OLT, LLIDS);
+
+  gep_now_t      now;
+  gep_cfg_req_t  cfg_req;
+  gep_cfg_rsp_t  cfg_rsp;
+  gep_cnt_evt_t  cnt_evt;
+  gep_report_t   report;
+  gep_reg_msg_t  reg_msg;
+  gep_llid_msg_t retired;
+  gep_wclose_t   wclose;
+  gep_grant_t    grant;
+
+  tb_usched_clock u_clock (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hold      (time_hold),
+      .load_valid(time_load),
+      .load_tq   (time_load_tq),
+      .now       (now)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) core_ready <= 1'b0;
+    else core_ready <= init_done;
+  end
+
+  assign now_tq = now.tq;
+  assign now_phase = now.phase;
+
+  assign cfg_req = '{
+          valid: cfg_valid,
+          unit: gep_unit_e'(cfg_unit),
+          is_table: cfg_is_table,
+          table_id: cfg_table_id,
+          index: cfg_index,
+          write: cfg_write,
+          wdata: cfg_wdata
+      };
+  assign cfg_ack = cfg_rsp.ack;
+  assign cfg_err = cfg_rsp.err;
+  assign cfg_rdata = cfg_rsp.rdata;
+
+  assign report = '{
+          valid: report_valid,
+          llid: report_llid,
+          gen: report_gen,
+          sets: report_sets,
+          total: report_totals
+      };
+  assign reg_msg = '{
+          valid: reg_valid,
+          llid: reg_llid,
+          gen: reg_gen,
+          registered: reg_registered
+      };
+  assign wclose = '{valid: wclose_valid, llid: wclose_llid, gen: wclose_gen};
+  assign retired_valid = retired.valid;
+  assign retired_llid = retired.llid;
+  assign grant_llid = grant.llid;
+  assign grant_gen = grant.gen;
+  assign grant_length = grant.length;
+  assign grant_kind = grant.kind;
+
+  gep_dba #(
+      .CFG(CFG)
+  ) u_dba (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .core_ready  (core_ready),
+      .init_done   (init_done),
+      .cfg_req     (cfg_req),
+      .cfg_rsp     (cfg_rsp),
+      .cnt_evt     (cnt_evt),
+      .now         (now),
+      .report      (report),
+      .reg_msg     (reg_msg),
+      .retired     (retired),
+      .wclose      (wclose),
+      .grant       (grant),
+      .grant_valid (grant_valid),
+      .grant_ready (grant_ready),
+      .timeline_end(timeline_end)
+  );
+
+endmodule

@@ -1,0 +1,30 @@
+// Testbench local time
+
+module tb_usched_clock
+  import gep_pkg::*;
+(
+    input  logic      clk,
+    input  logic      rst_n,
+    input  logic      hold,
+    input  logic      load_valid,
+    input  gep_time_t load_tq,
+    output gep_now_t  now
+);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else if (load_valid) begin
+      now.tq    <= load_tq;
+      now.phase <= '0;
+    end else if (hold) begin
+      now <= now;
+    end else if (now.phase == 3'd4) begin
+      now.tq    <= now.tq + 1'b1;
+      now.phase <= '0;
+    end else begin
+      now.phase <= now.phase + 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,380 @@
+"""Unit tests of the allocator (gep_dba) at 512 LLIDs."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from timeline_bench import (UNIT_DBA, cfg_access, load_time, reg_read, reg_write, reset_again,
+                            start, val)
+from timeline_model import (KIND_DISCOVERY, KIND_NORMAL, LLID_BCAST, TIME_MOD, Allowance,
+                            DbaModel, DbaParams, tq_diff)
+
+IDLE_INPUTS = ["report_valid", "report_llid", "report_gen", "report_sets", "report_totals",
+               "reg_valid", "reg_llid", "reg_gen", "reg_registered", "wclose_valid",
+               "wclose_llid", "wclose_gen", "grant_ready", "timeline_end"]
+
+REG_CTRL, REG_DISC_PERIOD, REG_DISC_LEN, REG_REPORT, REG_MAX_FRAME = range(5)
+REG_AHEAD_LIMIT, REG_CYCLE, REG_EXCESS, REG_STATUS = range(5, 9)
+TBL_ALLOWANCE, TBL_SERVICE, TBL_REPORT = range(3)
+MESSAGE_SPACING = 8
+
+
+class Bench:
+    """Message drivers and a grant and retirement recorder."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.grants = []
+        self.disc = []
+        self.retired = []
+        cocotb.start_soon(self._monitor())
+
+    async def _monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if val(dut.grant_valid) and val(dut.grant_ready):
+                grant = (val(dut.grant_llid), val(dut.grant_gen), val(dut.grant_length),
+                         val(dut.grant_kind), val(dut.now_tq))
+                (self.disc if grant[3] == KIND_DISCOVERY else self.grants).append(grant)
+            if val(dut.retired_valid):
+                self.retired.append(val(dut.retired_llid))
+
+    async def pulse(self, fields, spacing=MESSAGE_SPACING):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        for name, value in fields.items():
+            getattr(dut, name).value = value
+        valid = next(name for name in fields if name.endswith("_valid"))
+        await RisingEdge(dut.clk)
+        getattr(dut, valid).value = 0
+        for _ in range(spacing - 1):
+            await RisingEdge(dut.clk)
+
+    async def register(self, llid, gen, registered=1):
+        await self.pulse({"reg_valid": 1, "reg_llid": llid, "reg_gen": gen,
+                          "reg_registered": registered})
+
+    async def report(self, llid, gen, totals):
+        packed = sum(t << (16 * i) for i, t in enumerate(totals))
+        await self.pulse({"report_valid": 1, "report_llid": llid, "report_gen": gen,
+                          "report_sets": len(totals), "report_totals": packed}, spacing=1)
+
+    async def wclose(self, llid, gen):
+        await self.pulse({"wclose_valid": 1, "wclose_llid": llid, "wclose_gen": gen})
+
+    async def wait_grants(self, count, limit=200_000):
+        for _ in range(limit):
+            if len(self.grants) >= count:
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"only {len(self.grants)} of {count} grants arrived")
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+
+async def setup(dut, ctrl=1, **regs):
+    dog = await start(dut, IDLE_INPUTS)
+    bench = Bench(dut)
+    await reg_write(dut, UNIT_DBA, REG_CTRL, ctrl)
+    names = {"disc_period": REG_DISC_PERIOD, "disc_len": REG_DISC_LEN, "report": REG_REPORT,
+             "max_frame": REG_MAX_FRAME, "ahead_limit": REG_AHEAD_LIMIT, "cycle": REG_CYCLE,
+             "excess": REG_EXCESS}
+    for name, value in regs.items():
+        await reg_write(dut, UNIT_DBA, names[name], value)
+    dut.grant_ready.value = 1
+    return dog, bench, DbaModel(DbaParams(**regs))
+
+
+async def freeze(dut, tq):
+    """Hold local time at tq, so that every visit sees a known time."""
+    dut.time_hold.value = 1
+    await load_time(dut, tq)
+
+
+def check_grant(model, grant, now):
+    llid, gen, length, kind, _ = grant
+    link = model.links[llid]
+    assert kind == KIND_NORMAL and gen == link.gen, f"grant {grant} has the wrong kind or gen"
+    assert not link.outstanding, f"llid {llid} granted twice with a window outstanding"
+    expect, data, allowance, report = model.visit(llid, now)
+    assert length == expect, \
+        f"llid {llid}: grant {length}, model {expect} (allowance {allowance}, report {report})"
+    assert data <= allowance and data <= report, "model grant breaks its own limits"
+    return data
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Registers and the allowance table reset to a working configuration."""
+    dog, bench, model = await setup(dut, ctrl=3)
+    expect = {REG_DISC_PERIOD: 62500, REG_DISC_LEN: 1024, REG_REPORT: 5, REG_MAX_FRAME: 88,
+              REG_AHEAD_LIMIT: 13299, REG_CYCLE: 15625, REG_EXCESS: 15625}
+    for index, value in expect.items():
+        got = await reg_read(dut, UNIT_DBA, index)
+        assert got == value, f"register {index} resets to {got}, expected {value}"
+    status = await reg_read(dut, UNIT_DBA, REG_STATUS)
+    assert status >> 31 and status & 0x3FF == 0, f"status {status:#x} after reset"
+    for llid in (0, 300, 511):
+        entry, err, cycles = await cfg_access(dut, UNIT_DBA, llid, table=TBL_ALLOWANCE)
+        assert not err and cycles <= 16, f"table read took {cycles} cycles"
+        assert entry == Allowance().pack(), f"llid {llid} allowance resets to {entry:#x}"
+    _, err, _ = await cfg_access(dut, UNIT_DBA, 5, write=True, wdata=1, table=TBL_SERVICE)
+    assert err, "write to the read-only service table was accepted"
+    dut._log.info("reset values match the register map")
+    dog.stop()
+
+
+@cocotb.test()
+async def test_grant_limits(dut):
+    """Every grant equals the model's, within report and allowance, one window per link."""
+    dog, bench, model = await setup(dut, cycle=3000, excess=2500)
+    rng = random.Random(2)
+    now = 1000
+    await freeze(dut, now)
+    model.time_moved(now)
+    model.cycle_start = now
+    llids = list(range(512))
+    gens = {llid: rng.randrange(16) for llid in llids}
+    custom = rng.sample(llids, 64)
+    for llid in custom:
+        allowance = Allowance(crate=rng.randrange(0x100, 0x3000), prate=rng.randrange(0, 0x3000),
+                              gbucket=rng.randrange(50, 4000), pbucket=rng.randrange(0, 4000),
+                              max_grant=rng.randrange(60, 3000))
+        _, err, _ = await cfg_access(dut, UNIT_DBA, llid, write=True, wdata=allowance.pack(),
+                                     table=TBL_ALLOWANCE)
+        assert not err
+        model.register(llid, gens[llid], now)
+        model.set_allowance(llid, allowance)
+    dut._log.info("programmed %d custom allowances", len(custom))
+
+    for llid in llids:
+        if llid not in model.links:
+            model.register(llid, gens[llid], now)
+        else:
+            model.links[llid].last = now
+        await bench.register(llid, gens[llid])
+    await bench.wait_grants(len(llids))
+    for grant in bench.grants:
+        check_grant(model, grant, now)
+    dut._log.info("pass 0: %d first grants match the model", len(bench.grants))
+    status = await reg_read(dut, UNIT_DBA, REG_STATUS)
+    assert status & 0x3FF == 512, f"polling list holds {status & 0x3FF} links"
+
+    checked = len(bench.grants)
+    for round_index in range(1, 4):
+        for llid in llids:
+            sets = rng.randrange(5)
+            totals = sorted(rng.randrange(1, 3000) for _ in range(sets))
+            gen = gens[llid] if rng.random() > 0.1 else (gens[llid] + 1) % 16
+            model.report(llid, gen, totals)
+            await bench.report(llid, gen, totals)
+        now = (now + rng.randrange(10, 4000)) % TIME_MOD
+        await freeze(dut, now)
+        model.time_moved(now)
+        await bench.cycles(3)
+        stale = set(rng.sample(llids, 8))
+        for llid in llids:
+            gen = (gens[llid] + 3) % 16 if llid in stale else gens[llid]
+            model.window_closed(llid, gen)
+            await bench.wclose(llid, gen)
+        await bench.wait_grants(checked + len(llids) - len(stale))
+        await bench.cycles(200)
+        assert len(bench.grants) == checked + len(llids) - len(stale), \
+            "a link with a stale window-closed message was granted"
+        for grant in bench.grants[checked:]:
+            check_grant(model, grant, now)
+        checked = len(bench.grants)
+        for llid in stale:
+            model.window_closed(llid, gens[llid])
+            await bench.wclose(llid, gens[llid])
+        await bench.wait_grants(checked + len(stale))
+        for grant in bench.grants[checked:]:
+            check_grant(model, grant, now)
+        checked = len(bench.grants)
+        dut._log.info("pass %d at time %d: %d grants match the model", round_index, now, checked)
+    dog.stop()
+
+
+@cocotb.test()
+async def test_case2_backlog_gets_allowance(dut):
+    """A backlog whose smallest set exceeds the allowance is granted the allowance itself."""
+    dog, bench, model = await setup(dut)
+    now = 5000
+    await freeze(dut, now)
+    allowance = Allowance(crate=0x1000, prate=0, gbucket=4000, pbucket=0, max_grant=2000)
+    await cfg_access(dut, UNIT_DBA, 42, write=True, wdata=allowance.pack(), table=TBL_ALLOWANCE)
+    model.register(42, 6, now)
+    model.set_allowance(42, allowance)
+    await bench.register(42, 6)
+    await bench.wait_grants(1)
+    check_grant(model, bench.grants[0], now)
+    # Committed rate 1/16: 6.25, 131.25, 25.25, 1275.25 and 378.375 TQ before each grant
+    steps = [(100, [3000, 3500]), (2000, [3000, 3500]), (400, [3000, 3500]),
+             (20000, [900, 3000]), (50, [3000])]
+    hand = [0, 131, 0, 900, 378]
+    granted = []
+    for advance, totals in steps:
+        model.report(42, 6, totals)
+        await bench.report(42, 6, totals)
+        now += advance
+        await freeze(dut, now)
+        model.time_moved(now)
+        await bench.cycles(3)
+        model.window_closed(42, 6)
+        count = len(bench.grants)
+        await bench.wclose(42, 6)
+        await bench.wait_grants(count + 1)
+        granted.append(check_grant(model, bench.grants[-1], now))
+    assert granted == hand, f"backlog grants {granted}, hand computation {hand}"
+    dut._log.info("backlog grants %s TQ", granted)
+    dog.stop()
+
+
+@cocotb.test()
+async def test_discovery_period(dut):
+    """Discovery windows open at the programmed period."""
+    period = 1000
+    dog, bench, model = await setup(dut, ctrl=2, disc_period=period, disc_len=700)
+    start_tq = val(dut.now_tq)
+    for _ in range(6 * period * 5 + 200):
+        await RisingEdge(dut.clk)
+    disc = bench.disc
+    assert not bench.grants, "a normal grant appeared without registered links"
+    assert len(disc) >= 6, f"only {len(disc)} discovery windows in six periods"
+    assert tq_diff(disc[0][4], start_tq) <= 2, "the first discovery window did not open at once"
+    assert disc[0][2] == 1024, "the first discovery window does not have the reset length"
+    for grant in disc[1:]:
+        assert grant[0] == LLID_BCAST and grant[2] == 700 and grant[1] == 0, f"bad grant {grant}"
+    # The first window waited for grant_ready, so spacing counts from the second
+    for first, second in zip(disc[1:], disc[2:]):
+        gap = tq_diff(second[4], first[4])
+        assert period <= gap <= period + 1, f"discovery windows {gap} TQ apart"
+    dut._log.info("%d discovery windows, %d TQ apart", len(disc), period)
+    dog.stop()
+
+
+@cocotb.test()
+async def test_r2_run_ahead_and_one_window(dut):
+    """No visit while the timeline runs too far ahead, and one window per link (review R2)."""
+    limit = 500
+    dog, bench, model = await setup(dut, ctrl=3, ahead_limit=limit, disc_period=100)
+    now = 20000
+    await freeze(dut, now)
+    dut.timeline_end.value = now + limit + 1
+    await bench.cycles(3)
+    for llid in (3, 4, 5):
+        await bench.register(llid, 1)
+    await bench.cycles(2000)
+    disc_before = len(bench.disc)
+    assert not bench.grants, f"granted while the timeline ran {limit + 1} TQ ahead"
+    await bench.cycles(1000)
+    assert len(bench.disc) == disc_before, "discovery opened while the timeline ran ahead"
+    dut.timeline_end.value = now + limit
+    await bench.cycles(3000)
+    normal = bench.grants
+    assert sorted(g[0] for g in normal) == [3, 4, 5], \
+        f"links granted {sorted(g[0] for g in normal)} without closing their windows"
+    assert len(bench.disc) == disc_before + 1, "discovery opened more than once per period"
+    dut.timeline_end.value = now + limit + 1
+    await bench.cycles(3)
+    count = len(bench.grants)
+    await bench.wclose(4, 1)
+    await bench.cycles(1000)
+    assert len(bench.grants) == count, "granted after the timeline ran ahead again"
+    dut.timeline_end.value = now
+    await bench.cycles(100)
+    assert [g[0] for g in bench.grants[count:]] == [4], "the closed window was not granted again"
+    dut._log.info("run-ahead limit of %d TQ holds, one window per link", limit)
+    dog.stop()
+
+
+@cocotb.test()
+async def test_stale_generation(dut):
+    """A report of another generation counts as empty."""
+    dog, bench, model = await setup(dut)
+    now = 100
+    await freeze(dut, now)
+    allowance = Allowance(crate=0x8000, prate=0, gbucket=4000, pbucket=0, max_grant=3000)
+    await cfg_access(dut, UNIT_DBA, 7, write=True, wdata=allowance.pack(), table=TBL_ALLOWANCE)
+    model.register(7, 3, now)
+    model.set_allowance(7, allowance)
+    await bench.register(7, 3)
+    await bench.wait_grants(1)
+    check_grant(model, bench.grants[0], now)
+    for index, gen in enumerate((2, 3, 4)):
+        model.report(7, gen, [200, 400])
+        await bench.report(7, gen, [200, 400])
+        now += 2000
+        await freeze(dut, now)
+        model.time_moved(now)
+        await bench.cycles(3)
+        model.window_closed(7, 3)
+        await bench.wclose(7, 3)
+        await bench.wait_grants(index + 2)
+        data = check_grant(model, bench.grants[-1], now)
+        assert data == (400 if gen == 3 else 0), f"report of gen {gen} gave {data} TQ"
+    dut._log.info("reports of generations 2 and 4 counted as empty for generation 3")
+    dog.stop()
+
+
+@cocotb.test()
+async def test_retire(dut):
+    """A deregistered link leaves the list after its window closes, then is retired."""
+    dog, bench, model = await setup(dut)
+    await freeze(dut, 50)
+    for llid in (10, 11, 12):
+        await bench.register(llid, 1)
+    await bench.wait_grants(3)
+    await bench.register(11, 1, registered=0)
+    await bench.cycles(500)
+    assert not bench.retired, "retired with its window still outstanding"
+    await bench.wclose(11, 1)
+    await bench.cycles(200)
+    assert bench.retired == [11], f"retired {bench.retired}"
+    await bench.register(300, 0, registered=0)
+    await bench.cycles(20)
+    assert bench.retired == [11, 300], "an LLID outside the list was not retired at once"
+    status = await reg_read(dut, UNIT_DBA, REG_STATUS)
+    assert status & 0x3FF == 2, f"list holds {status & 0x3FF} links after one left"
+    count = len(bench.grants)
+    for llid in (10, 12):
+        await bench.wclose(llid, 1)
+    await bench.cycles(300)
+    assert sorted(g[0] for g in bench.grants[count:]) == [10, 12], "list broken by the unlink"
+    await bench.register(11, 2)
+    await bench.cycles(100)
+    assert bench.grants[-1][0] == 11 and bench.grants[-1][1] == 2, "reused LLID not linked again"
+    dut._log.info("retirement waited for the window and the list stayed whole")
+    dog.stop()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset during visits empties the polling list and restores the allowance table."""
+    dog, bench, model = await setup(dut)
+    await cfg_access(dut, UNIT_DBA, 8, write=True, wdata=Allowance(max_grant=77).pack(),
+                     table=TBL_ALLOWANCE)
+    for llid in range(8):
+        await bench.register(llid, 1)
+    dut.grant_ready.value = 0
+    await bench.cycles(5)
+    await reset_again(dut)
+    ctrl, err, cycles = await cfg_access(dut, UNIT_DBA, REG_CTRL)
+    assert not err and ctrl == 3 and cycles <= 2, "first register access after reset failed"
+    status = await reg_read(dut, UNIT_DBA, REG_STATUS)
+    assert status & 0x3FF == 0, "polling list survived reset"
+    entry, _, _ = await cfg_access(dut, UNIT_DBA, 8, table=TBL_ALLOWANCE)
+    assert entry == Allowance().pack(), "allowance table not re-initialised"
+    await reg_write(dut, UNIT_DBA, REG_CTRL, 1)
+    count = len(bench.grants)
+    dut.grant_ready.value = 1
+    await bench.register(5, 2)
+    await bench.wait_grants(count + 1)
+    assert bench.grants[-1][:2] == (5, 2), "the first registration after reset was not granted"
+    dut._log.info("allocator restarted cleanly after a reset in mid-traffic")
+    dog.stop()

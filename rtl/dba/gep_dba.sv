@@ -1,0 +1,840 @@
+// Dynamic bandwidth allocator
+
+module gep_dba
+  import gep_pkg::*;
+#(
+    parameter gep_cfg_t CFG = GEP_CFG_OLT,
+    parameter type cfg_req_t = gep_cfg_req_t,
+    parameter type cfg_rsp_t = gep_cfg_rsp_t,
+    parameter type grant_t = gep_grant_t
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic core_ready,
+    output logic init_done,
+
+    input  cfg_req_t     cfg_req,
+    output cfg_rsp_t     cfg_rsp,
+    output gep_cnt_evt_t cnt_evt,
+
+    input gep_now_t now,
+
+    // Messages
+    input  gep_report_t   report,
+    input  gep_reg_msg_t  reg_msg,
+    output gep_llid_msg_t retired,
+    input  gep_wclose_t   wclose,
+
+    // Timeline
+    output grant_t    grant,
+    output logic      grant_valid,
+    input  logic      grant_ready,
+    input  gep_time_t timeline_end
+);
+
+  localparam int unsigned AW = CFG.llid_aw;
+  localparam int unsigned NEXT_W = 9;
+  localparam int unsigned TOK_W = 32;
+  localparam int unsigned FRAC_W = 16;
+  localparam logic [15:0] ELAPSED_MAX = 16'hffff;
+
+  // Describe the table entries
+  typedef struct packed {
+    logic              leaving;
+    logic              linked;
+    logic [NEXT_W-1:0] next;
+    gep_gen_t          gen;
+    logic              outstanding;
+    gep_time_t         last;
+    logic [TOK_W-1:0]  ptok;
+    logic [TOK_W-1:0]  gtok;
+  } svc_t;
+
+  typedef struct packed {
+    gep_gen_t              gen;
+    logic [2:0]            sets;
+    logic [3:0][LEN_W-1:0] total;
+  } rpt_t;
+
+  typedef struct packed {
+    gep_len_t max_grant;
+    gep_len_t pbucket;
+    gep_len_t gbucket;
+    gep_len_t prate;
+    gep_len_t crate;
+  } alw_t;
+
+  localparam int unsigned SVC_W = $bits(svc_t);
+  localparam int unsigned RPT_W = $bits(rpt_t);
+  localparam int unsigned ALW_W = $bits(alw_t);
+
+  localparam alw_t ALW_RESET = '{
+      max_grant: 16'd512,
+      pbucket: 16'd2048,
+      gbucket: 16'd2048,
+      prate: 16'h0c00,
+      crate: 16'h0400
+  };
+
+  // Name the registers
+  typedef enum logic [15:0] {
+    REG_CTRL        = 16'd0,
+    REG_DISC_PERIOD = 16'd1,
+    REG_DISC_LEN    = 16'd2,
+    REG_REPORT      = 16'd3,
+    REG_MAX_FRAME   = 16'd4,
+    REG_AHEAD_LIMIT = 16'd5,
+    REG_CYCLE       = 16'd6,
+    REG_EXCESS      = 16'd7,
+    REG_STATUS      = 16'd8
+  } reg_e;
+
+  typedef enum logic [3:0] {
+    TBL_ALLOWANCE = 4'd0,
+    TBL_SERVICE   = 4'd1,
+    TBL_REPORT    = 4'd2
+  } tbl_e;
+
+  assign cnt_evt = '0;
+
+  // Hold the registers
+  logic               poll_en;
+  logic               disc_en;
+  gep_time_t          disc_period;
+  gep_len_t           disc_len;
+  gep_len_t           report_len;
+  gep_len_t           max_frame;
+  gep_time_t          ahead_limit;
+  gep_time_t          cycle_len;
+  gep_time_t          excess_len;
+
+  // Initialise the tables
+  logic      [AW-1:0] init_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_index <= '0;
+      init_done  <= 1'b0;
+    end else if (!init_done) begin
+      init_index <= init_index + 1'b1;
+      if (32'(init_index) == CFG.llids - 1) init_done <= 1'b1;
+    end
+  end
+
+  // Name the engine states
+  typedef enum logic [4:0] {
+    E_IDLE,
+    E_MSG_RD,
+    E_MSG_WAIT,
+    E_MSG_APPLY,
+    E_LINK_RD,
+    E_LINK_WAIT,
+    E_LINK_WR,
+    E_VIS_RD,
+    E_VIS_WAIT,
+    E_VIS_DECIDE,
+    E_VIS_MUL,
+    E_VIS_ADD,
+    E_VIS_SIZE,
+    E_VIS_PIPE,
+    E_VIS_WRITE,
+    E_GRANT_OUT
+  } state_e;
+
+  typedef enum logic [1:0] {
+    OP_WCLOSE,
+    OP_REG,
+    OP_DEREG
+  } op_e;
+
+  state_e            state;
+  op_e               op_kind;
+  logic     [AW-1:0] op_llid;
+  gep_gen_t          op_gen;
+
+  // Track the polling list
+  logic     [AW-1:0] cur;
+  logic     [AW-1:0] prev;
+  logic     [  AW:0] count;
+  logic     [AW-1:0] link_next;
+
+  // Queue the messages
+  localparam int unsigned WCLOSE_W = LLID_W + GEN_W;
+  localparam int unsigned REGMSG_W = LLID_W + GEN_W + 1;
+
+  logic                wc_empty;
+  logic                wc_full;
+  logic                wc_pop;
+  logic [WCLOSE_W-1:0] wc_data;
+  logic                rm_empty;
+  logic                rm_full;
+  logic                rm_pop;
+  logic [REGMSG_W-1:0] rm_data;
+
+  gep_msg_fifo #(
+      .WIDTH(WCLOSE_W),
+      .DEPTH(4)
+  ) u_wclose_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (wclose.valid && init_done),
+      .push_data({wclose.llid, wclose.gen}),
+      .pop      (wc_pop),
+      .pop_data (wc_data),
+      .empty    (wc_empty),
+      .full     (wc_full)
+  );
+
+  gep_msg_fifo #(
+      .WIDTH(REGMSG_W),
+      .DEPTH(4)
+  ) u_reg_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (reg_msg.valid && init_done),
+      .push_data({reg_msg.llid, reg_msg.gen, reg_msg.registered}),
+      .pop      (rm_pop),
+      .pop_data (rm_data),
+      .empty    (rm_empty),
+      .full     (rm_full)
+  );
+
+  // Run the pacing and discovery timers
+  gep_time_t ahead_of_now;
+  logic      ahead_stop;
+  gep_time_t disc_last;
+  logic      disc_started;
+  gep_time_t disc_elapsed;
+  logic      disc_due;
+  gep_time_t cycle_start;
+  gep_time_t cycle_elapsed;
+  logic      cycle_reload;
+  gep_time_t excess_left;
+  logic      disc_issue;
+
+  assign ahead_of_now  = timeline_end - now.tq;
+  assign disc_elapsed  = now.tq - disc_last;
+  assign cycle_elapsed = now.tq - cycle_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_stop   <= 1'b0;
+      disc_due     <= 1'b0;
+      cycle_reload <= 1'b0;
+    end else begin
+      ahead_stop <= !ahead_of_now[TIME_W-1] && (ahead_of_now > ahead_limit);
+      disc_due     <= disc_en && !disc_issue && (!disc_started || (!disc_elapsed[TIME_W-1] &&
+                                                                   disc_elapsed >= disc_period));
+      cycle_reload <= !cycle_reload && !cycle_elapsed[TIME_W-1] && (cycle_elapsed >= cycle_len);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disc_last    <= '0;
+      disc_started <= 1'b0;
+    end else if (!disc_en || disc_issue) begin
+      disc_last    <= now.tq;
+      disc_started <= disc_en;
+    end
+  end
+
+  // Instantiate the tables
+  logic          svc_en;
+  logic          svc_we;
+  logic [AW-1:0] svc_addr;
+  svc_t          svc_wdata;
+  svc_t          svc_rdata;
+  logic          alw_en;
+  logic          alw_we;
+  logic [AW-1:0] alw_addr;
+  alw_t          alw_wdata;
+  alw_t          alw_rdata;
+  logic          rpt_re;
+  logic [AW-1:0] rpt_raddr;
+  rpt_t          rpt_rdata;
+  logic          rpt_we;
+  logic [AW-1:0] rpt_waddr;
+  rpt_t          rpt_wdata;
+
+  gep_ram_sp #(
+      .DEPTH(CFG.llids),
+      .WIDTH(SVC_W),
+      .MACRO(1'b1)
+  ) u_svc_ram (
+      .clk  (clk),
+      .en   (svc_en),
+      .we   (svc_we),
+      .addr (svc_addr),
+      .wdata(svc_wdata),
+      .rdata(svc_rdata)
+  );
+
+  gep_ram_sp #(
+      .DEPTH(CFG.llids),
+      .WIDTH(ALW_W),
+      .MACRO(1'b1)
+  ) u_alw_ram (
+      .clk  (clk),
+      .en   (alw_en),
+      .we   (alw_we),
+      .addr (alw_addr),
+      .wdata(alw_wdata),
+      .rdata(alw_rdata)
+  );
+
+  gep_ram_1r1w #(
+      .DEPTH(CFG.llids),
+      .WIDTH(RPT_W),
+      .MACRO(1'b1)
+  ) u_rpt_ram (
+      .clk  (clk),
+      .re   (rpt_re),
+      .raddr(rpt_raddr),
+      .rdata(rpt_rdata),
+      .we   (rpt_we),
+      .waddr(rpt_waddr),
+      .wdata(rpt_wdata)
+  );
+
+  // Write reports as they arrive
+  always_comb begin
+    rpt_we    = 1'b0;
+    rpt_waddr = report.llid[AW-1:0];
+    rpt_wdata = '{gen: report.gen, sets: report.sets, total: report.total};
+    if (!init_done) begin
+      rpt_we    = 1'b1;
+      rpt_waddr = init_index;
+      rpt_wdata = '0;
+    end else if (report.valid && (32'(report.llid) < CFG.llids)) begin
+      rpt_we = 1'b1;
+    end
+  end
+
+  // Hold the entry being worked on
+  svc_t svc_q;
+  rpt_t rpt_q;
+  alw_t alw_q;
+  svc_t svc_next;
+  logic vis_unlink;
+
+  // Decode configuration access
+  logic cfg_hit;
+  logic cfg_done;
+  logic cfg_reg_hit;
+  logic cfg_tbl_hit;
+  logic cfg_tbl_bad;
+  logic cfg_port_free;
+  logic cfg_tbl_go;
+  logic cfg_rd_wait;
+  tbl_e cfg_rd_table;
+  logic engine_svc;
+  logic engine_vis_rd;
+
+  assign cfg_hit = cfg_req.valid && (cfg_req.unit == GEP_U_DBA) && !cfg_done && init_done;
+  assign cfg_reg_hit = cfg_hit && !cfg_req.is_table;
+  assign cfg_tbl_hit = cfg_hit && cfg_req.is_table && !cfg_rd_wait;
+  assign cfg_tbl_bad = (cfg_req.table_id > TBL_REPORT) || (32'(cfg_req.index) >= CFG.llids) ||
+                       (cfg_req.write && (cfg_req.table_id != TBL_ALLOWANCE));
+
+  // The engine owns the ports in its read and write states, so software waits
+  // at most one cycle for a free port.
+  assign engine_vis_rd = (state == E_VIS_RD);
+  assign engine_svc = (state == E_MSG_RD) || (state == E_MSG_APPLY) || (state == E_LINK_RD) ||
+                      (state == E_LINK_WR) || (state == E_VIS_RD) || (state == E_VIS_WRITE) ||
+                      ((state == E_VIS_DECIDE) && vis_unlink);
+  assign cfg_port_free = !engine_svc && !engine_vis_rd;
+  assign cfg_tbl_go = cfg_tbl_hit && !cfg_tbl_bad && cfg_port_free;
+
+  // Size the grant
+  logic      [LEN_W-1:0] elapsed;
+  logic      [      2:0] sets_q;
+  logic      [TOK_W-1:0] gref;
+  logic      [TOK_W-1:0] pref;
+  logic      [TOK_W-1:0] gtok_new;
+  logic      [TOK_W-1:0] ptok_new;
+  logic      [  TOK_W:0] gsum;
+  logic      [  TOK_W:0] psum;
+  logic      [TOK_W-1:0] gcap;
+  logic      [TOK_W-1:0] pcap;
+  gep_time_t             since_last;
+  logic                  size_valid;
+  logic                  size_done;
+  gep_len_t              size_data;
+  gep_len_t              size_gused;
+  gep_len_t              size_pused;
+  gep_len_t              size_allow;
+  gep_len_t              size_report;
+
+  assign since_last = now.tq - svc_q.last;
+  assign gcap = {alw_q.gbucket, {FRAC_W{1'b0}}};
+  assign pcap = {alw_q.pbucket, {FRAC_W{1'b0}}};
+  assign gsum = (TOK_W + 1)'(svc_q.gtok) + (TOK_W + 1)'(gref);
+  assign psum = (TOK_W + 1)'(svc_q.ptok) + (TOK_W + 1)'(pref);
+  assign vis_unlink = svc_q.leaving && !svc_q.outstanding;
+
+  gep_dba_grant u_grant (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (size_valid),
+      .in_gtok     (gtok_new[TOK_W-1:FRAC_W]),
+      .in_ptok     (ptok_new[TOK_W-1:FRAC_W]),
+      .in_excess   (excess_left),
+      .in_max_grant(alw_q.max_grant),
+      .in_max_frame(max_frame),
+      .in_sets     (sets_q),
+      .in_total    (rpt_q.total),
+      .out_valid   (size_done),
+      .out_data    (size_data),
+      .out_gused   (size_gused),
+      .out_pused   (size_pused),
+      .out_allow   (size_allow),
+      .out_report  (size_report)
+  );
+
+  assign size_valid = (state == E_VIS_SIZE);
+
+  // Share the table ports
+  always_comb begin
+    svc_en    = 1'b0;
+    svc_we    = 1'b0;
+    svc_addr  = cur;
+    svc_wdata = svc_next;
+    alw_en    = 1'b0;
+    alw_we    = 1'b0;
+    alw_addr  = cur;
+    alw_wdata = alw_t'(cfg_req.wdata[ALW_W-1:0]);
+    rpt_re    = 1'b0;
+    rpt_raddr = cur;
+
+    if (!init_done) begin
+      svc_en    = 1'b1;
+      svc_we    = 1'b1;
+      svc_addr  = init_index;
+      svc_wdata = '0;
+      alw_en    = 1'b1;
+      alw_we    = 1'b1;
+      alw_addr  = init_index;
+      alw_wdata = ALW_RESET;
+    end else begin
+      case (state)
+        E_MSG_RD: begin
+          svc_en   = 1'b1;
+          svc_addr = op_llid;
+        end
+        E_MSG_APPLY: begin
+          svc_en   = 1'b1;
+          svc_we   = 1'b1;
+          svc_addr = op_llid;
+        end
+        E_LINK_RD: begin
+          svc_en   = 1'b1;
+          svc_addr = prev;
+        end
+        E_LINK_WR: begin
+          svc_en   = 1'b1;
+          svc_we   = 1'b1;
+          svc_addr = prev;
+        end
+        E_VIS_RD: begin
+          svc_en = 1'b1;
+          alw_en = 1'b1;
+          rpt_re = 1'b1;
+        end
+        E_VIS_DECIDE: begin
+          svc_en = vis_unlink;
+          svc_we = vis_unlink;
+        end
+        E_VIS_WRITE: begin
+          svc_en = 1'b1;
+          svc_we = 1'b1;
+        end
+        default: ;
+      endcase
+
+      if (cfg_tbl_go) begin
+        case (tbl_e'(cfg_req.table_id))
+          TBL_ALLOWANCE: begin
+            alw_en   = 1'b1;
+            alw_we   = cfg_req.write;
+            alw_addr = cfg_req.index[AW-1:0];
+          end
+          TBL_SERVICE: begin
+            svc_en   = 1'b1;
+            svc_addr = cfg_req.index[AW-1:0];
+          end
+          default: begin
+            rpt_re    = 1'b1;
+            rpt_raddr = cfg_req.index[AW-1:0];
+          end
+        endcase
+      end
+    end
+  end
+
+  // Build the service word to write
+  always_comb begin
+    svc_next = svc_q;
+    case (state)
+      E_MSG_APPLY: begin
+        case (op_kind)
+          OP_WCLOSE: begin
+            if (svc_q.linked && (svc_q.gen == op_gen)) svc_next.outstanding = 1'b0;
+          end
+          OP_REG: begin
+            svc_next.gen         = op_gen;
+            svc_next.outstanding = 1'b0;
+            svc_next.leaving     = 1'b0;
+            svc_next.gtok        = '0;
+            svc_next.ptok        = '0;
+            svc_next.last        = now.tq;
+            if (!svc_q.linked) begin
+              svc_next.linked = 1'b1;
+              svc_next.next   = NEXT_W'((count == '0) ? op_llid : cur);
+            end
+          end
+          default: begin
+            if (svc_q.linked) svc_next.leaving = 1'b1;
+          end
+        endcase
+      end
+      E_LINK_WR: svc_next.next = NEXT_W'(link_next);
+      E_VIS_DECIDE: begin
+        svc_next.linked  = 1'b0;
+        svc_next.leaving = 1'b0;
+      end
+      E_VIS_WRITE: begin
+        svc_next.gtok        = gtok_new - {size_gused, {FRAC_W{1'b0}}};
+        svc_next.ptok        = ptok_new - {size_pused, {FRAC_W{1'b0}}};
+        svc_next.last        = now.tq;
+        svc_next.outstanding = 1'b1;
+      end
+      default:   ;
+    endcase
+  end
+
+  // Run the visit engine
+  logic retire_now;
+  logic [AW-1:0] retire_llid;
+
+  assign wc_pop = (state == E_IDLE) && init_done && !wc_empty;
+  assign rm_pop = (state == E_IDLE) && init_done && wc_empty && !rm_empty;
+  assign disc_issue = (state == E_IDLE) && init_done && core_ready && wc_empty && rm_empty &&
+                      disc_due && !ahead_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state       <= E_IDLE;
+      op_kind     <= OP_WCLOSE;
+      op_llid     <= '0;
+      op_gen      <= '0;
+      cur         <= '0;
+      prev        <= '0;
+      count       <= '0;
+      link_next   <= '0;
+      grant_valid <= 1'b0;
+      grant       <= '0;
+      excess_left <= 32'd15625;
+      cycle_start <= '0;
+      retire_now  <= 1'b0;
+      retire_llid <= '0;
+    end else begin
+      retire_now <= 1'b0;
+
+      // Reload the excess budget once per cycle
+      if (cycle_reload) begin
+        excess_left <= excess_len;
+        cycle_start <= now.tq;
+      end
+
+      case (state)
+        E_IDLE: begin
+          if (wc_pop) begin
+            op_kind <= OP_WCLOSE;
+            op_llid <= wc_data[GEN_W+:AW];
+            op_gen  <= wc_data[GEN_W-1:0];
+            state   <= E_MSG_RD;
+          end else if (rm_pop) begin
+            op_kind <= rm_data[0] ? OP_REG : OP_DEREG;
+            op_llid <= rm_data[GEN_W+1+:AW];
+            op_gen  <= rm_data[GEN_W:1];
+            state   <= E_MSG_RD;
+          end else if (disc_issue) begin
+            grant.llid   <= LLID_BCAST;
+            grant.gen    <= '0;
+            grant.length <= disc_len;
+            grant.kind   <= WIN_DISCOVERY;
+            grant_valid  <= 1'b1;
+            state        <= E_GRANT_OUT;
+          end else if (init_done && core_ready && poll_en && (count != '0) && !ahead_stop) begin
+            state <= E_VIS_RD;
+          end
+        end
+
+        // Apply a message to one service entry
+        E_MSG_RD:   state <= E_MSG_WAIT;
+        E_MSG_WAIT: state <= E_MSG_APPLY;
+        E_MSG_APPLY: begin
+          state <= E_IDLE;
+          case (op_kind)
+            OP_REG: begin
+              if (!svc_q.linked) begin
+                if (count == '0) begin
+                  cur   <= op_llid;
+                  prev  <= op_llid;
+                  count <= 1;
+                end else begin
+                  link_next <= op_llid;
+                  count     <= count + 1'b1;
+                  state     <= E_LINK_RD;
+                end
+              end
+            end
+            OP_DEREG: begin
+              if (!svc_q.linked) begin
+                retire_now  <= 1'b1;
+                retire_llid <= op_llid;
+              end
+            end
+            default: ;
+          endcase
+        end
+
+        // Point the previous entry at a new successor
+        E_LINK_RD:   state <= E_LINK_WAIT;
+        E_LINK_WAIT: state <= E_LINK_WR;
+        E_LINK_WR: begin
+          state <= E_IDLE;
+          if (op_kind == OP_REG) prev <= op_llid;
+        end
+
+        // Visit the link at the head of the walk
+        E_VIS_RD:   state <= E_VIS_WAIT;
+        E_VIS_WAIT: state <= E_VIS_DECIDE;
+        E_VIS_DECIDE: begin
+          if (vis_unlink) begin
+            retire_now  <= 1'b1;
+            retire_llid <= cur;
+            count       <= count - 1'b1;
+            if (count == 1) begin
+              state <= E_IDLE;
+            end else begin
+              op_kind   <= OP_DEREG;
+              link_next <= svc_q.next[AW-1:0];
+              cur       <= svc_q.next[AW-1:0];
+              state     <= E_LINK_RD;
+            end
+          end else if (svc_q.outstanding) begin
+            prev  <= cur;
+            cur   <= svc_q.next[AW-1:0];
+            state <= E_IDLE;
+          end else begin
+            state <= E_VIS_MUL;
+          end
+        end
+        E_VIS_MUL:  state <= E_VIS_ADD;
+        E_VIS_ADD:  state <= E_VIS_SIZE;
+        E_VIS_SIZE: state <= E_VIS_PIPE;
+        E_VIS_PIPE: begin
+          if (size_done) state <= E_VIS_WRITE;
+        end
+        E_VIS_WRITE: begin
+          grant.llid   <= LLID_W'(cur);
+          grant.gen    <= svc_q.gen;
+          grant.length <= size_data + report_len;
+          grant.kind   <= WIN_NORMAL;
+          grant_valid  <= 1'b1;
+          excess_left  <= cycle_reload ? excess_len : excess_left - TIME_W'(size_pused);
+          prev         <= cur;
+          cur          <= svc_q.next[AW-1:0];
+          state        <= E_GRANT_OUT;
+        end
+
+        E_GRANT_OUT: begin
+          if (grant_ready) begin
+            grant_valid <= 1'b0;
+            state       <= E_IDLE;
+          end
+        end
+
+        default: state <= E_IDLE;
+      endcase
+    end
+  end
+
+  // Mark unused input fields
+  logic unused_inputs;
+
+  assign unused_inputs = ^{now.phase, wc_full, rm_full, wc_data, rm_data};
+
+  assign retired.valid = retire_now;
+  assign retired.llid  = LLID_W'(retire_llid);
+
+  // Capture table words
+  always_ff @(posedge clk) begin
+    if ((state == E_MSG_WAIT) || (state == E_LINK_WAIT) || (state == E_VIS_WAIT)) begin
+      svc_q <= svc_rdata;
+    end
+    if (state == E_VIS_WAIT) begin
+      rpt_q <= rpt_rdata;
+      alw_q <= alw_rdata;
+    end
+  end
+
+  // Refill tokens, one multiply stage then one add stage
+  always_ff @(posedge clk) begin
+    if (state == E_VIS_DECIDE) begin
+      if (since_last[TIME_W-1] || (since_last > TIME_W'(ELAPSED_MAX)))
+        elapsed <= LEN_W'(ELAPSED_MAX);
+      else elapsed <= since_last[LEN_W-1:0];
+      sets_q <= (rpt_q.gen == svc_q.gen) ? rpt_q.sets : 3'd0;
+    end
+    if (state == E_VIS_MUL) begin
+      gref <= alw_q.crate * elapsed;
+      pref <= alw_q.prate * elapsed;
+    end
+    if (state == E_VIS_ADD) begin
+      gtok_new <= (gsum > (TOK_W + 1)'(gcap)) ? gcap : gsum[TOK_W-1:0];
+      ptok_new <= (psum > (TOK_W + 1)'(pcap)) ? pcap : psum[TOK_W-1:0];
+    end
+  end
+
+  // Answer registers and tables
+  logic [31:0] reg_rdata;
+  logic        reg_known;
+  logic        reg_writable;
+
+  always_comb begin
+    reg_rdata    = '0;
+    reg_known    = 1'b1;
+    reg_writable = 1'b1;
+    case (cfg_req.index)
+      REG_CTRL:        reg_rdata = {30'd0, disc_en, poll_en};
+      REG_DISC_PERIOD: reg_rdata = disc_period;
+      REG_DISC_LEN:    reg_rdata = 32'(disc_len);
+      REG_REPORT:      reg_rdata = 32'(report_len);
+      REG_MAX_FRAME:   reg_rdata = 32'(max_frame);
+      REG_AHEAD_LIMIT: reg_rdata = ahead_limit;
+      REG_CYCLE:       reg_rdata = cycle_len;
+      REG_EXCESS:      reg_rdata = excess_len;
+      REG_STATUS: begin
+        reg_rdata    = {init_done, 21'd0, 10'(count)};
+        reg_writable = 1'b0;
+      end
+      default:         reg_known = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poll_en     <= 1'b1;
+      disc_en     <= 1'b1;
+      disc_period <= 32'd62500;
+      disc_len    <= 16'd1024;
+      report_len  <= 16'd5;
+      max_frame   <= 16'd88;
+      ahead_limit <= 32'd13299;
+      cycle_len   <= 32'd15625;
+      excess_len  <= 32'd15625;
+    end else if (cfg_reg_hit && cfg_req.write) begin
+      case (cfg_req.index)
+        REG_CTRL: begin
+          poll_en <= cfg_req.wdata[0];
+          disc_en <= cfg_req.wdata[1];
+        end
+        REG_DISC_PERIOD: disc_period <= cfg_req.wdata[31:0];
+        REG_DISC_LEN:    disc_len <= cfg_req.wdata[15:0];
+        REG_REPORT:      report_len <= cfg_req.wdata[15:0];
+        REG_MAX_FRAME:   max_frame <= cfg_req.wdata[15:0];
+        REG_AHEAD_LIMIT: ahead_limit <= cfg_req.wdata[31:0];
+        REG_CYCLE:       cycle_len <= cfg_req.wdata[31:0];
+        REG_EXCESS:      excess_len <= cfg_req.wdata[31:0];
+        default:         ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_rsp      <= '0;
+      cfg_done     <= 1'b0;
+      cfg_rd_wait  <= 1'b0;
+      cfg_rd_table <= TBL_ALLOWANCE;
+    end else begin
+      cfg_rsp <= '0;
+      if (!cfg_req.valid) cfg_done <= 1'b0;
+      cfg_rd_wait <= cfg_tbl_go && !cfg_req.write;
+      if (cfg_tbl_go) cfg_rd_table <= tbl_e'(cfg_req.table_id);
+
+      if (cfg_reg_hit) begin
+        cfg_rsp.ack   <= 1'b1;
+        cfg_rsp.err   <= !reg_known || (cfg_req.write && !reg_writable);
+        cfg_rsp.rdata <= CFG_DATA_W'(reg_rdata);
+        cfg_done      <= 1'b1;
+      end else if (cfg_tbl_hit && cfg_tbl_bad) begin
+        cfg_rsp.ack <= 1'b1;
+        cfg_rsp.err <= 1'b1;
+        cfg_done    <= 1'b1;
+      end else if (cfg_tbl_go && cfg_req.write) begin
+        cfg_rsp.ack <= 1'b1;
+        cfg_done    <= 1'b1;
+      end
+
+      if (cfg_rd_wait) begin
+        cfg_rsp.ack <= 1'b1;
+        cfg_done    <= 1'b1;
+        case (cfg_rd_table)
+          TBL_ALLOWANCE: cfg_rsp.rdata <= CFG_DATA_W'(alw_rdata);
+          TBL_SERVICE:   cfg_rsp.rdata <= CFG_DATA_W'(svc_rdata);
+          default:       cfg_rsp.rdata <= CFG_DATA_W'(rpt_rdata);
+        endcase
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Carry the bounds with the grant
+  gep_len_t grant_allow_q;
+  gep_len_t grant_report_q;
+
+  always_ff @(posedge clk) begin
+    if (state == E_VIS_WRITE) begin
+      grant_allow_q  <= size_allow;
+      grant_report_q <= size_report;
+    end
+  end
+
+  a_grant_within_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid && (grant.kind == WIN_NORMAL) |->
+      (LEN_W + 1)'(grant.length) <= (LEN_W + 1)'(grant_report_q) + (LEN_W + 1)'(report_len));
+
+  a_grant_within_allowance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid && (grant.kind == WIN_NORMAL) |->
+      (LEN_W + 1)'(grant.length) <= (LEN_W + 1)'(grant_allow_q) + (LEN_W + 1)'(report_len));
+
+  a_grant_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid && !grant_ready |=> grant_valid && $stable(
+      grant
+  ));
+
+  a_disc_not_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) disc_issue |-> !ahead_stop);
+
+  a_visit_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) (state == E_VIS_DECIDE) |-> svc_q.linked);
+
+  a_no_grant_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> core_ready);
+
+  a_cfg_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_rsp.ack |=> !cfg_rsp.ack);
+
+  a_peak_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == E_VIS_WRITE) |-> TIME_W'(size_pused) <= excess_left);
+`endif
+
+endmodule
