@@ -1,0 +1,321 @@
+Upstream control verification
+=============================
+
+The upstream control tests run on the OLT top level (``gep_olt``) with Python
+ONU emulators on the far side of a fiber model. The emulators, the fiber, the
+burst-mode PCS model and the reference models of MPCP, the allocator and the
+timeline are written from the interface specification, and every expected
+value in a test comes from them or from the testbench's own count of clocks.
+
+Testbench
+---------
+
+The testbench drives both XGMII directions of ``gep_olt`` once per clock and
+keeps its own clock count. It samples the transmit pins, rebuilds each frame
+with its preamble, checks the SLD, CRC-8 and FCS, and hands every frame to the
+fiber, which delivers it to every emulator after that emulator's downstream
+delay. Each emulator answers with bursts, which the fiber delays by the
+upstream delay and the burst-mode PCS model joins onto the receive pins.
+Software access uses the APB port and the indirect table registers of the
+host interface.
+
+========================= ===================================================
+Part                      Function
+========================= ===================================================
+MPCP model                MPCPDU encode and decode, RTT rounding, modular time
+Allocator model           limited-service polling, tokens, the starvation rule
+Timeline model            window placement, guard bands, overlap check
+ONU emulator              loop-timed clock, discovery, REGISTER_ACK, REPORT,
+                          bursts of random 64 to 1,518-byte frames
+Fiber                     per-ONU delays, downstream broadcast
+Burst-mode PCS model      idle and noise between bursts, collisions, lock time
+OLT bench                 clocks, APB, pin monitors, scoreboards
+========================= ===================================================
+
+Fiber and RTT
+~~~~~~~~~~~~~
+
+Light takes 5 us per km in each direction, so one direction costs
+``km x 5000 / 3.2`` clocks, rounded to a whole clock. An ONU can also be given
+its down and up delays in clocks, which is how the tests reach every
+combination of phases. The fiber RTT of an ONU is the sum of its two delays,
+and you compare the measured RTT with that sum divided by five.
+
+Each emulator loads its local clock from every MPCPDU it accepts, with phase 0
+at the clock on which the DA arrives, and sends each of its own MPCPDUs so
+that the DA leaves at phase 0 of its local time. An emulator therefore runs
+exactly the downstream delay behind the OLT, and a REPORT timestamped at
+local time T reaches the OLT at OLT time T plus the fiber RTT.
+
+Time reference
+~~~~~~~~~~~~~~
+
+The testbench takes the timestamp of the first MPCPDU after configuration
+and the clock on which its DA was at the transmit pins as its reference. The
+OLT's local time at any later pin clock is the reference plus the clocks
+counted since then. Every later MPCPDU must carry exactly that time, with no
+clock of error, so the check covers both the TQ value and the phase 0 rule.
+A received word belongs to the clock whose closing edge samples it, which is
+the clock in which a transmitted word leaves, so a fiber of zero length gives
+an RTT of zero.
+
+After a load of the local time (TIME_SET, TIME_LOAD) the reference is taken
+again from the next MPCPDU. Its timestamp must show that the load took effect
+no more than 300 clocks before the APB write of TIME_LOAD completed.
+
+Bursts
+~~~~~~
+
+An emulator answers a grant with start S and length L by turning its laser on
+at local time S, sending idle for laser-on plus the sync time, then frames
+with a 12-byte gap, and ending its light at least laser-off before S + L. A
+REPORT closes every data burst. It carries up to four queue sets for queue 0,
+each the total in TQ of the whole frames that fit under one of the emulator's
+thresholds, and a last set for the whole queue (saturated at 0xFFFF).
+REGISTER_REQs are sent at a random offset in the discovery window after a
+random backoff of one to three windows following a lost attempt.
+
+The burst-mode PCS model garbles every clock in which two bursts are lit into
+error characters, so both frames fail. After darkness the receiver needs
+``5 x SYNC_TQ - 20`` clocks to lock, and bytes in that time are lost and
+counted by the model.
+
+Configuration
+-------------
+
+Unless a test says otherwise the settings below are programmed after reset.
+The allocator allowance table keeps its reset values.
+
+================== ================== =====================================
+Setting            Value              Reason
+================== ================== =====================================
+LASER (MPCP)       8, 8 TQ            the emulators' own laser times
+SYNC_TIME, SYNC_TQ 32 TQ              reset value
+MAX_RTT_TQ         2,000 TQ           short discovery windows up to 2 km
+DISC_PERIOD_TQ     8,000 TQ           short cycles
+DISC_LEN_TQ        2,048 TQ           room for eight REGISTER_REQs
+AHEAD_LIMIT_TQ     LEAD_TQ + 2,614 TQ lead, MAX_RTT_TQ, one window
+BURST_LEAD_CYC     64                 reset value
+================== ================== =====================================
+
+The distance test sets MAX_RTT_TQ to 12,500 TQ (20 km).
+
+Checks
+------
+
+These checks run in every test.
+
+================================ ==============================================
+Check                            Rule
+================================ ==============================================
+Timestamp                        equals the testbench time at the DA, 0 clocks
+Preamble                         SLD, CRC-8, FCS and mode of every frame
+MPCPDU LLID and mode             GATE mode 0, discovery GATE and REGISTER 0x7FFF
+                                 with mode 1
+GATE deadline                    ``start - timestamp >= ONU_PROC_TQ + GATE_TQ``
+ONU processing                   the GATE ends at the ONU at least 200 clocks
+                                 before its start
+Discovery GATE length            ``DISC_ON + SYNC_TQ + DISC_LEN_TQ + DISC_OFF``
+Normal GATE length               at least the guards plus REPORT_TQ
+Window overlap                   no two windows share a clock at the receiver,
+                                 guards included, each placed with the RTT the
+                                 OLT should have measured
+Collisions                       no two bursts lit at once, unless the test
+                                 makes them
+LLID ownership                   no LLID is assigned while it is owned
+================================ ==============================================
+
+The steady-state check adds the following.
+
+================================ ==============================================
+Check                            Rule
+================================ ==============================================
+One window per LLID              a link's GATE leaves after its previous window
+                                 has ended at the receiver
+Burst-start strobe               ``burst_start`` is high exactly BURST_LEAD_CYC
+                                 clocks before each normal window
+Lock time                        no frame byte reaches the receiver while it
+                                 locks
+Delivery                         every data frame sent upstream leaves the
+                                 egress with a good FCS
+Link table                       registered state, ONU MAC, RTT within 1 TQ of
+                                 the fiber (0.5 TQ in the phase tests)
+================================ ==============================================
+
+Tests
+-----
+
+Modules live in ``dv/tests/upstream``. Run one with, for example::
+
+  python3 dv/run_cocotb.py --top gep_olt --module test_registration \
+      --testdir dv/tests/upstream -f rtl/olt.f -f rtl/macros.f \
+      --build build/verify_b/registration --seed 7
+
+The model self-checks run without the simulator::
+
+  python3 -m pytest dv/tests/upstream/test_models.py dv/tests/upstream/test_loopback.py
+
+The loopback runs a Python model of the OLT's upstream control against the
+emulators through the same checks as the top-level tests, and then injects
+three faults (a timestamp one TQ late, overlapping windows, an RTT two TQ
+long) that the checks must catch.
+
+Registration, timestamps and RTT (``test_registration``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================== ====================================================
+Test                       What it shows
+========================== ====================================================
+test_register_sixteen      sixteen ONUs at 2 km register and are polled, every
+                           timestamp is exact, RTT within 1 TQ, no late GATE
+test_rtt_distances         ONUs at 0, 0.1, 1, 2, 5, 10, 15 and 20 km register
+                           with RTT within 1 TQ
+test_rtt_phases            R5, RTT error under 0.5 TQ for sixteen pairs of
+                           down and up delay phases
+test_rtt_phases_rest       R5, the other nine pairs
+test_register_ack_window   R3, the REGISTER_ACK of an ONU at 2 km reaches the
+                           receiver inside its window, placed with the RTT
+                           measured on the REGISTER_REQ
+========================== ====================================================
+
+Corner cases (``test_corners``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================== ====================================================
+Test                       What it shows
+========================== ====================================================
+test_time_wrap             time loaded 30,000 TQ before 2^32, timestamps and
+                           grant starts cross the wrap with every check intact
+test_report_after_dereg    a train of 24 REPORTs straddles a software
+                           deregistration, each is either accepted or counted
+                           in CNT_MPCP_STALE, no GATE follows
+test_register_collision    two REGISTER_REQs at one offset collide, both ONUs
+                           retry and register
+test_register_no_collision two REGISTER_REQs 120 TQ apart in one window both
+                           register at the first attempt
+test_burst_outside_window  bursts moved by TOL_TQ + 12 TQ each way count once in
+                           CNT_USMON_EARLY and once in CNT_USMON_LATE
+test_drift                 an ONU clock moved by DRIFT_GUARD + 4 TQ is counted
+                           in CNT_MPCP_DRIFT, sets the drift interrupt and is
+                           deregistered with a deregistering REGISTER
+test_drift_kept_registered with CTRL bit 0 clear the drift is counted and the
+                           link and its stored RTT stay
+========================== ====================================================
+
+Design review cases (``test_review``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================ ====================================================
+Test                         What it shows
+============================ ====================================================
+test_r2_one_outstanding      R2, a lone saturated link gets one window at a time,
+                             each sized from the REPORT of its previous window
+test_r4_new_owner_clean      R4, after retirement the same ONU registers again
+                             and its new LLID starts with an empty report
+test_r7_aged_times           R7, after a time load that ages every stored time by
+                             2^30 TQ (MPCP timeout off, windows drained first),
+                             windows are still placed within the lead and pacing
+                             limit of now and every link keeps being polled
+test_r9_gate_deadlines       R9, with back-to-back 1,518-byte downstream frames
+                             every GATE meets its deadline and CNT_DSS_GATE_LATE
+                             stays 0
+test_case2_deep_queue        a single queue with a 64 KiB backlog above the
+                             maximum grant still gets data grants of at least
+                             MAX_FRAME_TQ
+test_case3_dereg_quarantine  a deregistered ONU gets the deregistering REGISTER,
+                             and its LLID stays in quarantine for QUARANTINE TQ
+                             before it is free
+test_case4_lock_time         no frame byte arrives during the receiver lock time,
+                             and an ONU that skips the sync time does lose bytes
+============================ ====================================================
+
+Efficiency (``test_efficiency``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_upstream_efficiency`` registers 32 saturated ONUs at 2 km, sets every
+allowance to 10/256 of the line rate with a maximum grant of 470 TQ, so that a
+polling cycle of 32 windows is about 250 us, turns discovery off and measures
+three cycles. Granted time is the GATE length less laser-on, sync and
+laser-off. Frames and their gaps are the preamble, frame and 12-byte gap of
+every data frame and REPORT sent in those windows. The test prints both
+ratios, with and without the guard bands, and the measured cycle, and
+requires at least 93 % without the guard bands and a cycle within 10 % of
+250 us.
+
+Cover points
+------------
+
+================================ ==============================================
+Cover point                      Where
+================================ ==============================================
+RTT phase, 0 to 4 clocks         test_rtt_phases, test_rtt_phases_rest
+Distance 0 and 20 km             test_rtt_distances
+Timestamp across 2^32            test_time_wrap
+Grant start across 2^32          test_time_wrap
+REPORT on a deregistered link    test_report_after_dereg
+Overlapping REGISTER_REQs        test_register_collision
+Early and late burst             test_burst_outside_window
+Drift, deregister on and off     test_drift, test_drift_kept_registered
+Starvation rule                  test_case2_deep_queue
+Quarantine expiry                test_case3_dereg_quarantine
+================================ ==============================================
+
+Results
+-------
+
+All modules were run with seed 7 on the OLT build as it stood when this page
+was written. Results of a later run replace these.
+
+=========================== ====== =============================================
+Test                        Result Figure
+=========================== ====== =============================================
+test_register_sixteen       pass   RTT error at most 0.4 TQ, 148 timestamps exact
+test_rtt_distances          pass   RTT error at most 0.4 TQ from 0 to 20 km
+test_rtt_phases             pass   RTT error at most 0.4 TQ
+test_rtt_phases_rest        pass   RTT error at most 0.4 TQ
+test_register_ack_window    pass   REGISTER_ACK 5 clocks into its window
+test_time_wrap              pass   89 timestamps exact across 2^32
+test_report_after_dereg     pass   5 accepted, 2 stale, 17 rejected by the RS
+test_register_collision     pass
+test_register_no_collision  pass
+test_burst_outside_window   pass   1 early, 1 late
+test_drift                  pass   drift counted, link deregistered
+test_drift_kept_registered  pass
+test_r2_one_outstanding     pass   11 windows, each sized from its REPORT
+test_r4_new_owner_clean     pass
+test_r7_aged_times          pass
+test_r9_gate_deadlines      fail   GATE deadlines met, but 27 of 208 downstream
+                                   frames end after 24 bytes with an error
+test_case2_deep_queue       pass   data parts of 106 to 297 TQ
+test_case3_dereg_quarantine pass   quarantine held about 21,800 TQ of 20,000
+test_case4_lock_time        pass   no byte lost in lock time
+test_upstream_efficiency    pass   99.73 % of granted time, 89.76 % with guard
+                                   bands, polling cycle about 247 us
+=========================== ====== =============================================
+
+Run time
+--------
+
+The simulator runs the top level at about 8,000 clocks a second with the
+testbench attached on an idle machine. test_registration simulates about
+1.5 million clocks, test_corners and test_review about 1.3 million each and
+test_upstream_efficiency about a million. On a shared machine under load the
+modules took 10, 9, 10 and 7 minutes, so every module is above the five
+minute aim there. test_upstream_efficiency spends most of its time
+registering 32 ONUs.
+
+Limits
+------
+
+A time load moves every window already placed into another time base. The
+wrap test therefore forgets the windows placed before each load, and lets
+the ONUs answer discovery only after the GATEs of the older bases have passed
+them. An ONU that answers such a GATE is timed from the old base, its
+REGISTER_REQ measures an RTT of 0xFFFF, and the window of its REGISTER_ACK
+then holds the timeline back for that long.
+
+With 512 LLIDs the free-LLID ring returns an LLID only after every other LLID
+has been used, so R4 is shown with a new LLID for the same ONU and an empty
+first report, and the reuse of the same number is left to the unit tests of
+gep_mpcp and gep_dba. The ONU emulators do not model the FEC stretch, so the
+efficiency figure counts a frame's gap as the plain 12 bytes.
