@@ -5,7 +5,7 @@ The architecture was reviewed against the requirements before design work
 began, by reviewers with no part in it, and a second review of the plan
 followed. Each row below gives a failing case that held for the plan, its
 severity, the fix, and the test or run that covers it. A row stays open until
-that test exists and passes.
+that test exists and passes. The tests are named as module and test.
 
 First review
 ------------
@@ -27,7 +27,7 @@ First review
      - Hang of one LLID
      - The scheduler keeps links, service state and shaping parameters in
        three tables, each with one writer.
-     - open
+     - ``test_dss.test_dss_r1_append_during_service``
    * - R2
      - With one registered ONU, visits tens of cycles apart grant the same
        report again and again until the window ring fills. The ONU's grant
@@ -35,7 +35,7 @@ First review
      - Link lost
      - One outstanding window per LLID, a run-ahead limit on the timeline, and
        an ONU that advertises and holds at least four pending grants.
-     - open
+     - ``test_dba.test_r2_run_ahead_and_one_window``, ``test_review.test_r2_one_outstanding``
    * - R3
      - The REGISTER_ACK window is placed before the ONU's RTT is known, and the
        receive filter discards the REGISTER_ACK because the LLID is not yet
@@ -44,7 +44,7 @@ First review
      - RTT is measured on REGISTER_REQ and written to the timeline before the
        allocator hears of the registration, and the LLID is enabled for the
        filter when it is assigned.
-     - open
+     - ``test_mpcp_olt.test_registration_sequence_r3``, ``test_registration.test_register_ack_window``
    * - R4
      - A timed-out LLID is returned to the free ring while it is still polled,
        still has windows in the ring and frames in the buffer. A new ONU gets
@@ -54,7 +54,7 @@ First review
      - A retirement sequence (unlink, queue flush, scheduler drop) runs before
        the LLID is freed, and the generation carried by windows and reports
        makes stale entries count as empty.
-     - open
+     - ``test_mpcp_olt.test_retirement_r4_and_ring_exhaustion``, ``test_dsq.test_dsq_close_while_busy``, ``test_dss.test_dss_r4_flushed_llid``, ``test_review.test_r4_new_owner_clean``
    * - R5
      - MPCPDUs leave at any phase of a TQ, so the measured RTT spreads over
        2.4 TQ.
@@ -62,7 +62,7 @@ First review
      - Every MPCPDU leaves with its destination address at phase 0, the ONU
        loads phase 0 when it adopts a timestamp, and the OLT measures RTT in
        clocks and rounds.
-     - open
+     - ``test_mpcp_olt.test_rtt_rounding_r5``, ``test_registration.test_rtt_phases``
    * - R6
      - A core reset alone splices a half frame on ingress onto the next one,
        leaves a cut egress frame without TLAST, and stalls APB for the whole
@@ -71,20 +71,20 @@ First review
      - Ingress discards to the first TLAST, egress starts with a null errored
        beat, and the bridge answers PSLVERR at once while the core is not
        ready.
-     - open
+     - ``test_dsq.test_dsq_reset_mid_frame``, ``test_olt_reset.test_core_reset_mid_traffic``, ``test_olt_reset.test_apb_reset_mid_access``, ``test_onu_top.test_core_reset_mid_traffic``
    * - R7
      - A stored time left for over 2^31 TQ reads as negative, and an idle LLID
        or the timeline's next free time waits tens of seconds.
      - Subscriber blocked
      - A refresh sweep restamps idle LLIDs, and the timeline pulls its next
        free time up to the local time.
-     - open
+     - ``test_dss.test_dss_r7_sweep``, ``test_usched.test_r7_pull_up``, ``test_review.test_r7_aged_times``
    * - R8
      - The shaper's wait and the ONU's fit test need a divide.
      - Timing
      - A programmed inverse rate and a programmed fixed-point stretch factor,
        one multiply each.
-     - open
+     - ``test_dss.test_dss_r8_calendar_wait``, ``test_orpt.packing_and_priority``
    * - R9
      - A GATE that waits the worst case finishes leaving the OLT exactly at
        the ONU's start time, so the ONU cannot act on it.
@@ -92,7 +92,7 @@ First review
      - The deadline leaves a programmed ONU processing allowance, and the
        lead covers the MPCP queue, a maximum frame and phase alignment, all
        with the FEC stretch.
-     - open
+     - ``test_usched.test_r9_deadline_lead``, ``test_review.test_r9_gate_deadlines``
 
 Second review
 -------------
@@ -114,7 +114,7 @@ Second review
      - Data to the wrong ONU
      - The queue refuses new frames at once, and its chain is spliced only
        when neither the ingress nor the reader is inside a frame of it.
-     - open
+     - ``test_dsq.test_dsq_close_while_busy``
    * - S2
      - A link reports one queue set holding its whole 64 KiB backlog. No
        reported total fits a 488 TQ allowance, so the link gets only its
@@ -122,7 +122,7 @@ Second review
      - Link starved
      - When no reported total fits, the allowance itself is granted once it
        covers at least one maximum frame.
-     - open
+     - ``test_dba.test_case2_backlog_gets_allowance``, ``test_review.test_case2_deep_queue``
    * - S3
      - A deregistered ONU is not told, keeps receiving GATEs for its old LLID,
        and collides with the next ONU given that LLID.
@@ -130,7 +130,7 @@ Second review
      - A deregistering REGISTER is sent on every deregistration, the LLID is
        held off the free ring for longer than the ONU's MPCP timeout, and only
        unicast MPCPDUs restart that timeout.
-     - open
+     - ``test_mpcp_onu.test_onu_deregistration_case3``, ``test_onu_top.test_deregistering_register``, ``test_onu_top.test_mpcp_timeout_case3``, ``test_review.test_case3_dereg_quarantine``
    * - S4
      - The ONU sends data while the OLT receiver is still locking, so the
        head of every burst is lost. Whether the GATE length includes the
@@ -139,10 +139,10 @@ Second review
      - The GATE length includes laser-on, sync and laser-off. The ONU sends
        idle for laser-on plus sync before its frames and stops laser-off
        before the end. The receiver model has a lock time.
-     - open
+     - ``test_usched.test_case4_gate_length_and_rtt``, ``test_ogate.grant_order_and_timing``, ``test_review.test_case4_lock_time``
    * - S5
      - A host paused by XOFF is never released after a core reset, because
        flow control is signalled only by events.
      - Link stalled
      - Every queue open at registration sends an XON event.
-     - open
+     - ``test_dsq.test_dsq_open_sends_xon``, ``test_olt_reset.test_xon_after_core_reset``
