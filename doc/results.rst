@@ -23,7 +23,7 @@ Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Measur
 ============== ===== ====================== ==================== ====== ====================================
 OLT build      64    -103.1                 13,278               116    ``make synth VARIANT=olt LLIDS=64``
 OLT build      512   -137.5                 14,532               281    ``make synth VARIANT=olt LLIDS=512``
-ONU build      64    -139.7                 8,455                47     ``make synth VARIANT=onu LLIDS=64``
+ONU build      64    -239.1                 8,448                47     ``make synth VARIANT=onu LLIDS=64``
 ``gep_rs``     512   636.5                  339                  0      ``make synth UNIT=rs``
 ``gep_mac``    512   104.1                  873                  0      ``make synth UNIT=mac``
 ``gep_dsq``    512   105.2                  2,124                52     ``make synth UNIT=dsq``
@@ -35,7 +35,7 @@ ONU build      64    -139.7                 8,455                47     ``make s
 ``gep_usq``    512   -242.1                 899                  8      ``make synth UNIT=usq``
 ``gep_host``   512   361.9                  3,319                145    ``make synth UNIT=host``
 ``gep_ogate``  512   16.9                   1,223                2      ``make synth UNIT=ogate``
-``gep_orpt``   512   -239.0                 2,800                12     ``make synth UNIT=orpt``
+``gep_orpt``   512   -101.5                 2,814                12     ``make synth UNIT=orpt``
 ============== ===== ====================== ==================== ====== ====================================
 
 Area scaling
@@ -64,7 +64,5 @@ OLT, 512 LLIDs ``u_dss.ret_state[24]``           ``u_dss.ret_product[31]``      
 OLT, 512 LLIDs ``u_dss.cal_shift[1]``            ``u_dss.u_list.u_next.g_macro.g_row[0].g_col[0].g_128.u_ram/raddr_in[5]`` -131.3
 OLT, 512 LLIDs ``u_usched.u_place.next_free[2]`` ``u_usched.u_place.next_free[31]``                                        -85.4
 OLT, 512 LLIDs ``u_usched.u_place.next_free[2]`` ``u_usched.u_place.s2_start[31]``                                         -33.5
-ONU, 64 LLIDs  ``u_orpt.head_tq[1]``             ``u_orpt.u_report.sum_bytes[511]``                                        -139.7
-ONU, 64 LLIDs  ``u_orpt.head_tq[1]``             ``u_orpt.u_report.sum_tq[303]``                                           -99.8
-ONU, 64 LLIDs  ``u_ogate.released_count[0]``     ``u_ogate.list[155]``                                                     -14.7
+ONU, 64 LLIDs  ``u_ogate.released_count[0]``     ``u_ogate.list[473]``                                                     -239.1
 ============== ================================= ========================================================================= ==========

@@ -72,8 +72,12 @@ set's boundaries from the queue heads.
 
 gep_mpcp puts all 32 values into every REPORT, zeros included (MPCP engine,
 ONU operation), so the REPORT bitmap does not depend on this unit.
-``onu_report.busy[q]`` is high while any boundary of queue q has not
-settled. It is a status bit only, readable in ORPT_STATUS, and neither
+The engine sees every commit and every departure one cycle after it
+happens, and ``onu_report.qlen`` follows the boundary sums one cycle later
+again. ``onu_report.busy[q]`` is high from the second cycle after a commit
+or departure in queue q, or after a threshold write, until every boundary
+of queue q has settled, so you can read stable values whenever it is low.
+It is a status bit only, readable in ORPT_STATUS, and neither
 delays nor masks the REPORT.
 
 Packing

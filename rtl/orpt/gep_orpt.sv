@@ -271,6 +271,7 @@ module gep_orpt
   logic      [  WORD_W-1:0] word_out;
   logic                     word_room;
   logic                     in_oversize;
+  logic      [         7:0] over_after;
 
   wr_entry_t [WQ_DEPTH-1:0] wq_mem;
   logic      [     WQ_AW:0] wq_wp;
@@ -291,8 +292,14 @@ module gep_orpt
   assign beat_bytes = keep_bytes(s_axis_tkeep);
   assign next_bytes = (beat_first ? 16'd0 : in_bytes) + 16'(beat_bytes);
   assign word_room = (beat_ptr - data_head[beat_queue]) != DPTR_W'(REGION_WORDS);
-  assign in_oversize = next_bytes > 16'(MAX_FRAME_BYTES);
+  assign in_oversize = !beat_first && over_after[beat_bytes];
   assign frame_total = (BYTES_W + 1)'(in_bytes);
+
+  // Compare the count for every beat size ahead of the beat
+  // The sum with the beat's byte count is never formed here, to keep TKEEP off the adder.
+  always_comb begin
+    for (int k = 0; k < 8; k++) over_after[k] = in_bytes > 16'(MAX_FRAME_BYTES - k);
+  end
 
   // Drop the rest of a frame cut by a core reset
   // The host may still be inside a frame when the core comes out of reset, so every beat up to
@@ -504,8 +511,7 @@ module gep_orpt
     refresh_req   = 1'b0;
     refresh_queue = '0;
     for (int q = QUEUES - 1; q >= 0; q--) begin
-      if (queue_nonempty[q] && !head_valid[q] && !refresh_busy[q] &&
-          !(dequeue_valid && (dequeue_queue == QW'(q)))) begin
+      if (queue_nonempty[q] && !head_valid[q] && !refresh_busy[q]) begin
         refresh_req   = 1'b1;
         refresh_queue = QW'(q);
       end

@@ -60,6 +60,41 @@ module gep_orpt_report
     assign threshold_change[s] = threshold[s] != threshold_q[s];
   end
 
+  // Register the queue events
+  // The engine works one cycle behind the queues, on registered events and pointers, to keep
+  // the transmit pick out of the boundary sums. A ring entry is only rewritten after its
+  // departure has reached the engine, so every entry it reads is still valid.
+  logic [ QUEUES-1:0][PTR_W-1:0] ring_head_q;
+  logic [ QUEUES-1:0][PTR_W-1:0] ring_tail_q;
+  logic                          commit_valid_q;
+  logic [     QW-1:0]            commit_queue_q;
+  logic                          dequeue_valid_q;
+  logic [     QW-1:0]            dequeue_queue_q;
+  logic [BYTES_W-1:0]            dequeue_bytes_q;
+  logic [   TQ_W-1:0]            dequeue_tq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_head_q     <= '0;
+      ring_tail_q     <= '0;
+      commit_valid_q  <= 1'b0;
+      commit_queue_q  <= '0;
+      dequeue_valid_q <= 1'b0;
+      dequeue_queue_q <= '0;
+      dequeue_bytes_q <= '0;
+      dequeue_tq_q    <= '0;
+    end else begin
+      ring_head_q     <= ring_head;
+      ring_tail_q     <= ring_tail;
+      commit_valid_q  <= commit_valid;
+      commit_queue_q  <= commit_queue;
+      dequeue_valid_q <= dequeue_valid;
+      dequeue_queue_q <= dequeue_queue;
+      dequeue_bytes_q <= dequeue_bytes;
+      dequeue_tq_q    <= dequeue_tq;
+    end
+  end
+
   // Slots touched by an event this cycle
 
   logic [SLOTS-1:0] touched;
@@ -67,19 +102,24 @@ module gep_orpt_report
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       for (int s = 0; s < SETS; s++) begin
-        touched[q*SETS+s] = (commit_valid && (commit_queue == QW'(q))) ||
-                            (dequeue_valid && (dequeue_queue == QW'(q))) || threshold_change[s];
+        touched[q*SETS+s] = (commit_valid_q && (commit_queue_q == QW'(q))) ||
+                            (dequeue_valid_q && (dequeue_queue_q == QW'(q))) ||
+                            threshold_change[s];
       end
     end
   end
 
   // Pick the next slot round robin
+  // A picked slot is held as a candidate for one cycle and only then sent to the ring, to
+  // keep the round-robin search off the RAM enable. It counts as in flight from the pick on.
 
   logic [SLOT_W-1:0] rr;
   logic              pick_valid;
   logic [SLOT_W-1:0] pick;
-  logic [    QW-1:0] pick_queue;
-  logic              pick_at_tail;
+  logic              cand_valid;
+  logic [SLOT_W-1:0] cand;
+  logic [    QW-1:0] cand_queue;
+  logic              cand_at_tail;
 
   always_comb begin
     pick_valid = 1'b0;
@@ -94,10 +134,10 @@ module gep_orpt_report
     end
   end
 
-  assign pick_queue   = pick[SLOT_W-1:SW];
-  assign pick_at_tail = bound[pick] == ring_tail[pick_queue];
-  assign ring_req     = pick_valid && !pick_at_tail && !touched[pick];
-  assign ring_addr    = {pick_queue, bound[pick][RING_AW-1:0]};
+  assign cand_queue   = cand[SLOT_W-1:SW];
+  assign cand_at_tail = bound[cand] == ring_tail_q[cand_queue];
+  assign ring_req     = cand_valid && !cand_at_tail && !touched[cand];
+  assign ring_addr    = {cand_queue, bound[cand][RING_AW-1:0]};
 
   // Read pipeline: ring RAM, then its output register
 
@@ -111,6 +151,8 @@ module gep_orpt_report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr           <= '0;
+      cand_valid   <= 1'b0;
+      cand         <= '0;
       stage1_valid <= 1'b0;
       stage1_slot  <= '0;
       stage1_stale <= 1'b0;
@@ -119,8 +161,10 @@ module gep_orpt_report
       stage2_stale <= 1'b0;
     end else begin
       if (pick_valid) rr <= pick + 1'b1;
+      cand_valid   <= pick_valid;
+      cand         <= pick;
       stage1_valid <= ring_req && ring_grant;
-      stage1_slot  <= pick;
+      stage1_slot  <= cand;
       stage1_stale <= 1'b0;
       stage2_valid <= stage1_valid;
       stage2_slot  <= stage1_slot;
@@ -152,9 +196,10 @@ module gep_orpt_report
       pending   <= '0;
       inflight  <= '0;
     end else begin
-      // Retire the read in flight
+      // Retire the read in flight, or a candidate that was not sent
       if (stage2_valid) inflight[stage2_slot] <= 1'b0;
-      if (ring_req && ring_grant) inflight[pick] <= 1'b1;
+      if (cand_valid && !(ring_req && ring_grant)) inflight[cand] <= 1'b0;
+      if (pick_valid) inflight[pick] <= 1'b1;
 
       if (apply) begin
         if (fits) begin
@@ -167,22 +212,22 @@ module gep_orpt_report
       end
 
       // Nothing left to take in at the tail
-      if (pick_valid && pick_at_tail && !touched[pick]) pending[pick] <= 1'b0;
+      if (cand_valid && cand_at_tail && !touched[cand]) pending[cand] <= 1'b0;
 
       // Move boundaries past a departing head
       for (int q = 0; q < QUEUES; q++) begin
         for (int s = 0; s < SETS; s++) begin
           if (touched[q*SETS+s]) pending[q*SETS+s] <= 1'b1;
-          if (dequeue_valid && (dequeue_queue == QW'(q))) begin
-            if (bound[q*SETS+s] == ring_head[q]) begin
-              bound[q*SETS+s] <= ring_head[q] + 1'b1;
+          if (dequeue_valid_q && (dequeue_queue_q == QW'(q))) begin
+            if (bound[q*SETS+s] == ring_head_q[q]) begin
+              bound[q*SETS+s] <= ring_head_q[q] + 1'b1;
             end else begin
-              sum_bytes[q*SETS+s] <= sum_bytes[q*SETS+s] - LEN_W'(dequeue_bytes);
-              sum_tq[q*SETS+s]    <= sum_tq[q*SETS+s] - LEN_W'(dequeue_tq);
+              sum_bytes[q*SETS+s] <= sum_bytes[q*SETS+s] - LEN_W'(dequeue_bytes_q);
+              sum_tq[q*SETS+s]    <= sum_tq[q*SETS+s] - LEN_W'(dequeue_tq_q);
             end
           end
           if (threshold_change[s]) begin
-            bound[q*SETS+s] <= ring_head[q] + RING_AW'(dequeue_valid && (dequeue_queue == QW'(q)));
+            bound[q*SETS+s] <= ring_head_q[q] + RING_AW'(dequeue_valid_q && (dequeue_queue_q == QW'(q)));
             sum_bytes[q*SETS+s] <= '0;
             sum_tq[q*SETS+s] <= '0;
           end
@@ -201,7 +246,9 @@ module gep_orpt_report
         onu_report.busy[q] <= 1'b0;
         for (int s = 0; s < SETS; s++) begin
           onu_report.qlen[s][q] <= sum_tq[q*SETS+s];
-          if (pending[q*SETS+s] || inflight[q*SETS+s]) onu_report.busy[q] <= 1'b1;
+          if (pending[q*SETS+s] || inflight[q*SETS+s] || touched[q*SETS+s]) begin
+            onu_report.busy[q] <= 1'b1;
+          end
         end
       end
     end
@@ -224,12 +271,17 @@ module gep_orpt_report
     for (genvar s = 0; s < SETS; s++) begin : g_assert_set
       a_bound_in_queue :
       assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-        (bound[q*SETS+s] - ring_head[q]) <= (ring_tail[q] - ring_head[q]));
+        (bound[q*SETS+s] - ring_head_q[q]) <= (ring_tail_q[q] - ring_head_q[q]));
     end
   end
 
   a_one_read_per_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ring_req |-> !inflight[pick]);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    ring_req |-> !(stage1_valid && (stage1_slot == cand)) && !(stage2_valid && (stage2_slot == cand)));
+
+  a_pick_not_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    pick_valid && cand_valid |-> pick != cand);
 `endif
 
 endmodule

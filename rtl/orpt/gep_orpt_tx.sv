@@ -91,11 +91,26 @@ module gep_orpt_tx
   assign room_raw = margin_end_tq - now.tq - TIME_W'(now.phase > end_phase);
 
   // The first value after a release comes from the grant, as the end is loaded with it
+  // Both values are registered on their own and selected behind the flops, to keep the late
+  // grant strobe out of the 32-bit subtraction.
+  logic signed [ LEN_W+1:0] grant_span;
+  logic signed [ LEN_W+1:0] room_grant;
+  logic        [TIME_W-1:0] room_run;
+  logic                     room_from_grant;
+
+  assign grant_span = $signed((LEN_W + 2)'(grant_exec.length) - (LEN_W + 2)'(tail_tq));
+  assign room_tq    = room_from_grant ? TIME_W'(room_grant) : $signed(room_run);
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) room_tq <= '0;
-    else if (grant_exec.valid && core_ready) begin
-      room_tq <= $signed(TIME_W'(grant_exec.length) - TIME_W'(tail_tq) - TIME_W'(1));
-    end else room_tq <= $signed(room_raw);
+    if (!rst_n) begin
+      room_grant      <= '0;
+      room_run        <= '0;
+      room_from_grant <= 1'b0;
+    end else begin
+      if (grant_exec.valid) room_grant <= grant_span - 1'sb1;
+      room_run        <= room_raw;
+      room_from_grant <= grant_exec.valid && core_ready;
+    end
   end
 
   function automatic logic fits(logic [TQ_W-1:0] length, logic signed [TIME_W-1:0] room);
@@ -164,7 +179,7 @@ module gep_orpt_tx
     end else begin
       if (grant_exec.valid && core_ready) begin
         grant_open <= 1'b1;
-        margin_end_tq <= now.tq + TIME_W'(grant_exec.length) - TIME_W'(tail_tq);
+        margin_end_tq <= now.tq + TIME_W'(grant_span);
         end_phase <= now.phase;
         discovery <= grant_exec.kind == WIN_DISCOVERY;
         wait_count <= mpcp_wait;
