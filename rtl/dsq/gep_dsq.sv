@@ -7,7 +7,10 @@ module gep_dsq
     parameter gep_cfg_t CFG = GEP_CFG_OLT,
     parameter type cfg_req_t = gep_cfg_req_t,
     parameter type cfg_rsp_t = gep_cfg_rsp_t,
-    parameter type tx_beat_t = gep_tx_beat_t
+    parameter type tx_beat_t = gep_tx_beat_t,
+    parameter int unsigned CELL_COUNT = CFG.dsq_cells,
+    parameter int unsigned WORDS_PER_CELL = CELL_WORDS,
+    parameter int unsigned ADMIT_FREE_CELLS = ADMIT_CELLS
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -45,6 +48,9 @@ module gep_dsq
   localparam int unsigned LLIDS = CFG.llids;
   localparam int unsigned LLID_AW = CFG.llid_aw;
   localparam qidx_t BCAST_QIDX = qidx_t'(LLIDS);
+  localparam int unsigned ADDR_W = CELL_W + $clog2(WORDS_PER_CELL) - 1;
+  localparam int unsigned BANK_WORDS = CELL_COUNT * WORDS_PER_CELL / 2;
+  localparam int unsigned RAM_AW = $clog2(BANK_WORDS);
 
   localparam int unsigned REG_STATUS = 0;
   localparam int unsigned REG_BCAST_DROP = 1;
@@ -95,7 +101,9 @@ module gep_dsq
   cells_t chain_cells;
   cells_t free_cells;
 
-  gep_dsq_free u_free (
+  gep_dsq_free #(
+      .CELL_COUNT(CELL_COUNT)
+  ) u_free (
       .clk            (clk),
       .rst_n          (rst_n),
       .init_done      (free_init_done),
@@ -120,33 +128,36 @@ module gep_dsq
 
   // Ingress
 
-  logic                    admit_req;
-  gep_llid_t               admit_llid;
-  logic                    admit_grant;
-  logic                    admit_rsp_valid;
-  logic                    admit_rsp_ok;
-  cell_t                   admit_rsp_cell;
-  off_t                    admit_rsp_off;
-  logic                    wend_valid;
-  gep_llid_t               wend_llid;
-  cell_t                   wend_cell;
-  off_t                    wend_off;
-  fbytes_t                 wend_bytes;
-  cells_t                  wend_cells;
-  logic                    ing_we;
-  logic      [BANK_AW-1:0] ing_addr;
-  word_t                   ing_wdata;
-  logic                    pub_active;
-  cell_t                   pub_cell;
-  off_t                    pub_off;
-  logic                    ing_busy;
-  gep_llid_t               ing_busy_llid;
-  logic                    drop_evt;
-  gep_llid_t               drop_llid;
-  logic      [       15:0] drop_bytes;
-  logic                    discard_evt;
+  logic                   admit_req;
+  gep_llid_t              admit_llid;
+  logic                   admit_grant;
+  logic                   admit_rsp_valid;
+  logic                   admit_rsp_ok;
+  cell_t                  admit_rsp_cell;
+  off_t                   admit_rsp_off;
+  logic                   wend_valid;
+  gep_llid_t              wend_llid;
+  cell_t                  wend_cell;
+  off_t                   wend_off;
+  fbytes_t                wend_bytes;
+  cells_t                 wend_cells;
+  logic                   ing_we;
+  logic      [ADDR_W-1:0] ing_addr;
+  word_t                  ing_wdata;
+  logic                   pub_active;
+  cell_t                  pub_cell;
+  off_t                   pub_off;
+  logic                   ing_busy;
+  gep_llid_t              ing_busy_llid;
+  logic                   drop_evt;
+  gep_llid_t              drop_llid;
+  logic      [      15:0] drop_bytes;
+  logic                   discard_evt;
 
-  gep_dsq_ingress u_ingress (
+  gep_dsq_ingress #(
+      .WORDS_PER_CELL(WORDS_PER_CELL),
+      .ADDR_W        (ADDR_W)
+  ) u_ingress (
       .clk            (clk),
       .rst_n          (rst_n),
       .core_ready     (core_ready),
@@ -195,29 +206,31 @@ module gep_dsq
 
   // Reader
 
-  logic                    rstart_req;
-  gep_llid_t               rstart_llid;
-  logic                    rstart_grant;
-  logic                    rstart_rsp_valid;
-  logic                    rstart_rsp_frames;
-  logic                    rstart_rsp_follow;
-  cell_t                   rstart_rsp_cell;
-  off_t                    rstart_rsp_off;
-  logic                    rend_req;
-  gep_llid_t               rend_llid;
-  cell_t                   rend_cell;
-  off_t                    rend_off;
-  fbytes_t                 rend_bytes;
-  cells_t                  rend_cells;
-  logic                    rend_grant;
-  logic                    rd_re;
-  logic      [BANK_AW-1:0] rd_addr;
-  word_t                   rd_rdata;
-  logic                    rd_busy;
-  gep_llid_t               rd_busy_llid;
+  logic                   rstart_req;
+  gep_llid_t              rstart_llid;
+  logic                   rstart_grant;
+  logic                   rstart_rsp_valid;
+  logic                   rstart_rsp_frames;
+  logic                   rstart_rsp_follow;
+  cell_t                  rstart_rsp_cell;
+  off_t                   rstart_rsp_off;
+  logic                   rend_req;
+  gep_llid_t              rend_llid;
+  cell_t                  rend_cell;
+  off_t                   rend_off;
+  fbytes_t                rend_bytes;
+  cells_t                 rend_cells;
+  logic                   rend_grant;
+  logic                   rd_re;
+  logic      [ADDR_W-1:0] rd_addr;
+  word_t                  rd_rdata;
+  logic                   rd_busy;
+  gep_llid_t              rd_busy_llid;
 
   gep_dsq_reader #(
-      .tx_beat_t(tx_beat_t)
+      .tx_beat_t     (tx_beat_t),
+      .WORDS_PER_CELL(WORDS_PER_CELL),
+      .ADDR_W        (ADDR_W)
   ) u_reader (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -268,22 +281,22 @@ module gep_dsq
   word_t bank_rdata[2];
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    logic               own_write;
-    logic               en;
-    logic [BANK_AW-1:0] addr;
+    logic              own_write;
+    logic              en;
+    logic [ADDR_W-1:0] addr;
 
     assign own_write = (phase == 1'(bank));
     assign en = own_write ? ing_we : rd_re;
     assign addr = own_write ? ing_addr : rd_addr;
 
     gep_ram_sp #(
-        .DEPTH(BANK_DEPTH),
+        .DEPTH(BANK_WORDS),
         .WIDTH(WORD_W)
     ) u_data (
         .clk  (clk),
         .en   (en),
         .we   (own_write && ing_we),
-        .addr (addr),
+        .addr (addr[RAM_AW-1:0]),
         .wdata(ing_wdata),
         .rdata(bank_rdata[bank])
     );
@@ -380,7 +393,7 @@ module gep_dsq
 
   logic cells_enough;
 
-  assign cells_enough = (free_cells >= cells_t'(ADMIT_CELLS));
+  assign cells_enough = (free_cells >= cells_t'(ADMIT_FREE_CELLS));
 
   // Pick one operation a cycle
   always_comb begin
@@ -951,6 +964,143 @@ module gep_dsq
       rd_beat
   ));
   assert property (@(posedge clk) disable iff (!rst_n) cfg_rsp.ack |=> !cfg_rsp.ack);
+
+  // Count every queue's frames from the operations alone
+  localparam int unsigned QUEUES = LLIDS + 1;
+
+  logic                s2_live;
+  logic [FRAMES_W-1:0] shadow_frames[QUEUES];
+  logic [  QUEUES-1:0] writer_in;
+  logic [  QUEUES-1:0] reader_in;
+
+  assign s2_live = !s2_op.bad && (s2_op.kind != OP_NONE) && (s2_op.kind != OP_CFG);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int queue = 0; queue < QUEUES; queue++) shadow_frames[queue] <= '0;
+      writer_in <= '0;
+      reader_in <= '0;
+    end else if (s2_live) begin
+      if (admit_ok) begin
+        shadow_frames[s2_op.qidx] <= shadow_frames[s2_op.qidx] + 1'b1;
+        writer_in[s2_op.qidx]     <= 1'b1;
+      end
+      if (s2_op.kind == OP_REND) begin
+        shadow_frames[s2_op.qidx] <= shadow_frames[s2_op.qidx] - 1'b1;
+        reader_in[s2_op.qidx]     <= 1'b0;
+      end
+      if (s2_op.kind == OP_FLUSH) shadow_frames[s2_op.qidx] <= '0;
+      if (s2_op.kind == OP_WEND) writer_in[s2_op.qidx] <= 1'b0;
+      if (s2_op.kind == OP_RSTART && base.frames != '0) reader_in[s2_op.qidx] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) s2_live |-> base.frames == shadow_frames[s2_op.qidx]);
+  assert property (@(posedge clk) disable iff (!rst_n) s2_live && s2_op.kind == OP_REND |-> shadow_frames[s2_op.qidx] != '0);
+
+  // Check that no splice meets the writer or the reader inside a frame of its queue
+  assert property (@(posedge clk) disable iff (!rst_n) s2_live && s2_op.kind == OP_FLUSH |-> !writer_in[s2_op.qidx] && !reader_in[s2_op.qidx]);
+
+  // Follow one frame at a time from admission to its read or flush
+  logic                   tracking;
+  qidx_t                  track_qidx;
+  logic    [FRAMES_W-1:0] track_pos;
+  logic                   track_sized;
+  fbytes_t                track_bytes;
+  logic                   track_leaves;
+
+  assign track_leaves = tracking && s2_live && (s2_op.kind == OP_REND) && (s2_op.qidx == track_qidx)
+      && (track_pos == FRAMES_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking    <= 1'b0;
+      track_qidx  <= '0;
+      track_pos   <= '0;
+      track_sized <= 1'b0;
+      track_bytes <= '0;
+    end else if (!tracking) begin
+      if (admit_ok) begin
+        tracking    <= 1'b1;
+        track_qidx  <= s2_op.qidx;
+        track_pos   <= base.frames + 1'b1;
+        track_sized <= 1'b0;
+      end
+    end else if (s2_live && s2_op.qidx == track_qidx) begin
+      if (s2_op.kind == OP_WEND && !track_sized) begin
+        track_sized <= 1'b1;
+        track_bytes <= s2_op.fbytes;
+      end
+      if (s2_op.kind == OP_REND) begin
+        track_pos <= track_pos - 1'b1;
+        if (track_pos == FRAMES_W'(1)) tracking <= 1'b0;
+      end
+      if (s2_op.kind == OP_FLUSH) tracking <= 1'b0;
+    end
+  end
+
+  // Check that the followed frame leaves once, whole, with the length it was written with
+  assert property (@(posedge clk) disable iff (!rst_n) tracking |-> track_pos != '0 && track_pos <= shadow_frames[track_qidx]);
+  assert property (@(posedge clk) disable iff (!rst_n) track_leaves |-> track_sized);
+  assert property (@(posedge clk) disable iff (!rst_n) track_leaves |=> rd_done.valid && rd_done.bytes == gep_len_t'($past(
+      track_bytes
+  )));
+
+  // Own every cell: free, or held by one queue
+  logic        [CELL_COUNT-1:0] cell_owned;
+  qidx_t                        cell_owner  [CELL_COUNT];
+  logic                         chain_rend;
+  logic                         chain_flush;
+  cell_t                        chain_cell;
+  qidx_t                        chain_qidx;
+  qidx_t                        take_qidx;
+  int unsigned                  flush_owned;
+
+  assign take_qidx = pipe_alloc_take ? s2_op.qidx : to_qidx(ing_busy_llid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_owned  <= '0;
+      chain_rend  <= 1'b0;
+      chain_flush <= 1'b0;
+      chain_cell  <= '0;
+      chain_qidx  <= '0;
+    end else begin
+      chain_rend  <= ret_chain && (s2_op.kind == OP_REND);
+      chain_flush <= ret_chain && (s2_op.kind == OP_FLUSH);
+      chain_cell  <= s2_op.cell_ptr;
+      chain_qidx  <= s2_op.qidx;
+      for (int number = 0; number < CELL_COUNT; number++) begin
+        if (chain_flush && cell_owned[number] && cell_owner[number] == chain_qidx)
+          cell_owned[number] <= 1'b0;
+      end
+      if (chain_rend) cell_owned[chain_cell] <= 1'b0;
+      if (rd_free_valid) cell_owned[rd_free_cell] <= 1'b0;
+      if (ing_alloc_take || pipe_alloc_take) begin
+        cell_owned[alloc_cell] <= 1'b1;
+        cell_owner[alloc_cell] <= take_qidx;
+      end
+    end
+  end
+
+  always_comb begin
+    flush_owned = 0;
+    for (int number = 0; number < CELL_COUNT; number++) begin
+      if (cell_owned[number] && cell_owner[number] == chain_qidx) flush_owned++;
+    end
+  end
+
+  // Check that a cell is handed out only while free and handed back only while owned
+  assert property (@(posedge clk) disable iff (!rst_n) !(ing_alloc_take && pipe_alloc_take));
+  assert property (@(posedge clk) disable iff (!rst_n) ing_alloc_take || pipe_alloc_take |-> 32'(alloc_cell) < CELL_COUNT && !cell_owned[alloc_cell]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free_valid |-> cell_owned[rd_free_cell]);
+  assert property (@(posedge clk) disable iff (!rst_n) chain_rend |-> cell_owned[chain_cell]);
+  assert property (@(posedge clk) disable iff (!rst_n) chain_flush |-> 32'(chain_cells) == flush_owned);
+
+  // Check that free, returning and owned cells add up to the whole buffer
+  assert property (@(posedge clk) disable iff (!rst_n) free_init_done |-> 32'(free_cells) + 32'(u_free.pending_cells) + 32'($countones(
+      cell_owned
+  )) == CELL_COUNT);
 `endif
 
 endmodule

@@ -2,7 +2,9 @@
 
 module gep_dsq_free
   import gep_dsq_pkg::*;
-(
+#(
+    parameter int unsigned CELL_COUNT = CELLS
+) (
     input  logic clk,
     input  logic rst_n,
     output logic init_done,
@@ -45,6 +47,8 @@ module gep_dsq_free
     cells_t cells;
   } chain_t;
 
+  localparam int unsigned RAM_AW = $clog2(CELL_COUNT);
+
   // Next-cell RAM
 
   logic  ram_re;
@@ -55,15 +59,15 @@ module gep_dsq_free
   cell_t ram_wdata;
 
   gep_ram_1r1w #(
-      .DEPTH(CELLS),
+      .DEPTH(CELL_COUNT),
       .WIDTH(CELL_W)
   ) u_next (
       .clk  (clk),
       .re   (ram_re),
-      .raddr(ram_raddr),
+      .raddr(ram_raddr[RAM_AW-1:0]),
       .rdata(ram_rdata),
       .we   (ram_we),
-      .waddr(ram_waddr),
+      .waddr(ram_waddr[RAM_AW-1:0]),
       .wdata(ram_wdata)
   );
 
@@ -155,12 +159,12 @@ module gep_dsq_free
       // Walk the RAM into one chain of every cell
       if (init_busy) begin
         init_index <= init_index + 1'b1;
-        if (init_index == cell_t'(CELLS - 1)) begin
+        if (init_index == cell_t'(CELL_COUNT - 1)) begin
           init_busy  <= 1'b0;
           init_done  <= 1'b1;
           list_head  <= '0;
-          list_tail  <= cell_t'(CELLS - 1);
-          list_count <= cells_t'(CELLS);
+          list_tail  <= cell_t'(CELL_COUNT - 1);
+          list_count <= cells_t'(CELL_COUNT);
         end
       end else begin
         list_count <= list_count - cells_t'(pop_issue) + (ret_pop ? ret_head.cells : '0);
@@ -247,7 +251,7 @@ module gep_dsq_free
 
   // Check that every cell is free, on its way back or in a queue
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done |-> 32'(list_count) + 32'(pf_count) + 32'(pending_cells) + 32'(used_cells) == CELLS);
+      init_done |-> 32'(list_count) + 32'(pf_count) + 32'(pending_cells) + 32'(used_cells) == CELL_COUNT);
 
   // Check FIFO bounds
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ret_count) + 32'(ret_pushes) <= RET_DEPTH + 32'(ret_pop));

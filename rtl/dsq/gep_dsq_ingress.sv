@@ -3,7 +3,10 @@
 module gep_dsq_ingress
   import gep_pkg::*;
   import gep_dsq_pkg::*;
-(
+#(
+    parameter int unsigned WORDS_PER_CELL = CELL_WORDS,
+    parameter int unsigned ADDR_W = BANK_AW
+) (
     input logic clk,
     input logic rst_n,
     input logic core_ready,
@@ -48,9 +51,9 @@ module gep_dsq_ingress
     output cell_t hold_to,
 
     // Bank write port
-    output logic                bank_we,
-    output logic  [BANK_AW-1:0] bank_addr,
-    output word_t               bank_wdata,
+    output logic               bank_we,
+    output logic  [ADDR_W-1:0] bank_addr,
+    output word_t              bank_wdata,
 
     // Next word to reach the RAM
     output logic  pub_active,
@@ -67,6 +70,7 @@ module gep_dsq_ingress
     output logic             discard_evt
 );
 
+  localparam int unsigned WORD_AW = $clog2(WORDS_PER_CELL);
   localparam int unsigned BEAT_DEPTH = 8;
   localparam int unsigned BEAT_AW = 3;
   localparam int unsigned WQ_DEPTH = 4;
@@ -193,7 +197,7 @@ module gep_dsq_ingress
   off_t         word_off;
 
   assign completes = half || head.last;
-  assign need_cell = (tail_off == off_t'(CELL_WORDS));
+  assign need_cell = (tail_off == off_t'(WORDS_PER_CELL));
   assign word_ok = !completes || ((!need_cell || alloc_valid) && (wq_count < (WQ_AW + 1)'(WQ_DEPTH - 1)));
   assign bytes_next = frame_bytes + 16'(keep_bytes(head.keep));
   assign word_bytes = half ? 4'(4 + keep_bytes(head.keep)) : 4'(keep_bytes(head.keep));
@@ -336,7 +340,7 @@ module gep_dsq_ingress
 
   assign wq_pop     = (wq_count != '0) && (wq_head.off[0] == phase);
   assign bank_we    = wq_pop;
-  assign bank_addr  = {wq_head.cell_ptr, wq_head.off[4:1]};
+  assign bank_addr  = {wq_head.cell_ptr, wq_head.off[WORD_AW-1:1]};
   assign bank_wdata = wq_head.word;
 
   always_ff @(posedge clk) begin

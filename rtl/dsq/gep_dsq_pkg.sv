@@ -9,7 +9,6 @@ package gep_dsq_pkg;
   localparam int unsigned CELL_W = 10;
   localparam int unsigned CELL_WORDS = 32;
   localparam int unsigned OFF_W = 6;
-  localparam int unsigned BANK_DEPTH = CELLS * CELL_WORDS / 2;
   localparam int unsigned BANK_AW = CELL_W + 4;
   localparam int unsigned TAG_W = 4;
   localparam int unsigned WORD_W = 64 + TAG_W;

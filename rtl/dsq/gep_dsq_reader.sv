@@ -4,7 +4,9 @@ module gep_dsq_reader
   import gep_pkg::*;
   import gep_dsq_pkg::*;
 #(
-    parameter type tx_beat_t = gep_tx_beat_t
+    parameter type tx_beat_t = gep_tx_beat_t,
+    parameter int unsigned WORDS_PER_CELL = CELL_WORDS,
+    parameter int unsigned ADDR_W = BANK_AW
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,9 +46,9 @@ module gep_dsq_reader
     output cell_t free_cell,
 
     // Bank read port
-    output logic                bank_re,
-    output logic  [BANK_AW-1:0] bank_addr,
-    input  word_t               bank_rdata,
+    output logic               bank_re,
+    output logic  [ADDR_W-1:0] bank_addr,
+    input  word_t              bank_rdata,
 
     // Writer position and its last link
     input logic  hold_valid,
@@ -65,6 +67,7 @@ module gep_dsq_reader
     output gep_llid_t busy_llid
 );
 
+  localparam int unsigned WORD_AW = $clog2(WORDS_PER_CELL);
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_AW = 3;
 
@@ -139,23 +142,23 @@ module gep_dsq_reader
   // end of the cell before it.
   logic at_linked;
 
-  assign at_linked = hold_valid && (pub_off == off_t'(CELL_WORDS)) && (hold_from == pub_cell)
+  assign at_linked = hold_valid && (pub_off == off_t'(WORDS_PER_CELL)) && (hold_from == pub_cell)
       && (cell_ptr == hold_to) && (off == '0);
   assign gate_ok = !(pub_active && (((pub_cell == cell_ptr) && (pub_off == off)) || at_linked));
   assign space_ok = committed < (OUT_AW + 2)'(OUT_DEPTH);
-  assign issue     = (state == R_READ) && (off != off_t'(CELL_WORDS)) && bank_ok && gate_ok && space_ok && !ending;
-  assign cross_ok  = (state == R_READ) && (off == off_t'(CELL_WORDS)) && !read_s1.valid && !read_s2.valid
+  assign issue     = (state == R_READ) && (off != off_t'(WORDS_PER_CELL)) && bank_ok && gate_ok && space_ok && !ending;
+  assign cross_ok  = (state == R_READ) && (off == off_t'(WORDS_PER_CELL)) && !read_s1.valid && !read_s2.valid
       && !(pub_active && (pub_cell == cell_ptr) && (pub_off == off));
 
   // While the frame being read is still being written, a link from this cell
   // proves the frame goes on, so the reads in flight need not come back first
   logic cross_follow;
 
-  assign cross_follow = (state == R_READ) && (off == off_t'(CELL_WORDS)) && follow && pub_active
+  assign cross_follow = (state == R_READ) && (off == off_t'(WORDS_PER_CELL)) && follow && pub_active
       && hold_valid && (hold_from == cell_ptr) && !ending;
 
   assign bank_re = issue;
-  assign bank_addr = {cell_ptr, off[4:1]};
+  assign bank_addr = {cell_ptr, off[WORD_AW-1:1]};
   // Follow the writer's own link without a RAM read
   logic cross_held;
 
@@ -332,7 +335,7 @@ module gep_dsq_reader
   assert property (@(posedge clk) disable iff (!rst_n) xr_valid |-> state == R_XWAIT);
 
   // Check that reads stay inside a cell and a frame
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> off < off_t'(CELL_WORDS));
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> off < off_t'(WORDS_PER_CELL));
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> state == R_READ);
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> 32'(frame_bytes) + 32'(ret_bytes) <= MAX_FRAME_BYTES);
 `endif

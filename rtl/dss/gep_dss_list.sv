@@ -446,6 +446,105 @@ module gep_dss_list
 
   // Check the calendar offset range
   assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_VISIT && s2.visit == LIST_CAL |-> s2.slot != '0 && 32'(s2.slot) <= CAL_MAX_OFFSET);
+
+  // Keep reference lists beside the tables
+  logic                 ref_valid;
+  logic [    IDX_W-1:0] ref_head;
+  logic [    IDX_W-1:0] ref_tail;
+  logic [    IDX_W-1:0] ref_next       [  ENTRIES];
+  logic [CAL_SLOTS-1:0] ref_slot_valid;
+  logic [    IDX_W-1:0] ref_slot_head  [CAL_SLOTS];
+  logic [    IDX_W-1:0] ref_slot_tail  [CAL_SLOTS];
+  logic [  ENTRIES-1:0] ref_member;
+  logic [  ENTRIES-1:0] ref_held;
+  logic                 ref_deq_found;
+  logic [    IDX_W-1:0] ref_deq_idx;
+  logic                 s2_bypass;
+
+  assign s2_bypass = (s2.kind == LS_NONEMPTY) && !flags2.listed && sched_idle && !bypass_s3
+      && !list_valid && !flags2.owes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid      <= 1'b0;
+      ref_slot_valid <= '0;
+      ref_member     <= '0;
+      ref_held       <= '0;
+      ref_deq_found  <= 1'b0;
+      ref_deq_idx    <= '0;
+    end else begin
+      case (s2.kind)
+        LS_VISIT: begin
+          ref_held[s2.idx] <= 1'b0;
+          if (s2.visit == LIST_APPEND) begin
+            ref_member[s2.idx] <= 1'b1;
+            if (ref_valid) ref_next[ref_tail] <= s2.idx;
+            else ref_head <= s2.idx;
+            ref_valid <= 1'b1;
+            ref_tail  <= s2.idx;
+          end
+          if (s2.visit == LIST_CAL) begin
+            ref_member[s2.idx] <= 1'b1;
+            if (ref_slot_valid[cal_slot]) ref_next[ref_slot_tail[cal_slot]] <= s2.idx;
+            else ref_slot_head[cal_slot] <= s2.idx;
+            ref_slot_valid[cal_slot] <= 1'b1;
+            ref_slot_tail[cal_slot]  <= s2.idx;
+          end
+        end
+
+        LS_NONEMPTY: begin
+          if (!ref_member[s2.idx] && !ref_held[s2.idx]) begin
+            if (s2_bypass) begin
+              ref_held[s2.idx] <= 1'b1;
+            end else begin
+              ref_member[s2.idx] <= 1'b1;
+              if (ref_valid) ref_next[ref_tail] <= s2.idx;
+              else ref_head <= s2.idx;
+              ref_valid <= 1'b1;
+              ref_tail  <= s2.idx;
+            end
+          end
+        end
+
+        LS_RELEASE: begin
+          if (ref_slot_valid[s2.slot]) begin
+            ref_slot_valid[s2.slot] <= 1'b0;
+            if (ref_valid) ref_next[ref_tail] <= ref_slot_head[s2.slot];
+            else ref_head <= ref_slot_head[s2.slot];
+            ref_valid <= 1'b1;
+            ref_tail  <= ref_slot_tail[s2.slot];
+          end
+        end
+
+        LS_DEQ: begin
+          ref_deq_found <= ref_valid;
+          ref_deq_idx   <= ref_head;
+          if (ref_valid) begin
+            ref_member[ref_head] <= 1'b0;
+            ref_held[ref_head]   <= 1'b1;
+            if (ref_head == ref_tail) ref_valid <= 1'b0;
+            else ref_head <= ref_next[ref_head];
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // Check that the listed flag means listed, on the calendar or held by the scheduler
+  assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_NONEMPTY |-> flags2.listed == (ref_member[s2.idx] || ref_held[s2.idx]));
+
+  // Check that no LLID is linked twice
+  assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_VISIT && s2.visit != LIST_LEAVE |-> !ref_member[s2.idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) (ref_member & ref_held) == '0);
+
+  // Check that every dequeue returns the reference head, so no append was lost
+  assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_DEQ |=> deq_rsp_valid && deq_rsp_found == ref_deq_found && (!ref_deq_found || deq_rsp_idx == ref_deq_idx));
+
+  // Check that a bypass passes only an empty list
+  assert property (@(posedge clk) disable iff (!rst_n) s2_bypass |-> !ref_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) s2_bypass |=> bypass_valid);
 `endif
 
 endmodule

@@ -125,6 +125,32 @@ module gep_dss_tx
       mac_beat
   ));
   assert property (@(posedge clk) disable iff (!rst_n) mac_valid |-> core_ready);
+
+  // Check the source order at every frame boundary
+  assert property (@(posedge clk) disable iff (!rst_n) sel == TX_IDLE && core_ready && mpcp_valid
+      |=> (sel == TX_MPCP && !$past(
+      late
+  )) || (sel == TX_DISCARD && $past(
+      late
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) sel == TX_IDLE && core_ready && !mpcp_valid
+      && host_valid |=> sel == TX_HOST);
+  assert property (@(posedge clk) disable iff (!rst_n) sel == TX_IDLE && core_ready && !mpcp_valid
+      && !host_valid && data_valid |=> sel == TX_DATA);
+
+  // Check that frames reach the MAC whole, one source at a time
+  logic mac_in_frame;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mac_in_frame <= 1'b0;
+    else if (mac_valid && mac_ready) mac_in_frame <= !mac_beat.beat.eof;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {mpcp_ready, host_ready, data_ready}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) mac_valid |-> mac_beat.beat.sof == !mac_in_frame);
+  assert property (@(posedge clk) disable iff (!rst_n) sel == TX_IDLE || sel == TX_DISCARD |-> !mac_in_frame);
 `endif
 
 endmodule

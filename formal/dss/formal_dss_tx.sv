@@ -1,0 +1,177 @@
+// Transmit selection proof harness
+
+module formal_dss_tx
+  import gep_pkg::*;
+(
+    input logic clk,
+
+    // Free inputs
+    input logic                core_ready,
+    input logic         [31:0] now_tq,
+    input gep_tx_beat_t        mpcp_beat,
+    input logic                mpcp_valid,
+    input gep_tx_beat_t        host_beat,
+    input logic                host_valid,
+    input gep_tx_beat_t        data_beat,
+    input logic                data_valid,
+    input logic                mac_ready
+);
+
+  // Reset in the first cycle only
+  logic rst_n;
+  logic first;
+
+  initial first = 1'b1;
+
+  always_ff @(posedge clk) first <= 1'b0;
+
+  assign rst_n = !first;
+
+  // Unit under proof
+
+  logic           mpcp_ready;
+  logic           host_ready;
+  logic           data_ready;
+  gep_tx_beat_t   mac_beat;
+  logic           mac_valid;
+  gep_gate_late_t gate_late;
+  logic           late_evt;
+  gep_llid_t      late_llid;
+
+  gep_dss_tx u_tx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .core_ready(core_ready),
+      .now_tq    (now_tq),
+      .mpcp_beat (mpcp_beat),
+      .mpcp_valid(mpcp_valid),
+      .mpcp_ready(mpcp_ready),
+      .host_beat (host_beat),
+      .host_valid(host_valid),
+      .host_ready(host_ready),
+      .data_beat (data_beat),
+      .data_valid(data_valid),
+      .data_ready(data_ready),
+      .mac_beat  (mac_beat),
+      .mac_valid (mac_valid),
+      .mac_ready (mac_ready),
+      .gate_late (gate_late),
+      .late_evt  (late_evt),
+      .late_llid (late_llid)
+  );
+
+  // Sources hold a beat until it is taken, and start frames with sof
+  logic         mpcp_stall;
+  logic         host_stall;
+  logic         data_stall;
+  gep_tx_beat_t mpcp_held;
+  gep_tx_beat_t host_held;
+  gep_tx_beat_t data_held;
+  logic         mpcp_in_frame;
+  logic         host_in_frame;
+  logic         data_in_frame;
+  logic         core_last;
+
+  always_ff @(posedge clk) begin
+    mpcp_stall <= rst_n && mpcp_valid && !mpcp_ready;
+    host_stall <= rst_n && host_valid && !host_ready;
+    data_stall <= rst_n && data_valid && !data_ready;
+    mpcp_held  <= mpcp_beat;
+    host_held  <= host_beat;
+    data_held  <= data_beat;
+    core_last  <= core_ready;
+    if (!rst_n) begin
+      mpcp_in_frame <= 1'b0;
+      host_in_frame <= 1'b0;
+      data_in_frame <= 1'b0;
+    end else begin
+      if (mpcp_valid && mpcp_ready) mpcp_in_frame <= !mpcp_beat.beat.eof;
+      if (host_valid && host_ready) host_in_frame <= !host_beat.beat.eof;
+      if (data_valid && data_ready) data_in_frame <= !data_beat.beat.eof;
+    end
+  end
+
+  initial begin
+    mpcp_stall = 1'b0;
+    host_stall = 1'b0;
+    data_stall = 1'b0;
+  end
+
+  always_comb begin
+    if (mpcp_stall) assume (mpcp_valid && mpcp_beat == mpcp_held);
+    if (host_stall) assume (host_valid && host_beat == host_held);
+    if (data_stall) assume (data_valid && data_beat == data_held);
+    if (mpcp_valid) assume (mpcp_beat.beat.sof == !mpcp_in_frame);
+    if (host_valid) assume (host_beat.beat.sof == !host_in_frame);
+    if (data_valid) assume (data_beat.beat.sof == !data_in_frame);
+    if (rst_n && core_last) assume (core_ready);
+  end
+
+  // Source codes of the selection register
+  localparam logic [2:0] SEL_IDLE = 3'd0;
+  localparam logic [2:0] SEL_MPCP = 3'd1;
+  localparam logic [2:0] SEL_HOST = 3'd2;
+  localparam logic [2:0] SEL_DATA = 3'd3;
+  localparam logic [2:0] SEL_DISCARD = 3'd4;
+
+  logic [2:0] sel;
+
+  assign sel = 3'(u_tx.sel);
+
+  // Remember the sources waiting at a frame boundary
+  logic idle_last;
+  logic mpcp_waiting;
+  logic host_waiting;
+  logic data_waiting;
+  logic mpcp_late;
+
+  always_ff @(posedge clk) begin
+    idle_last    <= rst_n && core_ready && (sel == SEL_IDLE);
+    mpcp_waiting <= mpcp_valid;
+    host_waiting <= host_valid;
+    data_waiting <= data_valid;
+    mpcp_late    <= mpcp_beat.has_deadline && signed'(mpcp_beat.deadline - now_tq) < 0;
+  end
+
+  initial idle_last = 1'b0;
+
+  // An MPCPDU waiting at a boundary goes first, then host frames, then data
+  always_ff @(posedge clk) begin
+    if (rst_n && idle_last && mpcp_waiting)
+      assert ((sel == SEL_MPCP && !mpcp_late) || (sel == SEL_DISCARD && mpcp_late));
+    if (rst_n && idle_last && !mpcp_waiting && host_waiting) assert (sel == SEL_HOST);
+    if (rst_n && idle_last && !mpcp_waiting && !host_waiting && data_waiting)
+      assert (sel == SEL_DATA);
+  end
+
+  // Frames reach the MAC whole, one source at a time
+  logic mac_in_frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) mac_in_frame <= 1'b0;
+    else if (mac_valid && mac_ready) mac_in_frame <= !mac_beat.beat.eof;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (32'(mpcp_ready) + 32'(host_ready) + 32'(data_ready) <= 1);
+      if (mac_valid) assert (mac_beat.beat.sof == !mac_in_frame);
+      if (mac_valid && mac_in_frame) assert (sel != SEL_IDLE);
+    end
+  end
+
+  // Only the selected source can be inside a frame
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (sel <= SEL_DISCARD);
+      assert (!mpcp_in_frame || sel == SEL_MPCP || sel == SEL_DISCARD);
+      assert (!host_in_frame || sel == SEL_HOST);
+      assert (!data_in_frame || sel == SEL_DATA);
+      if (sel == SEL_MPCP) assert (mac_in_frame == mpcp_in_frame);
+      if (sel == SEL_HOST) assert (mac_in_frame == host_in_frame);
+      if (sel == SEL_DATA) assert (mac_in_frame == data_in_frame);
+      if (sel == SEL_IDLE || sel == SEL_DISCARD) assert (!mac_in_frame);
+    end
+  end
+
+endmodule
