@@ -4,10 +4,12 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from dsq_env import (BCAST, CELLS, CNT_DSQ_DROP, CNT_DSQ_FLUSH, CNT_DSQ_RESET_DISCARD,
-                     MAX_FRAME, TBL_QUEUE, QueueModel, DsqBench, val)
+                     MAX_FRAME, REG_BCAST_STATE, TBL_QUEUE, QueueModel, DsqBench, val)
 
 
-async def bench_up(dut, llids=(), watchdog=200000):
+# Bound every test to a few times its normal length. A hang that fires an
+# assertion every cycle runs slowly, so a loose bound costs minutes.
+async def bench_up(dut, llids=(), watchdog=20000):
     bench = DsqBench(dut)
     await bench.start(watchdog_cycles=watchdog)
     await bench.open_queues(llids)
@@ -33,7 +35,7 @@ async def test_dsq_smoke(dut):
 @cocotb.test()
 async def test_dsq_random(dut):
     """Random traffic, backpressure, close, flush and reopen over 16 LLIDs and broadcast."""
-    bench = await bench_up(dut, range(16), watchdog=600000)
+    bench = await bench_up(dut, range(16), watchdog=500000)
     rng = bench.rng
     bench.tx_gap = 0.05
     bench.rd_ready_prob = 0.45
@@ -80,7 +82,7 @@ async def test_dsq_random(dut):
 @cocotb.test()
 async def test_dsq_line_rate(dut):
     """Ingress and egress keep up with the line at minimum and maximum frames across LLID switches."""
-    bench = await bench_up(dut, range(4), watchdog=300000)
+    bench = await bench_up(dut, range(4), watchdog=60000)
     for nbytes, count, wire in ((60, 200, 21), (2000, 24, 506)):
         start_sent = len(bench.sent)
         start_rx = len(bench.received)
@@ -140,7 +142,7 @@ async def test_dsq_cut_through_pause(dut):
 @cocotb.test()
 async def test_dsq_thresholds(dut):
     """Drop, XOFF and XON thresholds of an LLID and of the broadcast queue against the cell model."""
-    bench = await bench_up(dut, [3])
+    bench = await bench_up(dut, [3], watchdog=30000)
     for llid, (drop, xoff, xon) in ((3, (6, 4, 2)), (BCAST, (5, 3, 1))):
         await bench.set_thresholds(llid, drop, xoff, xon)
         bench.auto_sched = False
@@ -230,7 +232,7 @@ async def test_dsq_reset_mid_frame(dut):
 @cocotb.test()
 async def test_dsq_close_while_busy(dut):
     """Second review case 1: a closed queue is spliced only after its frames in flight finish."""
-    bench = await bench_up(dut, [5, 6])
+    bench = await bench_up(dut, [5, 6], watchdog=80000)
     bench.auto_sched = False
     first = bench.send(5, 300)
     queued = bench.send(5, 500)
@@ -386,4 +388,43 @@ async def test_dsq_buffer_full(dut):
     bench.check(delivered == len(kept[1]) + len(kept[2]), f"{delivered} frames left after the fill")
     free = await bench.free_cells()
     bench.check(free == CELLS, f"{free} cells free after draining")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_qctl_ignored(dut):
+    """An open for the broadcast LLID or an LLID past the build's count changes nothing and sends no XON."""
+    bench = await bench_up(dut, [3])
+    bench.auto_sched = False
+    llids = int(dut.LLIDS.value)
+    bench.log.info(f"build with {llids} LLIDs")
+
+    # Pause the broadcast queue with one frame
+    await bench.set_thresholds(BCAST, 100, 1, 0)
+    bench.xoff_events.clear()
+    frame = bench.send(BCAST, 300)
+    await bench.drain()
+    await bench.clocks(10)
+    bench.check([(e[1], e[2]) for e in bench.xoff_events] == [(BCAST, 1)],
+                f"flow control {bench.xoff_events}, one broadcast XOFF expected")
+    state, _, _ = await bench.cfg(REG_BCAST_STATE)
+    bench.check(state >> 31 == 1, f"broadcast state {state:#x} shows no XOFF")
+
+    # Open queues that have no entry
+    mark = len(bench.xoff_events)
+    targets = (BCAST, llids, llids + 1, 0x7FFE, BCAST)
+    for llid in targets:
+        bench.qctl(llid, True)
+    await bench.clocks(len(targets) + 12)
+    got = [(e[1], e[2]) for e in bench.xoff_events[mark:]]
+    bench.log.info(f"flow control after opens of {[hex(t) for t in targets]}: {got}")
+    bench.check(not got, f"opens of the broadcast and unknown LLIDs sent flow control {got}")
+    after, _, _ = await bench.cfg(REG_BCAST_STATE)
+    bench.check(after == state, f"broadcast state {state:#x} became {after:#x} after the opens")
+
+    # Check the paused broadcast frame still leaves once
+    bench.auto_sched = True
+    bench.active.append(BCAST)
+    await bench.drain()
+    bench.check([r[1] for r in bench.received] == [frame.payload], "the broadcast frame did not leave once")
     bench.finish()

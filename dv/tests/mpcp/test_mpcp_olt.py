@@ -1,7 +1,8 @@
 """Directed tests of gep_mpcp in OLT mode."""
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 import mpcp_frames as mf
 from mpcp_env import CNT, Env, IRQ_DEREGISTERED, IRQ_DRIFT, IRQ_REG_DROP, IRQ_REGISTERED, val
@@ -496,3 +497,53 @@ async def test_reset_mid_traffic(dut):
     new_llid, gen = await register_onu(env, 7)
     assert new_llid == 0 and gen == 1, (new_llid, gen)
     dut._log.info("registration works again after the reset")
+
+
+@cocotb.test()
+async def test_table_read_from_reset(dut):
+    """A link-table read held from the release of reset is answered once the table is written."""
+    env = Env(dut, olt=True)
+    cocotb.start_soon(Clock(dut.clk, 3.2, unit="ns").start())
+    for name in ("core_ready", "cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index",
+                 "cfg_write", "cfg_wdata", "rx_valid", "rx_data", "rx_keep", "rx_sof", "rx_eof",
+                 "rx_err", "rx_llid", "rx_arrival", "rx_phase", "tx_ready", "lookup_valid",
+                 "lookup_llid", "dba_retired_valid", "dba_retired_llid", "dsq_flushed_valid",
+                 "dsq_flushed_llid", "usmon_dereg_valid", "usmon_dereg_llid", "gate_valid",
+                 "gate_llid", "gate_start", "gate_length", "gate_deadline", "gate_discovery",
+                 "gate_slot", "ltim_ack"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    await Timer(20, unit="ns")
+    await RisingEdge(dut.clk)
+
+    # Release reset with the read already on the bus
+    dut.rst_n.value = 1
+    dut.cfg_is_table.value = 1
+    dut.cfg_table_id.value = 0
+    dut.cfg_index.value = 5
+    dut.cfg_valid.value = 1
+    cocotb.start_soon(env._monitor())
+    cocotb.start_soon(env._ready_driver())
+
+    # Wait for the ack, raising core_ready after init_done
+    limit = LLIDS + 16
+    answer = None
+    init_cycle = None
+    for waited in range(1, 4 * limit):
+        await RisingEdge(dut.clk)
+        if init_cycle is not None:
+            dut.core_ready.value = 1
+        await ReadOnly()
+        if init_cycle is None and val(dut.init_done):
+            init_cycle = waited
+        if val(dut.cfg_ack):
+            answer = (val(dut.cfg_rdata), val(dut.cfg_err), waited)
+            break
+    await RisingEdge(dut.clk)
+    dut.cfg_valid.value = 0
+    dut._log.info(f"init_done after {init_cycle} cycles, table read answered: {answer}")
+    assert answer is not None, f"table read held from reset not answered in {4 * limit} cycles"
+    data, err, waited = answer
+    assert not err, "table read after reset flagged an error"
+    assert data == 0, f"link entry 5 reads {data:#x} after reset, 0 expected"
+    assert waited <= limit, f"table read answered after {waited} cycles, {limit} allowed"

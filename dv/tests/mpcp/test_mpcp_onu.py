@@ -78,6 +78,15 @@ async def discover_and_register(env, port=5, sync=40):
     dut._log.info("registered with LLID %d", port)
 
 
+def pack_qlen(qlen):
+    """Flatten REPORT values as onu_report.qlen holds them, set-major."""
+    flat = 0
+    for set_index in range(4):
+        for queue in range(8):
+            flat |= qlen[set_index][queue] << (16 * (8 * set_index + queue))
+    return flat
+
+
 @cocotb.test()
 async def test_onu_registration_and_ack(dut):
     """Discovery, REGISTER_REQ, REGISTER, then REGISTER_ACK and REPORT at the first grant."""
@@ -98,35 +107,39 @@ async def test_onu_registration_and_ack(dut):
     dut._log.info("two grants from one GATE")
 
     # First grant: REGISTER_ACK, then REPORT within 16 cycles
+    # Every set lists all eight queues whatever the busy bits say
     qlen = [[rng.randrange(0, 65536) for _ in range(8)] for _ in range(4)]
-    busy = 0b10100110
-    flat = 0
-    for set_index in range(4):
-        for queue in range(8):
-            flat |= qlen[set_index][queue] << (16 * (8 * set_index + queue))
-    dut.report_qlen.value = flat
-    dut.report_busy.value = busy
+    dut.report_qlen.value = pack_qlen(qlen)
+    dut.report_busy.value = 0b10100110
     frames_before = len(env.frames)
     exec_cycle = await grant_exec(env, 100, force=True)
     await env.wait_for(lambda: len(env.frames) >= frames_before + 2, what="ACK and REPORT")
     (_, ack, ack_hdr), (report_cycle, report, report_hdr) = env.frames[frames_before:]
     assert ack == mf.register_ack(mf.mac_bytes(ONU_MAC), 0, 5, 40), ack.hex()
-    sets = [(busy, {q: qlen[s][q] for q in range(8)}) for s in range(4)]
+    sets = [(0xFF, {q: qlen[s][q] for q in range(8)}) for s in range(4)]
     assert report == mf.report(mf.mac_bytes(ONU_MAC), 0, sets), report.hex()
+    assert len(report) == 89, f"REPORT of {len(report)} bytes"
     assert ack_hdr["llid"] == 5 and report_hdr["llid"] == 5
     assert report_cycle - exec_cycle <= 16, f"REPORT {report_cycle - exec_cycle} cycles late"
     dut._log.info("REGISTER_ACK and REPORT sent, REPORT %d cycles after grant_exec",
                   report_cycle - exec_cycle)
 
-    # Every later grant gives a REPORT only
-    dut.report_busy.value = 0
+    # Every later grant gives a REPORT only, empty queues listed as zero
+    qlen = [[rng.choice([0, rng.randrange(1, 65536)]) for _ in range(8)] for _ in range(4)]
+    qlen[0] = [0] * 8
+    dut.report_qlen.value = pack_qlen(qlen)
+    dut.report_busy.value = 0xFF
     frames_before = len(env.frames)
     exec_cycle = await grant_exec(env, 100)
     await env.wait_for(lambda: len(env.frames) > frames_before, what="REPORT")
     report_cycle, report, _ = env.frames[-1]
-    assert report == mf.report(mf.mac_bytes(ONU_MAC), 0, [(0, {})] * 4), report.hex()
+    sets = [(0xFF, {q: qlen[s][q] for q in range(8)}) for s in range(4)]
+    assert report == mf.report(mf.mac_bytes(ONU_MAC), 0, sets), report.hex()
+    totals = [min(sum(values), 0xFFFF) for values in qlen]
+    assert mf.report_totals(sets) == totals, "queue-set totals differ from the sums"
     assert report_cycle - exec_cycle <= 16
     assert len(env.frames) == frames_before + 1
+    dut._log.info("REPORT with empty queues listed, totals %s", totals)
 
 
 @cocotb.test()

@@ -299,3 +299,35 @@ async def reset_with_grants_pending(dut):
     assert not any(row["exec"] for row in trace.rows), "a grant from before the reset ran"
     del rng
     dog.stop()
+
+
+@cocotb.test()
+async def register_reset_values(dut):
+    """Every register reads its documented reset value before any write."""
+    # Hold the transmit path idle through reset so that the detector keeps the laser off
+    await idle_tx(dut)
+    dog = await start(dut, [name for name in INPUTS if not name.startswith("rs_tx")])
+
+    # Reset values of the register table
+    documented = [
+        (REG_CTRL, "OGATE_CTRL", 0x7, 0x3),
+        (REG_GUARD, "OGATE_GUARD", 0xFFFF, 8),
+        (REG_LASER_ON, "OGATE_LASER_ON", 0xFFFF, 16),
+        (REG_LASER_OFF, "OGATE_LASER_OFF", 0xFFFF, 16),
+        (REG_SYNC, "OGATE_SYNC", 0xFFFF, 0),
+        (REG_DELAY, "OGATE_DELAY", 0xFF, 80),
+        (REG_TX_LEAD, "OGATE_TX_LEAD", 0xFF, 2),
+        (REG_IDLE_RUN, "OGATE_IDLE_RUN", 0xFF, 8),
+        (REG_STATUS, "OGATE_STATUS", 0x107, 0),
+        (REG_DRIFT, "OGATE_DRIFT", 0xFFFFFFFF, 0),
+    ]
+
+    # Read each one back
+    wrong = []
+    for index, name, mask, reset_value in documented:
+        value = await cfg_read(dut, index) & mask
+        dut._log.info(f"{name} reads {value:#x}, documented reset {reset_value:#x}")
+        if value != reset_value:
+            wrong.append(f"{name} {value:#x} (reset {reset_value:#x})")
+    assert not wrong, "registers off their reset values: " + ", ".join(wrong)
+    dog.stop()

@@ -19,6 +19,7 @@ REG_THRESHOLD = 8
 REG_QUEUE = 16
 QUEUES, SETS = 8, 4
 REGION_WORDS = 1024
+CNT_DSQ_RESET_DISCARD = 11
 RING_FRAMES = 128
 ONU_LLID = 0x123
 
@@ -73,6 +74,20 @@ async def send_axis(dut, rng, payload, queue, gap_prob=0.1):
                 break
     dut.s_axis_tvalid.value = 0
     dut.s_axis_tlast.value = 0
+
+
+async def close_ingress(dut, rng, beats=1):
+    """End the frame that a reset may have cut; the ingress takes and discards it."""
+    tail = bytes(rng.getrandbits(8) for _ in range(4 * beats - rng.randrange(4)))
+    dut._log.info(f"closing the ingress with {beats} beats")
+    await send_axis(dut, rng, tail, rng.randrange(QUEUES))
+
+
+async def start_open(dut, rng, watchdog_cycles=200_000):
+    """Reset, then close the ingress so the next frame is the first one queued."""
+    dog = await start(dut, INPUTS, watchdog_cycles=watchdog_cycles)
+    await close_ingress(dut, rng)
+    return dog
 
 
 async def send_source(dut, prefix, rng, payload, llid=0):
@@ -247,7 +262,7 @@ async def run_grant(dut, rng, model, sink, length, mpcp=None, host=None, discove
 async def report_values_random(dut):
     """REPORT values follow the model for random frame mixes and thresholds."""
     rng = seed_rng(dut)
-    dog = await start(dut, INPUTS, watchdog_cycles=600_000)
+    dog = await start_open(dut, rng, watchdog_cycles=600_000)
     dut.onu_llid.value = ONU_LLID
     counters = CounterMonitor(dut)
     sink = MacSink(dut, rng)
@@ -275,7 +290,7 @@ async def report_values_random(dut):
 async def admission_drops(dut):
     """A frame that does not fit its region or its ring is dropped whole and counted."""
     rng = seed_rng(dut)
-    dog = await start(dut, INPUTS, watchdog_cycles=600_000)
+    dog = await start_open(dut, rng, watchdog_cycles=600_000)
     counters = CounterMonitor(dut)
     model = Model()
     big = [bytes(rng.getrandbits(8) for _ in range(1000)) for _ in range(10)]
@@ -302,7 +317,7 @@ async def admission_drops(dut):
 async def packing_and_priority(dut):
     """Grants carry the MPCPDU first, then host frames, then data by priority, never past the end."""
     rng = seed_rng(dut)
-    dog = await start(dut, INPUTS, watchdog_cycles=800_000)
+    dog = await start_open(dut, rng, watchdog_cycles=800_000)
     dut.onu_llid.value = ONU_LLID
     counters = CounterMonitor(dut)
     sink = MacSink(dut, rng)
@@ -346,7 +361,7 @@ async def packing_and_priority(dut):
 async def reset_mid_traffic(dut):
     """A reset while frames enter and leave empties the queues; the bus answers at once after it."""
     rng = seed_rng(dut)
-    dog = await start(dut, INPUTS, watchdog_cycles=400_000)
+    dog = await start_open(dut, rng, watchdog_cycles=400_000)
     dut.onu_llid.value = ONU_LLID
     counters = CounterMonitor(dut)
     sink = MacSink(dut, rng)
@@ -380,9 +395,16 @@ async def reset_mid_traffic(dut):
         assert val(dut.s_axis_tready) == 0, "ingress open before core_ready"
     await RisingEdge(dut.clk)
     dut.core_ready.value = 1
+
+    # Finish the cut frame, which the ingress must drop and count once
+    discards = len(counters.of(CNT_DSQ_RESET_DISCARD))
+    await close_ingress(dut, rng, beats=rng.randint(2, 60))
     await compare_report(dut, Model(), "after reset")
+    assert counters.of(CNT_DSQ_RESET_DISCARD)[discards:] == [
+        (CNT_DSQ_RESET_DISCARD, LLID_BCAST, 0)], "cut frame not counted once"
     for queue in range(QUEUES):
         assert await cfg_read(dut, REG_QUEUE + queue) == 0, f"queue {queue} not empty"
+
     # Traffic resumes
     model = Model()
     await fill_queues(dut, rng, model, counters, 6, low=100, high=300)
@@ -396,7 +418,7 @@ async def reset_mid_traffic(dut):
 async def ingress_commit_gap(dut):
     """s_axis_tready drops for 5 to 9 cycles after every last beat while the frame commits."""
     rng = seed_rng(dut)
-    dog = await start(dut, INPUTS)
+    dog = await start_open(dut, rng)
     gaps = []
     for number in range(12):
         payload = bytes(rng.getrandbits(8) for _ in range(rng.randint(40, 300)))
@@ -412,6 +434,39 @@ async def ingress_commit_gap(dut):
         gaps.append(low)
     dut._log.info(f"tready low after each last beat: {gaps}")
     assert all(5 <= gap <= 9 for gap in gaps), f"commit gaps {gaps}"
+    dog.stop()
+
+
+@cocotb.test()
+async def reset_discard(dut):
+    """After reset every beat up to and including the first TLAST is dropped and counted once."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS, watchdog_cycles=400_000)
+    dut.onu_llid.value = ONU_LLID
+    counters = CounterMonitor(dut)
+    sink = MacSink(dut, rng)
+
+    # Tail of a frame from before the reset, then the first real frames right behind it
+    model = Model()
+    await close_ingress(dut, rng, beats=rng.randint(1, 40))
+    await compare_report(dut, model, "closing beats discarded")
+    for queue in range(QUEUES):
+        assert await cfg_read(dut, REG_QUEUE + queue) == 0, f"queue {queue} holds the tail"
+    assert counters.of(CNT_DSQ_RESET_DISCARD) == [(CNT_DSQ_RESET_DISCARD, LLID_BCAST, 0)], \
+        f"discard events {counters.of(CNT_DSQ_RESET_DISCARD)}"
+    assert not counters.of(CNT_ORPT_DROP), "the discarded tail was counted as a drop"
+
+    # A one-beat frame is a frame once the ingress is open
+    single = bytes(rng.getrandbits(8) for _ in range(4))
+    model.admit(0, single)
+    await send_axis(dut, rng, single, 0, gap_prob=0.0)
+    await fill_queues(dut, rng, model, counters, 8, low=60, high=800)
+    await compare_report(dut, model, "frames after the discard")
+    sent = await run_grant(dut, rng, model, sink, 3000)
+    assert not any(model.queues), "frames left behind"
+    assert any(f["data"] == single for f in sent), "one-beat frame not sent"
+    assert len(counters.of(CNT_DSQ_RESET_DISCARD)) == 1, "more than one discard counted"
+    dut._log.info(f"tail discarded once, {len(sent)} frames sent after it")
     dog.stop()
 
 
