@@ -22,8 +22,12 @@ def run_mutant(row, seed, timeout):
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if row["old"] not in lines[index]:
-        return row, "line-gone"
+    if index >= len(lines) or row["old"] not in lines[index]:
+        # Follow a line that moved to the nearest place its text still holds
+        found = [number for number, text in enumerate(lines) if row["old"] in text]
+        if not found:
+            return row, "line-gone"
+        index = min(found, key=lambda number: abs(number - index))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
 
