@@ -21,17 +21,17 @@ column, and the figures are then written to ``build/synth/<name>/report.txt``.
 ============== ===== ====================== ==================== ====== ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Measured by
 ============== ===== ====================== ==================== ====== ====================================
-OLT build      64    -103.1                 13,278               116    ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   -137.5                 14,532               281    ``make synth VARIANT=olt LLIDS=512``
+OLT build      64    -195.4                 13,383               116    ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   -210.1                 14,731               281    ``make synth VARIANT=olt LLIDS=512``
 ONU build      64    -239.1                 8,448                47     ``make synth VARIANT=onu LLIDS=64``
 ``gep_rs``     512   636.5                  339                  0      ``make synth UNIT=rs``
 ``gep_mac``    512   104.1                  873                  0      ``make synth UNIT=mac``
 ``gep_dsq``    512   105.2                  2,124                52     ``make synth UNIT=dsq``
 ``gep_dss``    512   -167.2                 2,118                30     ``make synth UNIT=dss``
 ``gep_mpcp``   512   100.2                  3,100                12     ``make synth UNIT=mpcp``
-``gep_dba``    512   -103.8                 1,025                22     ``make synth UNIT=dba``
-``gep_usched`` 512   -64.3                  699                  10     ``make synth UNIT=usched``
-``gep_usmon``  512   -49.2                  675                  2      ``make synth UNIT=usmon``
+``gep_dba``    512   -52.4                  1,036                22     ``make synth UNIT=dba``
+``gep_usched`` 512   35.8                   757                  10     ``make synth UNIT=usched``
+``gep_usmon``  512   51.4                   689                  2      ``make synth UNIT=usmon``
 ``gep_usq``    512   -242.1                 899                  8      ``make synth UNIT=usq``
 ``gep_host``   512   361.9                  3,319                145    ``make synth UNIT=host``
 ``gep_ogate``  512   16.9                   1,223                2      ``make synth UNIT=ogate``
@@ -42,7 +42,7 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build grows from
-13,278 µm² to 14,532 µm², which is 9.4 %. The target is growth under 5 %, so
+13,383 µm² to 14,731 µm², which is 10.1 %. The target is growth under 5 %, so
 it is not met.
 
 Failing paths of the builds
@@ -55,14 +55,9 @@ failing path.
 ============== ================================= ========================================================================= ==========
 Build          Start point                       End point                                                                 Slack (ps)
 ============== ================================= ========================================================================= ==========
-OLT, 64 LLIDs  ``u_dss.ret_state[25]``           ``u_dss.ret_product[30]``                                                 -103.1
-OLT, 64 LLIDs  ``u_usched.u_place.next_free[1]`` ``u_usched.u_place.next_free[30]``                                        -62.5
-OLT, 64 LLIDs  ``u_usched.u_place.next_free[1]`` ``u_usched.u_place.s2_start[31]``                                         -31.1
-OLT, 64 LLIDs  ``u_usched.u_place.next_free[1]`` ``u_usched.u_place.s2_arrival[31]``                                       -28.3
-OLT, 64 LLIDs  ``u_usmon.cur_valid``             ``u_usmon.judge_diff[31]``                                                -7.3
-OLT, 512 LLIDs ``u_dss.ret_state[24]``           ``u_dss.ret_product[31]``                                                 -137.5
-OLT, 512 LLIDs ``u_dss.cal_shift[1]``            ``u_dss.u_list.u_next.g_macro.g_row[0].g_col[0].g_128.u_ram/raddr_in[5]`` -131.3
-OLT, 512 LLIDs ``u_usched.u_place.next_free[2]`` ``u_usched.u_place.next_free[31]``                                        -85.4
-OLT, 512 LLIDs ``u_usched.u_place.next_free[2]`` ``u_usched.u_place.s2_start[31]``                                         -33.5
+OLT, 64 LLIDs  ``u_dss.ret_state[25]``           ``u_dss.ret_product[30]``                                                 -195.4
+OLT, 64 LLIDs  ``u_dss.cal_shift[1]``            ``u_dss.u_list.cal_time[10]``                                             -45.0
+OLT, 512 LLIDs ``u_dss.ret_state[24]``           ``u_dss.ret_product[30]``                                                 -210.1
+OLT, 512 LLIDs ``u_dss.cal_shift[1]``            ``u_dss.u_list.u_next.g_macro.g_row[0].g_col[0].g_128.u_ram/raddr_in[0]`` -166.2
 ONU, 64 LLIDs  ``u_ogate.released_count[0]``     ``u_ogate.list[473]``                                                     -239.1
 ============== ================================= ========================================================================= ==========

@@ -43,13 +43,44 @@ The excess budget is reloaded with ``EXCESS_TQ`` every ``CYCLE_TQ``. No data
 part ever exceeds the largest reported total or the allowance, and this is
 asserted in the RTL and proved by the formal harness.
 
+REPORT allowance
+~~~~~~~~~~~~~~~~
+
+The reset value of ``REPORT_TQ`` is the time the ONU build needs to send its
+REPORT, as the ONU's packer (gep_orpt) charges it at its reset settings. The
+REPORT carries four queue sets of eight queues, so it is 89 bytes from the DA
+to the end of the payload (20 bytes of header, the set count, and four sets of
+a bitmap and eight 2-byte reports), which is ``ORPT_MPCP_BYTES``. The sum is
+built as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Amount
+   * - REPORT frame, FCS, preamble and minimum gap (89 + 4 + 8 + 12 bytes)
+     - 113 bytes
+   * - With the FEC stretch, as the ONU rounds it
+       (ceil(113 x 3,748 / 65,536))
+     - 7 TQ
+   * - ``ORPT_TAIL`` kept free at the end of the grant
+     - 2 TQ
+   * - Local time rounded up to whole TQ before the ONU decides
+     - 1 TQ
+   * - ``REPORT_TQ``
+     - 10 TQ
+
+If you change the ONU's stretch, tail or MPCPDU charge, you must raise
+``REPORT_TQ`` to match, or the ONU never starts its REPORT or REGISTER_ACK
+inside the grant. A REGISTER_ACK is shorter and fits in the same allowance.
+
 Pacing
 ------
 
 The engine starts no visit and no discovery grant while ``timeline_end``, the
 end of the last placed window, is more than ``AHEAD_LIMIT_TQ`` ahead of local
 time. The reset value is the lead (185 TQ) plus the largest RTT (12,500 TQ)
-plus one maximum window (614 TQ with the reset guard bands). A granting visit
+plus one maximum window (619 TQ with the reset guard bands). A granting visit
 sets the link's outstanding flag, and the window-closed message from gep_usmon
 with the same generation clears it. A message with an older generation is
 ignored.
@@ -81,7 +112,15 @@ Timing
 
 A granting visit takes 14 cycles plus the time ``grant_ready`` is held low. A
 visit that passes a link by takes 4 cycles, so a full walk of 512 links with
-every window outstanding takes about 6.6 us. A message takes 4 cycles, and a
+every window outstanding takes about 6.6 us.
+
+Visits are made one at a time, which suffices because every window is longer
+on the fiber than a visit. The shortest window is the REPORT allowance alone,
+10 TQ (50 cycles) at reset, and 106 TQ with the reset guard bands of gep_usched.
+A walk that grants all 512 links takes 7,168 cycles (23 us), against at least
+868 us for their windows. With 32 links in a 250 us cycle, the visits take
+448 cycles (1.4 us) of the cycle. The allocator therefore runs ahead of the
+fiber and is held back only by ``AHEAD_LIMIT_TQ``. A message takes 4 cycles, and a
 registration into a non-empty list or an unlink takes 3 more. You must keep
 registration and window-closed messages at least 8 cycles apart on average.
 Each FIFO absorbs a burst of four, and an overflow is asserted.
@@ -117,7 +156,7 @@ Register offsets are byte offsets in the unit's window (word index times 4).
    * - 0x0C
      - REPORT_TQ
      - 15:0
-     - 5
+     - 10
      - REPORT allowance added to every grant
    * - 0x10
      - MAX_FRAME_TQ
@@ -127,7 +166,7 @@ Register offsets are byte offsets in the unit's window (word index times 4).
    * - 0x14
      - AHEAD_LIMIT_TQ
      - 31:0
-     - 13,299
+     - 13,304
      - Largest lead of ``timeline_end`` over local time
    * - 0x18
      - CYCLE_TQ

@@ -81,9 +81,17 @@ Flow control
 
 One grant is placed at a time. The GATE request is presented 7 cycles after
 the grant is accepted, and the next grant can be accepted in the cycle after
-the GATE request is taken, so a grant every 8 cycles is sustained. This is far
-more than the shortest window needs. ``grant_ready``
-is low during a placement, while a GATE request waits for ``gate_req_ready``,
+the GATE request is taken, so a grant every 8 cycles (25.6 ns) is sustained.
+
+Every window takes at least its REPORT allowance on the fiber, 10 TQ or 50
+cycles at reset even with no guard bands, and 106 TQ (530 cycles) with the
+reset guard bands. The upstream can therefore never use windows faster than
+one per 50 cycles, which is more than six times the placement time. With 32
+links in a 250 us cycle a grant is needed only every 7.8 us (24,400 cycles).
+With 512 links and the shortest windows, one cycle of polling lasts at least
+512 x 106 TQ (868 us), while placing its 512 grants takes 4,096 cycles (13 us).
+
+``grant_ready`` is low during a placement, while a GATE request waits for ``gate_req_ready``,
 while the ring holds 255 windows, and before ``core_ready``. The GATE request is
 held stable until ``gate_req_ready``.
 

@@ -358,6 +358,7 @@ module gep_dba
   logic      [TOK_W-1:0] gcap;
   logic      [TOK_W-1:0] pcap;
   gep_time_t             since_last;
+  gep_time_t             since_q;
   logic                  size_valid;
   logic                  size_done;
   gep_len_t              size_data;
@@ -681,13 +682,18 @@ module gep_dba
     end
   end
 
+  // Clamp the elapsed time in the multiply stage. The subtraction from local
+  // time gets a stage of its own to keep the path from the now port short.
+  always_comb begin
+    if (since_q[TIME_W-1] || (since_q > TIME_W'(ELAPSED_MAX))) elapsed = LEN_W'(ELAPSED_MAX);
+    else elapsed = since_q[LEN_W-1:0];
+  end
+
   // Refill tokens, one multiply stage then one add stage
   always_ff @(posedge clk) begin
     if (state == E_VIS_DECIDE) begin
-      if (since_last[TIME_W-1] || (since_last > TIME_W'(ELAPSED_MAX)))
-        elapsed <= LEN_W'(ELAPSED_MAX);
-      else elapsed <= since_last[LEN_W-1:0];
-      sets_q <= (rpt_q.gen == svc_q.gen) ? rpt_q.sets : 3'd0;
+      since_q <= since_last;
+      sets_q  <= (rpt_q.gen == svc_q.gen) ? rpt_q.sets : 3'd0;
     end
     if (state == E_VIS_MUL) begin
       gref <= alw_q.crate * elapsed;
@@ -731,9 +737,9 @@ module gep_dba
       disc_en     <= 1'b1;
       disc_period <= 32'd62500;
       disc_len    <= 16'd1024;
-      report_len  <= 16'd5;
+      report_len  <= 16'd10;
       max_frame   <= 16'd88;
-      ahead_limit <= 32'd13299;
+      ahead_limit <= 32'd13304;
       cycle_len   <= 32'd15625;
       excess_len  <= 32'd15625;
     end else if (cfg_reg_hit && cfg_req.write) begin

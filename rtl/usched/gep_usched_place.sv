@@ -40,12 +40,25 @@ module gep_usched_place
   end
 
   // Size the window and find its earliest arrival
+  //
+  // The sums against the candidate are formed here, ahead of the comparison
+  // with next_free, because a compare followed by an add misses the cycle.
+  // The sizes are narrow, so each of these is one 32-bit add.
   logic                  s1_valid;
   gep_time_t             s1_cand;
+  gep_time_t             s1_cand_end;
+  gep_time_t             s1_cand_arrival;
+  gep_time_t             s1_cand_start;
   gep_len_t              s1_rtt;
   logic      [  LEN_W:0] s1_guard;
   logic      [LEN_W+2:0] s1_total;
   logic      [LEN_W+1:0] s1_gate_len;
+  logic      [LEN_W+3:0] in_reach;
+  logic      [LEN_W+1:0] in_first;
+
+  assign in_reach = (LEN_W + 4)'(in_rtt) + (LEN_W + 4)'(in_guard) + (LEN_W + 4)'(in_body) +
+                    (LEN_W + 4)'(in_off);
+  assign in_first = (LEN_W + 2)'(in_rtt) + (LEN_W + 2)'(in_guard);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s1_valid <= 1'b0;
@@ -54,23 +67,32 @@ module gep_usched_place
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      s1_cand     <= now_lead + TIME_W'(in_rtt);
-      s1_rtt      <= in_rtt;
-      s1_guard    <= in_guard;
-      s1_total    <= (LEN_W + 3)'(in_guard) + (LEN_W + 3)'(in_body) + (LEN_W + 3)'(in_off);
-      s1_gate_len <= (LEN_W + 2)'(in_guard) + (LEN_W + 2)'(in_length) + (LEN_W + 2)'(in_off);
+      s1_cand         <= now_lead + TIME_W'(in_rtt);
+      s1_cand_end     <= now_lead + TIME_W'(in_reach);
+      s1_cand_arrival <= now_lead + TIME_W'(in_first);
+      s1_cand_start   <= now_lead;
+      s1_rtt          <= in_rtt;
+      s1_guard        <= in_guard;
+      s1_total        <= (LEN_W + 3)'(in_guard) + (LEN_W + 3)'(in_body) + (LEN_W + 3)'(in_off);
+      s1_gate_len     <= (LEN_W + 2)'(in_guard) + (LEN_W + 2)'(in_length) + (LEN_W + 2)'(in_off);
     end
   end
 
   // Place it against next_free
   gep_time_t cand_ahead;
+  logic      take_free;
   gep_time_t arrival_a;
+  gep_time_t free_end;
+  gep_time_t win_end;
   gep_time_t free_ahead;
   logic      free_behind;
   logic      free_far;
 
   assign cand_ahead = s1_cand - next_free;
-  assign arrival_a = cand_ahead[TIME_W-1] ? next_free : s1_cand;
+  assign take_free = cand_ahead[TIME_W-1];
+  assign arrival_a = take_free ? next_free : s1_cand;
+  assign free_end = next_free + TIME_W'(s1_total);
+  assign win_end = take_free ? free_end : s1_cand_end;
 
   // Pull next_free up to local time when it falls behind, and back to it when
   // it runs implausibly far ahead, which only a load of local time can cause.
@@ -80,7 +102,7 @@ module gep_usched_place
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) next_free <= '0;
-    else if (s1_valid) next_free <= arrival_a + TIME_W'(s1_total);
+    else if (s1_valid) next_free <= win_end;
     else if (free_behind || free_far) next_free <= now_tq;
   end
 
@@ -99,9 +121,9 @@ module gep_usched_place
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_win_start <= arrival_a;
-      s2_win_end   <= arrival_a + TIME_W'(s1_total);
-      s2_arrival   <= arrival_a + TIME_W'(s1_guard);
-      s2_start     <= arrival_a - TIME_W'(s1_rtt);
+      s2_win_end   <= win_end;
+      s2_arrival   <= take_free ? next_free + TIME_W'(s1_guard) : s1_cand_arrival;
+      s2_start     <= take_free ? next_free - TIME_W'(s1_rtt) : s1_cand_start;
       s2_gate_len  <= s1_gate_len;
     end
   end

@@ -69,13 +69,11 @@ module gep_usched_strobe
 
   // Count clock cycles to the window start in two stages
   logic                     diff_valid;
+  gep_time_t                diff_full;
   logic signed [DIFF_W-1:0] diff_tq;
   gep_phase_t               diff_phase;
   logic                     cyc_valid;
   logic signed [ CYC_W-1:0] cycles;
-  gep_time_t                diff_full;
-
-  assign diff_full = start_time - now.tq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,17 +85,25 @@ module gep_usched_strobe
     end
   end
 
-  // Clamp the distance so that the times-five fits
   always_ff @(posedge clk) begin
-    if (!diff_full[TIME_W-1] && (diff_full[TIME_W-2:DIFF_W-1] != '0)) begin
-      diff_tq <= {1'b0, {(DIFF_W - 1) {1'b1}}};
-    end else if (diff_full[TIME_W-1] && (diff_full[TIME_W-2:DIFF_W-1] != '1)) begin
-      diff_tq <= {1'b1, {(DIFF_W - 1) {1'b0}}};
-    end else begin
-      diff_tq <= diff_full[DIFF_W-1:0];
-    end
+    diff_full  <= start_time - now.tq;
     diff_phase <= now.phase;
-    cycles     <= (CYC_W'(diff_tq) <<< 2) + CYC_W'(diff_tq) - CYC_W'(diff_phase);
+  end
+
+  // Clamp the distance so that the times-five fits. The clamp sits in the
+  // second stage to leave the first with the subtraction from local time only.
+  always_comb begin
+    if (!diff_full[TIME_W-1] && (diff_full[TIME_W-2:DIFF_W-1] != '0)) begin
+      diff_tq = {1'b0, {(DIFF_W - 1) {1'b1}}};
+    end else if (diff_full[TIME_W-1] && (diff_full[TIME_W-2:DIFF_W-1] != '1)) begin
+      diff_tq = {1'b1, {(DIFF_W - 1) {1'b0}}};
+    end else begin
+      diff_tq = diff_full[DIFF_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cycles <= (CYC_W'(diff_tq) <<< 2) + CYC_W'(diff_tq) - CYC_W'(diff_phase);
   end
 
   // Fire three cycles early, because the count is two cycles old and the

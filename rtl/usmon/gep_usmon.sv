@@ -224,10 +224,10 @@ module gep_usmon
   logic      hit_nxt;
   logic      accept_disc;
   logic      foreign;
-  gep_time_t target_arrival;
   gep_gen_t  target_gen;
   logic      target_served;
-  gep_time_t arrival_diff;
+  gep_time_t arrival_cur;
+  gep_time_t arrival_nxt;
 
   assign first_frame = burst_evt.valid && burst_evt.burst_first && core_ready;
   assign cur_disc = cur_valid && !cur.withdrawn && (cur.kind == WIN_DISCOVERY);
@@ -239,15 +239,18 @@ module gep_usmon
   assign accept_disc = (burst_evt.llid == LLID_BCAST) && (cur_disc || (!cur_valid && nxt_disc) ||
                        (cur_valid && !hit_cur && nxt_disc));
   assign foreign = !hit_cur && !hit_nxt && !accept_disc;
-  assign target_arrival = hit_cur ? cur.arrival : nxt.arrival;
   assign target_gen = hit_cur ? cur.gen : nxt.gen;
   assign target_served = hit_cur ? cur.served : nxt.served;
-  assign arrival_diff = burst_evt.arrival - target_arrival;
+  assign arrival_cur = burst_evt.arrival - cur.arrival;
+  assign arrival_nxt = burst_evt.arrival - nxt.arrival;
 
   logic      judge_valid;
   logic      judge_foreign;
   gep_llid_t judge_llid;
   gep_gen_t  judge_gen;
+  logic      judge_hit_cur;
+  gep_time_t judge_diff_cur;
+  gep_time_t judge_diff_nxt;
   gep_time_t judge_diff;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -262,9 +265,15 @@ module gep_usmon
 
   always_ff @(posedge clk) begin
     judge_llid <= burst_evt.llid;
-    judge_gen  <= target_gen;
-    judge_diff <= arrival_diff;
+    judge_gen <= target_gen;
+    judge_hit_cur <= hit_cur;
+    judge_diff_cur <= arrival_cur;
+    judge_diff_nxt <= arrival_nxt;
   end
+
+  // Pick the matched window a stage after both subtractions, because the
+  // window match and a subtraction in series miss the cycle.
+  assign judge_diff = judge_hit_cur ? judge_diff_cur : judge_diff_nxt;
 
   // Classify against the tolerance
   outcome_e  judge_outcome;

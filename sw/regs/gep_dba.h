@@ -28,9 +28,9 @@
 #define GEP_DBA_CTRL_RESET           0x3u
 #define GEP_DBA_DISC_PERIOD_RESET    62500u
 #define GEP_DBA_DISC_LEN_RESET       1024u
-#define GEP_DBA_REPORT_RESET         5u
+#define GEP_DBA_REPORT_RESET         10u
 #define GEP_DBA_MAX_FRAME_RESET      88u
-#define GEP_DBA_AHEAD_LIMIT_RESET    13299u
+#define GEP_DBA_AHEAD_LIMIT_RESET    13304u
 #define GEP_DBA_CYCLE_RESET          15625u
 #define GEP_DBA_EXCESS_RESET         15625u
 

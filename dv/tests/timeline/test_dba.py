@@ -112,8 +112,8 @@ def check_grant(model, grant, now):
 async def test_reset_values(dut):
     """Registers and the allowance table reset to a working configuration."""
     dog, bench, model = await setup(dut, ctrl=3)
-    expect = {REG_DISC_PERIOD: 62500, REG_DISC_LEN: 1024, REG_REPORT: 5, REG_MAX_FRAME: 88,
-              REG_AHEAD_LIMIT: 13299, REG_CYCLE: 15625, REG_EXCESS: 15625}
+    expect = {REG_DISC_PERIOD: 62500, REG_DISC_LEN: 1024, REG_REPORT: 10, REG_MAX_FRAME: 88,
+              REG_AHEAD_LIMIT: 13304, REG_CYCLE: 15625, REG_EXCESS: 15625}
     for index, value in expect.items():
         got = await reg_read(dut, UNIT_DBA, index)
         assert got == value, f"register {index} resets to {got}, expected {value}"

@@ -113,11 +113,11 @@ class LinkState:
 
 @dataclass
 class DbaParams:
-    report: int = 5
+    report: int = 10
     max_frame: int = 88
     disc_period: int = 62500
     disc_len: int = 1024
-    ahead_limit: int = 13299
+    ahead_limit: int = 13304
     cycle: int = 15625
     excess: int = 15625
 
