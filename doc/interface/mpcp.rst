@@ -174,7 +174,8 @@ CNT_MPCP_RX          LLID    MPCPDU received without error
 CNT_MPCP_TX          LLID    MPCPDU accepted by gep_mac (sof beat)
 CNT_MPCP_BAD_OPCODE  LLID    opcode this mode does not parse, or a malformed frame
 CNT_MPCP_STALE       LLID    REPORT or REGISTER_ACK from a link that is not enabled,
-                             or an MPCPDU lost to a full source FIFO
+                             an MPCPDU lost to a full source FIFO, or one whose RTT
+                             is out of range (global row for a REGISTER_REQ)
 CNT_MPCP_REG_DROP    global  REGISTER_REQ dropped, no LLID or no pending place
 CNT_MPCP_DRIFT       LLID    RTT moved by more than DRIFT_GUARD
 CNT_MPCP_TIMEOUT     LLID    MPCP timeout
@@ -221,12 +222,21 @@ RTT and drift
 Every REGISTER_REQ, REPORT and REGISTER_ACK measures the RTT as
 ``d = arrival.tq - timestamp`` (modular) plus 1 when ``arrival.phase`` is 3
 or 4. This is the clock count ``5 * arrival.tq + phase - 5 * timestamp``
-rounded to the nearest TQ. A negative result reads 0 and a result above
-0xFFFF reads 0xFFFF. On a REPORT or REGISTER_ACK the measured RTT is
+rounded to the nearest TQ. On a REPORT or REGISTER_ACK the measured RTT is
 compared with the stored one. A difference above DRIFT_GUARD in either
 direction is counted and raises ``IRQ_DRIFT``. With CTRL bit 0 set the link
 is deregistered, and the REPORT is not passed on. With the bit clear the
 stored RTT is kept.
+
+The largest RTT the specification supports is 12,500 TQ (20 km). An MPCPDU
+whose ``d``, read as a signed 32-bit value, is below 0 or above 12,500 is
+dropped before the link pipeline and counted as CNT_MPCP_STALE, in the
+global row for a REGISTER_REQ and in the LLID row otherwise. It takes no
+LLID, does not refresh ``last``, is not checked for drift and gives no
+``report``. Such a value comes from a timestamp of a time base that the OLT
+has since replaced by a load of the local time, for example a REPORT that
+the ONU sent before it saw the first GATE of the new time base. Without the
+check its window would be placed up to 65,535 TQ ahead.
 
 REPORT
 ~~~~~~
@@ -405,6 +415,9 @@ test_retirement_r4_and_ring_exhaustion       ring exhaustion, retirement waits f
                                              deregistering REGISTER (review case 3)
 test_timeout_and_drift                       MPCP timeout, missing REGISTER_ACK, drift with and
                                              without deregistration
+test_rtt_out_of_range                        REGISTER_REQ, REGISTER_ACK and REPORT with an RTT
+                                             below 0 or above 12,500 TQ dropped and counted, the
+                                             limits themselves accepted
 test_lookup_and_tables                       lookup latency, table and register errors, bad opcode
 test_reset_mid_traffic                       core reset during traffic, access in the first cycle
                                              after initialisation

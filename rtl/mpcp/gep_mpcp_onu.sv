@@ -477,7 +477,7 @@ module gep_mpcp_onu
   // Fields the ONU does not use
   logic unused_inputs;
   assign unused_inputs = ^{cfgv.drift_dereg_en, cfgv.drift_guard, cfgv.quarantine,
-                           cfgv.sync_time, cfgv.scan_interval, msg.sa, msg.rtt, msg.sets,
+                           cfgv.sync_time, cfgv.scan_interval, msg.sa, msg.rtt, msg.rtt_ok, msg.sets,
                            msg.total, msg.body[27:25], grant_exec.force_report, product[32],
                            product[15:0], onu_report.busy};
 

@@ -238,6 +238,14 @@ module gep_mpcp_parse
     assign total        = '0;
   end
 
+  // Measure the RTT. The timestamp and arrival are held from early in the
+  // frame, so the difference is registered and ready by the time msg is valid.
+  gep_time_t rtt_delta;
+
+  always_ff @(posedge clk) begin
+    rtt_delta <= arrival - msg.timestamp + TIME_W'(phase >= 3'd3);
+  end
+
   // Present the message
   logic [15:0] opcode;
   logic [ 7:0] gate_flags;
@@ -293,7 +301,8 @@ module gep_mpcp_parse
   assign msg.timestamp = {hdr[16], hdr[17], hdr[18], hdr[19]};
   assign msg.arrival   = arrival;
   assign msg.phase     = phase;
-  assign msg.rtt       = rtt_round(arrival, phase, msg.timestamp);
+  assign msg.rtt       = rtt_delta[LEN_W-1:0];
+  assign msg.rtt_ok    = (rtt_delta[TIME_W-1:LEN_W] == '0) && (rtt_delta[LEN_W-1:0] <= RTT_LIMIT);
   assign msg.sets      = report_state.sets;
   assign msg.total     = total;
 

@@ -31,6 +31,9 @@ package gep_mpcp_pkg;
 
   localparam logic [MAC_W-1:0] MAC_CONTROL_DA = 48'h0180_c200_0001;
 
+  // Largest RTT in TQ that a received MPCPDU may measure (20 km)
+  localparam gep_len_t RTT_LIMIT = 16'd12500;
+
   // REGISTER flags
   localparam logic [7:0] REG_FLAG_REREGISTER = 8'd1;
   localparam logic [7:0] REG_FLAG_DEREGISTER = 8'd2;
@@ -84,7 +87,8 @@ package gep_mpcp_pkg;
     gep_time_t                  timestamp;
     gep_time_t                  arrival;
     gep_phase_t                 phase;
-    gep_len_t                   rtt;        // rounded to TQ, clamped
+    gep_len_t                   rtt;        // rounded to TQ, valid with rtt_ok
+    logic                       rtt_ok;     // 0 to RTT_LIMIT
     logic [BODY_BYTES-1:0][7:0] body;       // body[0] is byte 20
     logic [2:0]                 sets;       // REPORT only
     logic [3:0][LEN_W-1:0]      total;
@@ -179,16 +183,6 @@ package gep_mpcp_pkg;
       3'd5: return mac[7:0];
       default: return 8'h00;
     endcase
-  endfunction
-
-  // Round a measured RTT to TQ and clamp it to 16 bits
-  function automatic gep_len_t rtt_round(gep_time_t arrival, gep_phase_t phase,
-                                         gep_time_t timestamp);
-    logic [TIME_W-1:0] delta;
-    delta = arrival - timestamp + TIME_W'(phase >= 3'd3);
-    if (delta[TIME_W-1]) return '0;
-    if (delta[TIME_W-2:LEN_W] != '0) return '1;
-    return delta[LEN_W-1:0];
   endfunction
 
 endpackage

@@ -57,7 +57,9 @@ module gep_mpcp_src
   // Turn received MPCPDUs into events
 
   link_event_t                          rx_event;
+  logic                                 rx_take;
   logic                                 rx_push;
+  logic                                 rx_far;
   logic                                 rx_full;
   logic                                 rx_empty;
   link_event_t                          rx_head;
@@ -68,27 +70,32 @@ module gep_mpcp_src
     rx_event.llid = msg.llid;
     rx_event.rtt  = msg.rtt;
     rx_event.sets = msg.sets;
-    rx_push       = 1'b0;
+    rx_take       = 1'b0;
     case (msg.opcode)
       MPCP_OP_REPORT: begin
         rx_event.kind    = EV_REPORT;
         rx_event.payload = PAYLOAD_W'(msg.total);
-        rx_push          = in_range(msg.llid);
+        rx_take          = in_range(msg.llid);
       end
       MPCP_OP_REGISTER_REQ: begin
         rx_event.kind    = EV_REG_REQ;
         rx_event.payload = {msg.sa, msg.body[1], msg.body[4], msg.body[5]};
-        rx_push          = (msg.llid == LLID_BCAST) && (msg.body[0] == 8'd1);
+        rx_take          = (msg.llid == LLID_BCAST) && (msg.body[0] == 8'd1);
       end
       MPCP_OP_REGISTER_ACK: begin
         rx_event.kind    = EV_REG_ACK;
         rx_event.payload = PAYLOAD_W'({msg.body[1], msg.body[2], msg.body[0]});
-        rx_push          = in_range(msg.llid);
+        rx_take          = in_range(msg.llid);
       end
       default: rx_event.kind = EV_REPORT;
     endcase
-    rx_push = rx_push && msg_ok && enable;
+    rx_take = rx_take && msg_ok && enable;
   end
+
+  // Drop an MPCPDU whose RTT no fiber can give, such as one timestamped
+  // before the last time load, so it never places a window far ahead.
+  assign rx_far  = rx_take && !msg.rtt_ok;
+  assign rx_push = rx_take && msg.rtt_ok;
 
   gep_mpcp_fifo #(
       .WIDTH($bits(link_event_t)),
@@ -105,12 +112,12 @@ module gep_mpcp_src
       .count(unused_rx_count)
   );
 
-  // Count MPCPDUs lost to a full FIFO
+  // Count MPCPDUs out of range or lost to a full FIFO
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_evt <= '0;
     end else begin
-      drop_evt.valid  <= rx_push && rx_full;
+      drop_evt.valid  <= rx_far || (rx_push && rx_full);
       drop_evt.id     <= CNT_MPCP_STALE;
       drop_evt.llid   <= rx_event.llid;
       drop_evt.amount <= '0;

@@ -65,6 +65,8 @@
 #define GEP_MPCP_SEED_RESET          0xACE1u
 #define GEP_MPCP_REQ_LEN_RESET       8u
 
+/* Largest RTT in TQ that a received MPCPDU may measure (20 km, OLT) */
+#define GEP_MPCP_RTT_LIMIT 12500u
 /* Tables (OLT) */
 #define GEP_MPCP_TBL_LINK      0u
 #define GEP_MPCP_TBL_FREE_RING 1u

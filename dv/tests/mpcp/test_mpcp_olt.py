@@ -422,6 +422,88 @@ async def test_timeout_and_drift(dut):
     dut._log.info("drift deregistered the link")
 
 
+RTT_LIMIT = 12500  # largest supported RTT in TQ (20 km)
+
+
+def signed_rtt(arrival_tq, arrival_phase, timestamp):
+    """RTT in clocks rounded to the nearest TQ, keeping the sign of the modular difference."""
+    clocks = (5 * arrival_tq + arrival_phase - 5 * timestamp) % (5 << 32)
+    if clocks >= (5 << 31):
+        clocks -= 5 << 32
+    return (clocks + 2) // 5
+
+
+async def link_entry(env, llid):
+    data, err, _ = await env.cfg(llid, table=True, table_id=0)
+    assert not err
+    return {"last": data & 0xFFFFFFFF, "rtt": (data >> 32) & 0xFFFF, "state": (data >> 100) & 7}
+
+
+@cocotb.test()
+async def test_rtt_out_of_range(dut):
+    """MPCPDUs that measure an RTT below 0 or above 20 km are dropped and counted as stale."""
+    env = await setup(dut)
+    await env.write_reg("SCAN_INTERVAL", 0xFFFF)
+
+    # REGISTER_REQ at and beyond both ends of the range
+    cases = [(RTT_LIMIT, 2), (RTT_LIMIT, 3), (RTT_LIMIT + 1, 0), (0, 0), (-1, 3), (-1, 2),
+             (0x40000000, 0), (0xC0000000, 4)]
+    for index, (delta, phase) in enumerate(cases):
+        now = val(dut.now_tq)
+        timestamp = (now - delta) & 0xFFFFFFFF
+        rtt = signed_rtt(now, phase, timestamp)
+        accept = 0 <= rtt <= RTT_LIMIT
+        mark = env.mark()
+        frame = mf.pad(mf.register_req(mf.mac_bytes(onu_mac(index)), timestamp))
+        await env.send_frame(frame, mf.LLID_BCAST, arrival=now, phase=phase)
+        await env.clocks(40)
+        ltims = env.of_kind("ltim", mark)
+        stale = env.counted("STALE", mf.LLID_BCAST, mark)
+        dut._log.info(f"REGISTER_REQ {delta} TQ back at phase {phase}: RTT {rtt}, "
+                      f"{len(ltims)} ltim, {len(stale)} stale")
+        assert not env.counted("REG_DROP", None, mark)
+        if accept:
+            assert len(ltims) == 1 and ltims[0][1]["rtt"] == rtt and not stale, (ltims, stale)
+            llid = ltims[0][1]["llid"]
+            await env.write_reg("DEREG", llid)
+            await env.pulse({"dba_retired_valid": 1, "dba_retired_llid": llid})
+            await env.pulse({"dsq_flushed_valid": 1, "dsq_flushed_llid": llid})
+        else:
+            assert not ltims and len(stale) == 1, (ltims, stale)
+
+    # REGISTER_ACK from an older time base leaves the link pending
+    llid, _ = await register_onu(env, 20, rtt=300, ack=False)
+    mark = env.mark()
+    now = val(dut.now_tq)
+    await env.send_frame(mf.pad(mf.register_ack(mf.mac_bytes(onu_mac(20)), now - 0x20000000,
+                                                llid, SYNC_TIME)), llid, arrival=now)
+    await env.clocks(40)
+    assert len(env.counted("STALE", llid, mark)) == 1 and not env.counted("REG", llid, mark)
+    assert (await link_entry(env, llid))["state"] == 1
+    now = val(dut.now_tq)
+    await env.send_frame(mf.pad(mf.register_ack(mf.mac_bytes(onu_mac(20)), now - 300,
+                                                llid, SYNC_TIME)), llid, arrival=now)
+    await env.wait_for(lambda: env.counted("REG", llid, mark), what="CNT_MPCP_REG")
+    dut._log.info("out-of-range REGISTER_ACK dropped, the next one registered the link")
+
+    # REPORTs out of range: no report, no drift, last not refreshed
+    before = await link_entry(env, llid)
+    for rtt in (RTT_LIMIT + 1, 0x40000000, -20):
+        mark = env.mark()
+        await send_report(env, llid, [(1, {0: 10})], rtt=rtt)
+        await env.clocks(40)
+        assert not env.of_kind("report", mark), f"REPORT {rtt} TQ back passed"
+        assert len(env.counted("STALE", llid, mark)) == 1
+        assert not env.counted("DRIFT", llid, mark) and not env.irq_cycles(IRQ_DRIFT, mark)
+    after = await link_entry(env, llid)
+    assert after == before, f"link entry changed: {before} -> {after}"
+    mark = env.mark()
+    await send_report(env, llid, [(1, {0: 10})], rtt=300)
+    await env.wait_for(lambda: env.of_kind("report", mark), what="report")
+    assert not env.counted("STALE", llid, mark)
+    dut._log.info("out-of-range REPORTs dropped and counted, an in-range REPORT passed")
+
+
 @cocotb.test()
 async def test_lookup_and_tables(dut):
     """RS lookup at fixed latency, table access, unknown opcode and register errors."""
