@@ -99,11 +99,26 @@ next ``rd_req`` may come at once. Its beats follow the previous frame's
 beats with no gap, so the scheduler's decision overlaps the end of the
 frame.
 
+A cell crossing stops the reads for up to 7 cycles while the next cell is
+looked up. To keep the output from running dry there, the first beat of a
+frame is offered only when one of these holds:
+
+* 4 words of the frame (8 beats) are in the output FIFO;
+* its last word is in the output FIFO;
+* 3 words are read or on their way and at least 6 words lie before the
+  next crossing;
+* the reader has reached the writer.
+
+A frame that starts a few words before the end of a cell therefore leaves
+without a gap, one or two cycles later than the rest.
+
 The reader may follow the writer inside one frame. It never reads a word
-that has not reached the RAM. If the host pauses ``s_axis_tvalid`` inside
-such a frame, the reader catches up and ``rd_valid`` falls, which gep_mac
-turns into an underrun. With a steady host no underrun happens, cell
-crossings included.
+that has not reached the RAM. Once the reader has reached the writer, the
+first beat goes out at once and the writer sets the pace, so the cut-through
+latency is unchanged. If the host pauses ``s_axis_tvalid`` inside such a
+frame, the reader catches up and ``rd_valid`` falls, which gep_mac turns
+into an underrun. With a steady host no underrun happens, cell crossings
+included.
 
 Latency
 ~~~~~~~
@@ -261,6 +276,8 @@ test_dsq_random                random traffic, backpressure, close, flush, reope
 test_dsq_line_rate             60 and 2,000-byte frames at line rate, LLID switches
 test_dsq_latency               first beat in to first beat out
 test_dsq_cut_through_pause     reader catching the writer
+test_dsq_buffered_start        frames starting 1 to 11 words before a cell end,
+                               buffered or far behind the writer, no underrun
 test_dsq_thresholds            drop, XOFF and XON thresholds against the model
 test_dsq_reset_mid_frame       core reset in mid-frame (design review R6)
 test_dsq_close_while_busy      close during a write and a read (second review

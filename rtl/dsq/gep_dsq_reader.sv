@@ -70,6 +70,11 @@ module gep_dsq_reader
   localparam int unsigned WORD_AW = $clog2(WORDS_PER_CELL);
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_AW = 3;
+  // A cell crossing stops the reads for up to 7 cycles. Four words already in the output cover it,
+  // and so do six words before it once three are on their way (reads flowing back to back).
+  localparam int unsigned START_WORDS = 4;
+  localparam int unsigned START_FLOWING = 3;
+  localparam int unsigned START_AHEAD = 6;
 
   typedef enum logic [2:0] {
     R_IDLE,
@@ -111,6 +116,10 @@ module gep_dsq_reader
   logic                   out_pop;
   out_word_t              out_head;
   logic                   half;
+  logic      [  OUT_AW:0] out_lasts;
+  logic                   start_ok;
+  logic                   start_shown;
+  logic                   met_writer;
 
   // Decode the returned word
   logic      [ TAG_W-1:0] tag;
@@ -144,7 +153,10 @@ module gep_dsq_reader
 
   assign at_linked = hold_valid && (pub_off == off_t'(WORDS_PER_CELL)) && (hold_from == pub_cell)
       && (cell_ptr == hold_to) && (off == '0);
-  assign gate_ok = !(pub_active && (((pub_cell == cell_ptr) && (pub_off == off)) || at_linked));
+  logic at_writer;
+
+  assign at_writer = pub_active && (((pub_cell == cell_ptr) && (pub_off == off)) || at_linked);
+  assign gate_ok = !at_writer;
   assign space_ok = committed < (OUT_AW + 2)'(OUT_DEPTH);
   assign issue     = (state == R_READ) && (off != off_t'(WORDS_PER_CELL)) && bank_ok && gate_ok && space_ok && !ending;
   assign cross_ok  = (state == R_READ) && (off == off_t'(WORDS_PER_CELL)) && !read_s1.valid && !read_s2.valid
@@ -196,8 +208,10 @@ module gep_dsq_reader
       read_s2     <= '0;
       free_valid  <= 1'b0;
       free_cell   <= '0;
+      met_writer  <= 1'b0;
     end else begin
       free_valid <= 1'b0;
+      if ((state == R_READ) && at_writer) met_writer <= 1'b1;
 
       // Track reads in flight, dropping those past the last word
       read_s1 <= '{valid: issue, cell_ptr: cell_ptr, off: off};
@@ -226,6 +240,7 @@ module gep_dsq_reader
           frame_bytes <= '0;
           cells_freed <= '0;
           first_word  <= 1'b1;
+          met_writer  <= 1'b0;
           if (rstart_rsp_valid) begin
             follow    <= rstart_rsp_follow;
             cell_ptr  <= rstart_rsp_cell;
@@ -291,8 +306,18 @@ module gep_dsq_reader
   assign two_beats  = out_head.nbytes > 4'd4;
   assign final_beat = half || !two_beats;
   assign beat_bytes = half ? out_head.nbytes - 4'd4 : (two_beats ? 4'd4 : out_head.nbytes);
-  assign rd_valid   = (out_count != '0);
-  assign out_pop    = rd_valid && rd_ready && final_beat;
+
+  // Hold back the first beat of a frame until a crossing cannot drain the output. A frame whose
+  // reader has reached the writer starts at once, because the writer sets the pace from there.
+  logic [OFF_W:0] words_ahead;
+
+  assign words_ahead = (OFF_W + 1)'(committed) + (OFF_W + 1)'(off_t'(WORDS_PER_CELL) - off);
+  assign start_ok = half || !out_head.sof || start_shown || met_writer || ((state == R_READ) && at_writer)
+      || (out_count >= (OUT_AW + 1)'(START_WORDS)) || (out_lasts != '0)
+      || ((state == R_READ) && (committed >= (OUT_AW + 2)'(START_FLOWING))
+          && (words_ahead >= (OFF_W + 1)'(START_AHEAD)));
+  assign rd_valid = (out_count != '0) && start_ok;
+  assign out_pop = rd_valid && rd_ready && final_beat;
 
   always_comb begin
     rd_beat           = '0;
@@ -310,21 +335,33 @@ module gep_dsq_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_wptr  <= '0;
-      out_rptr  <= '0;
-      out_count <= '0;
-      half      <= 1'b0;
+      out_wptr    <= '0;
+      out_rptr    <= '0;
+      out_count   <= '0;
+      half        <= 1'b0;
+      out_lasts   <= '0;
+      start_shown <= 1'b0;
     end else begin
       if (out_push) out_wptr <= out_wptr + 1'b1;
       if (out_pop) out_rptr <= out_rptr + 1'b1;
       out_count <= out_count + (OUT_AW + 1)'(out_push) - (OUT_AW + 1)'(out_pop);
+      out_lasts <= out_lasts + (OUT_AW + 1)'(out_push && out_in.last) - (OUT_AW + 1)'(out_pop && out_head.last);
       if (rd_valid && rd_ready) half <= !final_beat;
+
+      // Keep an offered first beat valid until it is taken
+      start_shown <= rd_valid && !rd_ready;
     end
   end
 
 `ifndef SYNTHESIS
   // Check FIFO bounds
   assert property (@(posedge clk) disable iff (!rst_n) !(out_push && !out_pop && out_count == (OUT_AW + 1)'(OUT_DEPTH)));
+
+  // Check that offered beats hold
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_beat
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_lasts <= out_count);
 
   // Check the scheduler handshake
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !rd_req_ready && core_ready |=> rd_req_valid);

@@ -428,3 +428,64 @@ async def test_dsq_qctl_ignored(dut):
     await bench.drain()
     bench.check([r[1] for r in bench.received] == [frame.payload], "the broadcast frame did not leave once")
     bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_buffered_start(dut):
+    """A whole buffered frame that starts a few words before a cell end leaves without a gap."""
+    bench = await bench_up(dut, [5, 6], watchdog=60000)
+    bench.auto_sched = False
+
+    # Queue 31-word frames so that frame k starts k words before its first crossing
+    count = 12
+    for llid in (5, BCAST):
+        for _ in range(count):
+            bench.send(llid, 248)
+    await bench.wait_for(lambda: bench.tx_idle() and not bench.tx_offer, 20000, "the ingress")
+    await bench.clocks(20)
+    bench.active.clear()
+
+    # Read each frame alone, from an idle read port
+    for llid in (5, BCAST):
+        for index in range(count):
+            mark = bench.underruns
+            bench.req_pending = llid
+            await bench.wait_for(lambda: bench.outstanding is None and bench.req_pending is None
+                                 and not bench.rx_in_frame, 4000, f"frame {index} of LLID {llid:#x}")
+            await bench.clocks(30)
+            gaps = bench.underruns - mark
+            words_left = 32 - (31 * index) % 32
+            bench.log.info(f"LLID {llid:#x} frame {index}: {words_left} words before the crossing, "
+                           f"{gaps} underrun cycles")
+            bench.check(gaps == 0, f"LLID {llid:#x} frame {index} starting {words_left} words before "
+                                   f"a cell end left with {gaps} underrun cycles")
+    bench.check(bench.score() == 2 * count, "not every buffered frame left")
+
+    # Start a frame still being written far ahead, one word before a cell end
+    short = bench.send(6, 248)
+    long = bench.send(6, 2000)
+    await bench.wait_for(lambda: bench.tx_frame is long and bench.tx_pos >= 400, 4000, "the long frame")
+    for frame in (short, long):
+        mark = bench.underruns
+        bench.req_pending = 6
+        await bench.wait_for(lambda: bench.outstanding is None and bench.req_pending is None
+                             and not bench.rx_in_frame, 4000, f"the {len(frame.payload)}-byte frame")
+        gaps = bench.underruns - mark
+        bench.log.info(f"{len(frame.payload)}-byte frame on LLID 6: {gaps} underrun cycles")
+        bench.check(gaps == 0, f"the {len(frame.payload)}-byte frame behind the writer left with "
+                               f"{gaps} underrun cycles")
+    await bench.clocks(30)
+    bench.check(bench.score() == 2 * count + 2, "the frames behind the writer did not leave")
+
+    # Check that cut-through frames with a steady host also leave whole
+    bench.active.clear()
+    bench.auto_sched = True
+    mark = bench.underruns
+    for nbytes in (248, 1514, 2000):
+        bench.send(5, nbytes)
+        await bench.drain()
+    bench.log.info(f"cut-through frames: {bench.underruns - mark} underrun cycles")
+    bench.check(bench.underruns == mark, f"cut-through frames with a steady host underran "
+                                         f"{bench.underrun_at[-4:]}")
+    bench.check(bench.score() == 2 * count + 5, "not every frame left")
+    bench.finish()
