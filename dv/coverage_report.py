@@ -18,16 +18,19 @@ def main():
     info = run_dir / "merged.info"
     subprocess.run(["verilator_coverage", "--write-info", str(info), *map(str, data)], check=True)
 
-    # Total lines and branches of files under rtl/, macro models excluded
+    # Count lines and branches of files under rtl/, macro models excluded
     totals = {"LF": 0, "LH": 0, "BRF": 0, "BRH": 0}
     counting = False
     for line in info.read_text().splitlines():
         if line.startswith("SF:"):
             source = line[3:]
             counting = "/rtl/" in source and "/rtl/macros/" not in source
-        elif counting and line.split(":")[0] in totals:
-            key, value = line.split(":", 1)
-            totals[key] += int(value)
+        elif counting and line.startswith("DA:"):
+            totals["LF"] += 1
+            totals["LH"] += int(line.split(",")[1]) > 0
+        elif counting and line.startswith("BRDA:"):
+            totals["BRF"] += 1
+            totals["BRH"] += line.split(",")[3] not in ("-", "0")
     lines = 100.0 * totals["LH"] / max(totals["LF"], 1)
     branches = 100.0 * totals["BRH"] / max(totals["BRF"], 1)
     print(f"[coverage] lines {lines:.1f} % of {totals['LF']}, "

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from env.burst_pcs import BurstPcs, fcs
 from env.fiber import EventQueue, Fiber, one_way_clocks
@@ -182,10 +182,17 @@ class OltBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
-        cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns").start())
+
+        # Give both resets a falling edge before the first clock, because a
+        # simulator that starts flops from random values may begin with them low
+        dut.rst_n.value = 1
+        dut.presetn.value = 1
+        await Timer(1, unit="ns")
         dut.rst_n.value = 0
         dut.presetn.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns").start())
         dut.xgmii_rxd.value = 0x07070707
         dut.xgmii_rxc.value = 0xF
         dut.s_axis_tdata.value = 0
