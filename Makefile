@@ -27,10 +27,11 @@ lint-%:
 	@echo "[lint] gep_$* with slang"
 	slang --quiet -F rtl/$*.f -F rtl/macros.f --top gep_$*
 
-# Same tests under Verilator for line and branch coverage
+# Same tests of both builds under Verilator for line and branch coverage
 coverage:
-	python3 dv/run_suite.py --variant $(VARIANT) --seed $(SEED) --sim verilator --jobs $(JOBS)
-	python3 dv/coverage_report.py build/suite/$(VARIANT)/verilator
+	python3 dv/run_suite.py --variant olt --seed $(SEED) --sim verilator --jobs $(JOBS)
+	python3 dv/run_suite.py --variant onu --seed $(SEED) --sim verilator --jobs $(JOBS)
+	python3 dv/coverage_report.py build/suite/olt/verilator build/suite/onu/verilator
 
 # Model checks of the MPCP registration protocol and link-table pipeline
 model:

@@ -148,3 +148,24 @@ keep their reset values and no table read competes with the datapath. The
 service pipeline of gep_dss (deficit, tokens and the refresh sweep) is not in
 a proof, because its correctness is arithmetic that the unit tests check
 against the DRR model.
+
+Allocator and upstream timeline
+-------------------------------
+
+The grant limit is proved on ``gep_dba_grant`` and the timeline invariants on
+``gep_usched_place``, each inside a harness in ``formal/dba`` and
+``formal/usched`` that leaves every input free within the documented ranges.
+The harness of the placement starts from any local time, so windows that cross
+the 2^32 wrap are included.
+
+============================================================= ============= ==========================
+Property                                                      Unit          Kind
+============================================================= ============= ==========================
+No grant exceeds the reported total or the peak allowance     gep_dba       unbounded (k-induction, 8)
+No grant exceeds the reported total or the peak allowance     gep_dba       bounded, depth 12
+No two windows overlap at the OLT, guards included            gep_usched    bounded, depth 10
+Every GATE request leaves its lead before the deadline        gep_usched    bounded, depth 10
+============================================================= ============= ==========================
+
+``make formal`` runs every task side by side and fails unless each ends in
+PASS.

@@ -1,10 +1,9 @@
 Known issues
 ============
 
-Each line names a missed target, a feature not yet built, or a test that
-fails, with its reason. A failing test is listed by its name in double
-backquotes (module and test), and the test runner reports it without failing
-the run.
+Each line names a missed target, a step not yet run, or a test that fails,
+with its reason. A failing test is listed by its name in double backquotes
+(module and test), and the test runner reports it without failing the run.
 
 .. list-table::
    :header-rows: 1
@@ -12,3 +11,48 @@ the run.
 
    * - Item
      - Reason
+   * - Area scaling
+     - The target is under 5 % more standard-cell area from 64 to 512 LLIDs.
+       ``make synth VARIANT=olt LLIDS=64`` and ``LLIDS=512`` give 13,383 and
+       14,731 µm², which is 10.1 %. About two thirds of the growth is the read
+       multiplexers of the RAM wrappers, which tile deep tables over 128-deep
+       macros, mostly the host's counter table of (LLIDs + 1) x 32 words. It
+       has not been reworked yet.
+   * - Clock of the OLT build
+     - ``make synth VARIANT=olt`` misses 3.2 ns at the slow corner in
+       ``gep_dss`` only (see the results page for the figures and paths).
+   * - Clock of the ONU build
+     - ``make synth VARIANT=onu LLIDS=64`` misses 3.2 ns by 239.1 ps on
+       ``u_ogate.released_count`` to ``u_ogate.list``. Two attempts on that
+       path gave -70.2 ps at best and were not kept, because the same RTL
+       varies between -14.7 and -239.1 ps with the rest of the build.
+   * - Layout
+     - ``make pnr VARIANT=onu`` routes the ONU build but leaves router DRC
+       violations near the macros and the power grid: 4,681 with a macro halo
+       of 2 um, 2,682 with 6 um and 30 % utilization (the settings now kept).
+       The flow then stops at its final report, so routed timing, the
+       equivalence check of the routed netlist, the gate-level test and the
+       start from unknown values have not been run. The OLT build has not been
+       laid out.
+   * - Counter table size
+     - The host's counter table takes 129 of the 145 macros of
+       ``gep_host`` at 512 LLIDs. A single-port table with alternate read and
+       write cycles would need far fewer macros and still keep up with the
+       event rate.
+   * - Line and branch coverage
+     - ``make coverage`` is not part of CI. The OLT suite under Verilator gave
+       95.2 % of RTL lines and 90.9 % of branches. The ONU top-level tests stop
+       at time 0 under Verilator with random initial state, because the APB
+       assertion ``a_pready_in_access`` of ``gep_host_apb`` is evaluated on a
+       clock edge that the simulator sees before the testbench drives the
+       clocks, so the ONU build's coverage has not been measured.
+   * - Formal depth
+     - The window-overlap and deadline proof of ``gep_usched`` is bounded at
+       10 cycles, because the pipelined placement made each step slower. The
+       buffer conservation proof of ``gep_dsq`` is bounded at 23 cycles, so
+       reads across a cell boundary are checked only in simulation. The
+       service pipeline of ``gep_dss`` has no proof.
+   * - Engines that take one request at a time
+     - ``gep_usched`` places one grant at most every 8 cycles and ``gep_dba``
+       spends 14 cycles on a granting visit. Both pages show that this is
+       faster than the shortest window, but neither engine is pipelined.

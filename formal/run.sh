@@ -1,25 +1,34 @@
 #!/bin/bash
-# Run every SymbiYosys task; any result but PASS fails
+# Run every SymbiYosys task side by side; any result but PASS fails
 set -uo pipefail
 cd "$(dirname "$0")"
-status=0
-count=0
+mkdir -p ../build/formal
+pids=()
+names=()
 for sby_file in */*.sby; do
   [ -e "$sby_file" ] || continue
-  count=$((count + 1))
   dir=$(dirname "$sby_file")
   name=$(basename "$sby_file" .sby)
-  echo "[formal] $dir/$name"
-  if (cd "$dir" && sby -f "$name.sby" > "../../build/formal-$name.log" 2>&1); then
-    grep -h "DONE" "../build/formal-$name.log" | tail -1
-  else
-    echo "[formal] $dir/$name did not pass, see build/formal-$name.log"
-    status=1
-  fi
+  echo "[formal] start $dir/$name"
+  (cd "$dir" && exec sby -f "$name.sby" > "../../build/formal/$dir-$name.log" 2>&1) &
+  pids+=($!)
+  names+=("$dir/$name")
 done
-if [ "$count" -eq 0 ]; then
+if [ "${#pids[@]}" -eq 0 ]; then
   echo "[formal] no proofs found"
   exit 1
 fi
-echo "formal: $((count - status)) tasks run, status $status"
-exit $status
+passed=0
+failed=0
+for index in "${!pids[@]}"; do
+  log="../build/formal/${names[$index]/\//-}.log"
+  if wait "${pids[$index]}"; then
+    passed=$((passed + 1))
+    echo "[formal] ${names[$index]}: $(grep -h 'DONE' "$log" | tail -1)"
+  else
+    failed=$((failed + 1))
+    echo "[formal] ${names[$index]} did not pass, see build/formal/${names[$index]/\//-}.log"
+  fi
+done
+echo "formal: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]

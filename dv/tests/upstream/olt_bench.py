@@ -185,6 +185,8 @@ class OltBench:
 
         # Give both resets a falling edge before the first clock, because a
         # simulator that starts flops from random values may begin with them low
+        dut.clk.value = 0
+        dut.pclk.value = 0
         dut.rst_n.value = 1
         dut.presetn.value = 1
         await Timer(1, unit="ns")
