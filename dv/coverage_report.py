@@ -10,12 +10,12 @@ GOAL = 90.0
 
 
 def main():
-    run_dir = Path(sys.argv[1])
-    data = sorted(run_dir.glob("*/coverage.dat"))
+    run_dirs = [Path(name) for name in sys.argv[1:]]
+    data = sorted(path for run_dir in run_dirs for path in run_dir.glob("*/coverage.dat"))
     if not data:
-        print(f"[coverage] no coverage data under {run_dir}")
+        print(f"[coverage] no coverage data under {' '.join(sys.argv[1:])}")
         return 1
-    info = run_dir / "merged.info"
+    info = run_dirs[0].parent.parent / "coverage.info"
     subprocess.run(["verilator_coverage", "--write-info", str(info), *map(str, data)], check=True)
 
     # Count lines and branches of files under rtl/, macro models excluded
