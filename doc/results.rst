@@ -21,13 +21,13 @@ column, and the figures are then written to ``build/synth/<name>/report.txt``.
 ============== ===== ====================== ==================== ====== ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Measured by
 ============== ===== ====================== ==================== ====== ====================================
-OLT build      64    -195.4                 13,383               116    ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   -210.1                 14,731               281    ``make synth VARIANT=olt LLIDS=512``
+OLT build      64    19.0                   13,490               116    ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   18.8                   14,712               281    ``make synth VARIANT=olt LLIDS=512``
 ONU build      64    -239.1                 8,448                47     ``make synth VARIANT=onu LLIDS=64``
 ``gep_rs``     512   636.5                  339                  0      ``make synth UNIT=rs``
 ``gep_mac``    512   104.1                  873                  0      ``make synth UNIT=mac``
 ``gep_dsq``    512   105.2                  2,124                52     ``make synth UNIT=dsq``
-``gep_dss``    512   -167.2                 2,118                30     ``make synth UNIT=dss``
+``gep_dss``    512   -67.2                  2,169                30     ``make synth UNIT=dss``
 ``gep_mpcp``   512   100.2                  3,100                12     ``make synth UNIT=mpcp``
 ``gep_dba``    512   -52.4                  1,036                22     ``make synth UNIT=dba``
 ``gep_usched`` 512   35.8                   757                  10     ``make synth UNIT=usched``
@@ -42,22 +42,24 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build grows from
-13,383 µm² to 14,731 µm², which is 10.1 %. The target is growth under 5 %, so
+13,490 µm² to 14,712 µm², which is 9.1 %. The target is growth under 5 %, so
 it is not met.
 
 Failing paths of the builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The builds miss the clock on the paths below, one row for each group of
-endpoints with its worst path. Neither ``gep_rs`` nor ``gep_mac`` holds a
-failing path.
+The OLT builds at 64 and 512 LLIDs meet the clock. The ONU build misses it
+on the path below, the worst path of its group of endpoints. Neither
+``gep_rs`` nor ``gep_mac`` holds a failing path.
 
 ============== ================================= ========================================================================= ==========
 Build          Start point                       End point                                                                 Slack (ps)
 ============== ================================= ========================================================================= ==========
-OLT, 64 LLIDs  ``u_dss.ret_state[25]``           ``u_dss.ret_product[30]``                                                 -195.4
-OLT, 64 LLIDs  ``u_dss.cal_shift[1]``            ``u_dss.u_list.cal_time[10]``                                             -45.0
-OLT, 512 LLIDs ``u_dss.ret_state[24]``           ``u_dss.ret_product[30]``                                                 -210.1
-OLT, 512 LLIDs ``u_dss.cal_shift[1]``            ``u_dss.u_list.u_next.g_macro.g_row[0].g_col[0].g_128.u_ram/raddr_in[0]`` -166.2
 ONU, 64 LLIDs  ``u_ogate.released_count[0]``     ``u_ogate.list[473]``                                                     -239.1
 ============== ================================= ========================================================================= ==========
+
+The worst path of ``gep_dss`` synthesized alone starts at the ``now`` port
+and ends in the refill stage of the service pipeline (``u_svc.elapsed3``).
+It fails only against the 40 % port budget. In both OLT builds the same
+path starts at the time register of ``gep_mpcp`` and has more than 440 ps
+of slack. Between registers and macros ``gep_dss`` has 552.3 ps of slack.

@@ -107,9 +107,10 @@ An LLID held back by its shaper waits on a calendar wheel of 32 slots of
 
 It is placed ceil(wait / slot) slots ahead of the current slot, at least 1
 and at most 30. When local time passes the end of the current slot, that
-slot's whole list is spliced onto the tail of the active list. A visit
-that still finds negative tokens after the refill sends the LLID back to
-the calendar. A wait longer than 30 slots therefore costs one extra visit
+slot's whole list is spliced onto the tail of the active list. The release
+is judged from the local time of the cycle before, so it comes at most one
+cycle after the slot ends. A visit that still finds negative tokens after
+the refill sends the LLID back to the calendar. A wait longer than 30 slots therefore costs one extra visit
 per turn of the wheel.
 
 Tables and writers

@@ -363,6 +363,7 @@ module gep_dss
   idx_t              ret_idx;
   svc_t              ret_state;
   logic       [15:0] ret_inv;
+  logic       [15:0] ret_owed;
   logic              ret_owes;
   logic       [31:0] ret_product;
   logic              ret_take_cur;
@@ -410,16 +411,17 @@ module gep_dss
   assign rd_req.llid  = to_llid(rq_valid ? rq_idx : bypass_idx);
 
   // Compute the calendar offset from the token debt
+  logic signed [TOKENS_W-1:0] take_tokens;
+  logic [TOKENS_W-1:0] debt;
   logic [15:0] owed_bytes;
   logic [23:0] wait_tq;
   logic [23:0] wait_slots;
   logic [CAL_AW-1:0] offset;
 
-  logic [TOKENS_W-1:0] debt;
-
-  // Round the debt up to whole bytes
-  assign debt = (ret_state.tokens >= 0) ? '0 : TOKENS_W'(-ret_state.tokens) >> TOKEN_FRAC;
-  assign owed_bytes = (ret_state.tokens >= 0) ? '0 : (debt >= 32'hffff) ? 16'hffff : 16'(debt) + 16'd1;
+  // Round the debt up to whole bytes as the visit is taken, so that the multiply starts from a register
+  assign take_tokens = ret_take_cur ? cur_state.tokens : nxt_state.tokens;
+  assign debt = (take_tokens >= 0) ? '0 : TOKENS_W'(-take_tokens) >> TOKEN_FRAC;
+  assign owed_bytes = (take_tokens >= 0) ? '0 : (debt >= 32'hffff) ? 16'hffff : 16'(debt) + 16'd1;
   assign wait_tq = 24'(ret_product >> INV_FRAC);
   assign wait_slots = (wait_tq + ((24'd1 << cal_shift) - 24'd1)) >> cal_shift;
   assign offset     = (wait_slots == '0) ? CAL_AW'(1)
@@ -463,6 +465,7 @@ module gep_dss
       ret_idx           <= '0;
       ret_state         <= '0;
       ret_inv           <= '0;
+      ret_owed          <= '0;
       ret_owes          <= 1'b0;
       ret_product       <= '0;
     end else begin
@@ -487,7 +490,7 @@ module gep_dss
       ret_stage2 <= 1'b0;
       if (ret_stage2) ret_busy <= 1'b0;
       if (ret_busy && !ret_stage2) begin
-        ret_product <= 32'(owed_bytes) * 32'(ret_inv);
+        ret_product <= 32'(ret_owed) * 32'(ret_inv);
         ret_stage2  <= 1'b1;
       end
 
@@ -552,6 +555,7 @@ module gep_dss
         ret_idx   <= cur_idx;
         ret_state <= cur_state;
         ret_inv   <= cur_shaping.inv_rate;
+        ret_owed  <= owed_bytes;
         ret_owes  <= shaped && (cur_state.tokens < 0);
         if (ret_cur_kind == LIST_LEAVE) ret_state.deficit <= '0;
       end else if (ret_take_nxt) begin
@@ -560,6 +564,7 @@ module gep_dss
         ret_idx   <= nxt_idx;
         ret_state <= nxt_state;
         ret_inv   <= nxt_shaping.inv_rate;
+        ret_owed  <= owed_bytes;
         ret_owes  <= 1'b1;
         nxt_valid <= 1'b0;
       end

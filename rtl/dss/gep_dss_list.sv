@@ -103,12 +103,16 @@ module gep_dss_list
   logic [         31:0]            cal_time;
   logic [         31:0]            slot_width;
   logic                            release_due;
+  logic                            release_take;
+  logic [         31:0]            slot_end;
+  logic [         31:0]            next_end;
+  logic [         31:0]            stay_diff;
+  logic [         31:0]            advance_diff;
 
-  assign slot_width = 32'(1) << cal_shift;
-  logic [31:0] cal_diff;
-
-  assign cal_diff    = now_tq - cal_time - slot_width;
-  assign release_due = signed'(cal_diff) >= 0;
+  // Judge the next release a cycle ahead, for the calendar as it stays and as it advances
+  assign slot_width   = 32'(1) << cal_shift;
+  assign stay_diff    = now_tq - slot_end;
+  assign advance_diff = now_tq - next_end;
 
   // Keep the active list's head and tail
   logic             list_valid;
@@ -126,6 +130,9 @@ module gep_dss_list
   logic   deq_in_flight;
 
   assign deq_in_flight = (s1.kind == LS_DEQ) || (s2.kind == LS_DEQ) || head_pending;
+
+  // Decode a release apart from the selection, so the next judgement never waits on the requests
+  assign release_take  = !init_busy && !op_req && release_due;
 
   always_comb begin
     sel       = '0;
@@ -263,6 +270,9 @@ module gep_dss_list
       slot_tail     <= '0;
       cursor        <= '0;
       cal_time      <= '0;
+      slot_end      <= '0;
+      next_end      <= '0;
+      release_due   <= 1'b0;
       w3_flag       <= 1'b0;
       w3_flag_idx   <= '0;
       w3_flag_data  <= '0;
@@ -315,9 +325,21 @@ module gep_dss_list
       end
 
       // Advance the calendar when its slot is released
-      if (sel.kind == LS_RELEASE) begin
-        cursor   <= cursor + 1'b1;
-        cal_time <= cal_time + slot_width;
+      if (release_take) begin
+        cursor      <= cursor + 1'b1;
+        cal_time    <= cal_time + slot_width;
+        release_due <= signed'(advance_diff) >= 0;
+      end else begin
+        release_due <= signed'(stay_diff) >= 0;
+      end
+
+      // Keep the ends of this slot and the next, a cycle behind a new slot width
+      if (release_take) begin
+        slot_end <= cal_time + (slot_width << 1);
+        next_end <= cal_time + (slot_width | (slot_width << 1));
+      end else begin
+        slot_end <= cal_time + slot_width;
+        next_end <= cal_time + (slot_width << 1);
       end
 
       // Take the head's successor
@@ -443,6 +465,9 @@ module gep_dss_list
 
   // Check that a dequeue never meets a head still on its way
   assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_DEQ |-> !head_pending);
+
+  // Check that the release decode follows the selection
+  assert property (@(posedge clk) disable iff (!rst_n) release_take == (sel.kind == LS_RELEASE));
 
   // Check the calendar offset range
   assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_VISIT && s2.visit == LIST_CAL |-> s2.slot != '0 && 32'(s2.slot) <= CAL_MAX_OFFSET);
