@@ -147,13 +147,7 @@ class Bench:
     async def start(self):
         dut = self.dut
 
-        # Drive every input before the clocks start, and give both resets a
-        # falling edge, because flops that start from random values may see none
-        dut.clk.value = 0
-        dut.pclk.value = 0
-        dut.rst_n.value = 1
-        dut.presetn.value = 1
-        await Timer(1, "ns")
+        # Drive every input before the clocks start
         dut.rst_n.value = 0
         dut.presetn.value = 0
         dut.mdio_i.value = 1
