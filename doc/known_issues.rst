@@ -13,14 +13,11 @@ with its reason. A failing test is listed by its name in double backquotes
      - Reason
    * - Area scaling
      - The target is under 5 % more standard-cell area from 64 to 512 LLIDs.
-       ``make synth VARIANT=olt LLIDS=64`` and ``LLIDS=512`` give 13,383 and
-       14,731 µm², which is 10.1 %. About two thirds of the growth is the read
+       ``make synth VARIANT=olt LLIDS=64`` and ``LLIDS=512`` give 13,490 and
+       14,712 µm², which is 9.1 %. About two thirds of the growth is the read
        multiplexers of the RAM wrappers, which tile deep tables over 128-deep
        macros, mostly the host's counter table of (LLIDs + 1) x 32 words. It
        has not been reworked yet.
-   * - Clock of the OLT build
-     - ``make synth VARIANT=olt`` misses 3.2 ns at the slow corner in
-       ``gep_dss`` only (see the results page for the figures and paths).
    * - Clock of the ONU build
      - ``make synth VARIANT=onu LLIDS=64`` misses 3.2 ns by 239.1 ps on
        ``u_ogate.released_count`` to ``u_ogate.list``. Two attempts on that
