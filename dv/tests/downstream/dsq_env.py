@@ -1,13 +1,9 @@
 """Testbench and reference model for the downstream shared buffer."""
 
-import os
-import random
+from cocotb.triggers import RisingEdge, Timer
 
-import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from env.unit_bench import CLOCK_PS, CycleBench, val
 
-CLOCK_PS = 3200
 BCAST = 0x7FFF
 CELLS = 1024
 CELL_WORDS = 32
@@ -25,13 +21,10 @@ REG_BCAST_STATE = 4
 TBL_QUEUE = 0
 TBL_THRESH = 1
 
-
-def val(signal):
-    return int(signal.value)
-
-
-def seed():
-    return int(os.environ.get("GEP_SEED", "1"))
+INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write",
+          "cfg_wdata", "s_axis_tdata", "s_axis_tkeep", "s_axis_tlast", "s_axis_tuser",
+          "s_axis_tvalid", "qctl_valid", "qctl_llid", "qctl_open", "rd_req_llid",
+          "rd_req_valid", "rd_ready")
 
 
 class QueueModel:
@@ -86,15 +79,11 @@ def make_payload(rng, nbytes, ident):
     return (head + body)[:nbytes]
 
 
-class DsqBench:
+class DsqBench(CycleBench):
     """Clock-by-clock drivers and monitors around tb_dsq."""
 
     def __init__(self, dut, rng=None):
-        self.dut = dut
-        self.log = dut._log
-        self.rng = rng or random.Random(seed())
-        self.cycle = 0
-        self.errors = []
+        super().__init__(dut, rng)
         # Ingress
         self.tx_frames = []
         self.tx_frame = None
@@ -129,30 +118,8 @@ class DsqBench:
         self.qctl_queue = []
         self.on_cycle = []
 
-    def check(self, cond, msg):
-        if not cond:
-            self.log.error(msg)
-            self.errors.append(msg)
-
-    def finish(self):
-        assert not self.errors, f"{len(self.errors)} checks failed, first: {self.errors[0]}"
-
     async def start(self, watchdog_cycles=200000, flush_reset=True):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
-        for name in ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write",
-                     "cfg_wdata", "s_axis_tdata", "s_axis_tkeep", "s_axis_tlast", "s_axis_tuser",
-                     "s_axis_tvalid", "qctl_valid", "qctl_llid", "qctl_open", "rd_req_llid",
-                     "rd_req_valid", "rd_ready"):
-            getattr(dut, name).value = 0
-        dut.rst_n.value = 0
-        await Timer(4 * CLOCK_PS, unit="ps")
-        await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
-        self.watchdog_limit = watchdog_cycles
-        cocotb.start_soon(self._loop())
-        await self.wait_for(lambda: val(dut.core_ready) == 1, 3000, "core_ready")
-        self.log.info(f"core ready after {self.cycle} cycles")
+        await self.power_up(INPUTS, watchdog_cycles)
         if flush_reset:
             await self.flush_reset_discard()
 
@@ -172,17 +139,6 @@ class DsqBench:
         self.dut.rst_n.value = 0
         await Timer(cycles * CLOCK_PS, unit="ps")
         self.dut.rst_n.value = 1
-
-    async def wait_for(self, cond, limit, what):
-        for _ in range(limit):
-            if cond():
-                return
-            await RisingEdge(self.dut.clk)
-        raise AssertionError(f"timed out after {limit} cycles waiting for {what}")
-
-    async def clocks(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
 
     # Stimulus
 
@@ -300,37 +256,7 @@ class DsqBench:
         for hook in self.on_cycle:
             hook(self)
 
-    async def _loop(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            self.cycle += 1
-            if self.cycle > self.watchdog_limit:
-                raise AssertionError(f"watchdog: test ran past {self.watchdog_limit} cycles")
-            self._drive()
-            await ReadOnly()
-            self._sample()
-
     # Configuration bus
-
-    async def cfg(self, index, write=False, wdata=0, table=None, limit=40):
-        dut = self.dut
-        await RisingEdge(dut.clk)
-        dut.cfg_is_table.value = 1 if table is not None else 0
-        dut.cfg_table_id.value = table or 0
-        dut.cfg_index.value = index
-        dut.cfg_write.value = 1 if write else 0
-        dut.cfg_wdata.value = wdata
-        dut.cfg_valid.value = 1
-        for cycle in range(1, limit + 1):
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if val(dut.cfg_ack):
-                rdata, err = val(dut.cfg_rdata), val(dut.cfg_err)
-                await RisingEdge(dut.clk)
-                dut.cfg_valid.value = 0
-                return rdata, err, cycle
-        raise AssertionError(f"no configuration ack for index {index} in {limit} cycles")
 
     async def set_thresholds(self, llid, drop, xoff, xon):
         if llid == BCAST:

@@ -1,13 +1,7 @@
 """Testbench for the downstream scheduler, with a stand-in for the buffer."""
 
-import os
-import random
+from env.unit_bench import CycleBench, val
 
-import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
-
-CLOCK_PS = 3200
 BCAST = 0x7FFF
 CNT_DSS_GATE_LATE = 21
 TBL_SHAPING = 0
@@ -21,13 +15,13 @@ TAG_DATA = 0xDA
 TAG_HOST = 0x40
 TAG_MPCP = 0x3C
 
-
-def val(signal):
-    return int(signal.value)
-
-
-def seed():
-    return int(os.environ.get("GEP_SEED", "1"))
+INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write",
+          "cfg_wdata", "nonempty_valid", "nonempty_llid", "rd_req_ready", "rd_data",
+          "rd_keep", "rd_sof", "rd_eof", "rd_llid", "rd_valid", "rd_done_valid",
+          "rd_done_llid", "rd_done_bytes", "rd_done_empty", "mpcp_data", "mpcp_keep",
+          "mpcp_sof", "mpcp_eof", "mpcp_llid", "mpcp_has_deadline", "mpcp_deadline",
+          "mpcp_slot", "mpcp_valid", "host_data", "host_keep", "host_sof", "host_eof",
+          "host_valid", "mac_ready")
 
 
 def shaping_word(quantum=2000, rate=0, bucket=0):
@@ -50,15 +44,11 @@ class Sent:
         self.extra = extra
 
 
-class DssBench:
+class DssBench(CycleBench):
     """Clock-by-clock drivers: local time, a buffer stand-in, control sources and a MAC sink."""
 
     def __init__(self, dut, rng=None):
-        self.dut = dut
-        self.log = dut._log
-        self.rng = rng or random.Random(seed())
-        self.cycle = 0
-        self.errors = []
+        super().__init__(dut, rng)
         self.tq = 0x1000
         self.phase = 0
         # Buffer stand-in
@@ -91,50 +81,17 @@ class DssBench:
         self.nonempty_sent = []
         self.req_seen = []
 
-    def check(self, cond, msg):
-        if not cond:
-            self.log.error(msg)
-            self.errors.append(msg)
-
     def finish(self):
         self.check(not self.gate_late or self.allow_late, f"GATE discarded in a normal test: {self.gate_late}")
-        assert not self.errors, f"{len(self.errors)} checks failed, first: {self.errors[0]}"
+        super().finish()
 
     allow_late = False
 
     async def start(self, watchdog_cycles=300000):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
-        for name in ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write",
-                     "cfg_wdata", "nonempty_valid", "nonempty_llid", "rd_req_ready", "rd_data",
-                     "rd_keep", "rd_sof", "rd_eof", "rd_llid", "rd_valid", "rd_done_valid",
-                     "rd_done_llid", "rd_done_bytes", "rd_done_empty", "mpcp_data", "mpcp_keep",
-                     "mpcp_sof", "mpcp_eof", "mpcp_llid", "mpcp_has_deadline", "mpcp_deadline",
-                     "mpcp_slot", "mpcp_valid", "host_data", "host_keep", "host_sof", "host_eof",
-                     "host_valid", "mac_ready"):
-            getattr(dut, name).value = 0
-        dut.now_tq.value = self.tq
-        dut.now_phase.value = 0
-        dut.rst_n.value = 0
-        await Timer(4 * CLOCK_PS, unit="ps")
-        await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
-        self.watchdog_limit = watchdog_cycles
-        self.llids = int(dut.LLIDS.value)
-        cocotb.start_soon(self._loop())
-        await self.wait_for(lambda: val(dut.core_ready) == 1, 3000, "core_ready")
-        self.log.info(f"core ready after {self.cycle} cycles")
-
-    async def wait_for(self, cond, limit, what):
-        for _ in range(limit):
-            if cond():
-                return
-            await RisingEdge(self.dut.clk)
-        raise AssertionError(f"timed out after {limit} cycles waiting for {what}")
-
-    async def clocks(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
+        self.dut.now_tq.value = self.tq
+        self.dut.now_phase.value = 0
+        await self.power_up(INPUTS, watchdog_cycles)
+        self.llids = int(self.dut.LLIDS.value)
 
     # Stimulus
 
@@ -299,37 +256,7 @@ class DssBench:
         if val(dut.irq_gate_late):
             self.irqs.append(now)
 
-    async def _loop(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            self.cycle += 1
-            if self.cycle > self.watchdog_limit:
-                raise AssertionError(f"watchdog: test ran past {self.watchdog_limit} cycles")
-            self._drive()
-            await ReadOnly()
-            self._sample()
-
     # Configuration bus
-
-    async def cfg(self, index, write=False, wdata=0, table=None, limit=40):
-        dut = self.dut
-        await RisingEdge(dut.clk)
-        dut.cfg_is_table.value = 1 if table is not None else 0
-        dut.cfg_table_id.value = table or 0
-        dut.cfg_index.value = index
-        dut.cfg_write.value = 1 if write else 0
-        dut.cfg_wdata.value = wdata
-        dut.cfg_valid.value = 1
-        for cycle in range(1, limit + 1):
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if val(dut.cfg_ack):
-                rdata, err = val(dut.cfg_rdata), val(dut.cfg_err)
-                await RisingEdge(dut.clk)
-                dut.cfg_valid.value = 0
-                return rdata, err, cycle
-        raise AssertionError(f"no configuration ack for index {index} in {limit} cycles")
 
     async def shape(self, llid, quantum=2000, rate=0, bucket=0):
         _, err, _ = await self.cfg(llid, write=True, wdata=shaping_word(quantum, rate, bucket),

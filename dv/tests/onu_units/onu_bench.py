@@ -1,14 +1,12 @@
 """Shared drivers and monitors for the usq, ogate and orpt unit tests."""
 
-import os
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
-CLOCK_PS = 3200
-TIME_MOD = 1 << 32
+from env.unit_bench import CLOCK_PS, TIME_MOD, Watchdog, cfg_handshake, seed, val
 
 CNT_USQ_DROP = 12
 CNT_USQ_DELIVERED = 13
@@ -18,35 +16,10 @@ CNT_OGATE_GRANT_DROP = 31
 LLID_BCAST = 0x7FFF
 
 
-def val(signal):
-    return int(signal.value)
-
-
 def seed_rng(dut):
-    seed = int(os.environ.get("GEP_SEED", "1"))
-    dut._log.info(f"seed {seed}")
-    return random.Random(seed)
-
-
-def tq_diff(a, b):
-    """Signed modular difference a - b of two TQ times."""
-    d = (a - b) % TIME_MOD
-    return d - TIME_MOD if d >= TIME_MOD // 2 else d
-
-
-class Watchdog:
-    """Fail the test if it runs past a cycle budget."""
-
-    def __init__(self, dut, cycles):
-        self.task = cocotb.start_soon(self._run(dut, cycles))
-
-    @staticmethod
-    async def _run(dut, cycles):
-        await ClockCycles(dut.clk, cycles)
-        raise AssertionError(f"watchdog: test ran past {cycles} cycles")
-
-    def stop(self):
-        self.task.cancel()
+    value = seed()
+    dut._log.info(f"seed {value}")
+    return random.Random(value)
 
 
 async def reset(dut, inputs, ready_delay=4):
@@ -81,21 +54,15 @@ async def start(dut, inputs, watchdog_cycles=200_000):
 
 async def cfg_access(dut, index, write=False, wdata=0, table=False, limit=8):
     """One register access on the configuration bus; returns (rdata, err, cycles)."""
-    dut.cfg_is_table.value = 1 if table else 0
-    dut.cfg_index.value = index
-    dut.cfg_write.value = 1 if write else 0
-    dut.cfg_wdata.value = wdata
-    dut.cfg_valid.value = 1
-    for cycle in range(1, limit + 1):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        if val(dut.cfg_ack):
-            rdata, err = val(dut.cfg_rdata), val(dut.cfg_err)
-            await RisingEdge(dut.clk)
-            dut.cfg_valid.value = 0
-            await RisingEdge(dut.clk)
-            return rdata, err, cycle
-    raise AssertionError(f"no ack for register {index} in {limit} cycles")
+    fields = {
+        "cfg_is_table": 1 if table else 0,
+        "cfg_index": index,
+        "cfg_write": 1 if write else 0,
+        "cfg_wdata": wdata,
+    }
+    result = await cfg_handshake(dut, fields, limit, f"register {index}")
+    await RisingEdge(dut.clk)
+    return result
 
 
 async def cfg_write(dut, index, value):

@@ -2,45 +2,13 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
-CLOCK_PS = 3200
-TIME_MOD = 1 << 32
+from env.unit_bench import CLOCK_PS, Watchdog, cfg_handshake, peek, val
 
 UNIT_DBA = 6
 UNIT_USCHED = 7
 UNIT_USMON = 8
-
-
-def tq_diff(a, b):
-    """Signed modular difference a - b of two TQ times."""
-    d = (a - b) % TIME_MOD
-    return d - TIME_MOD if d >= TIME_MOD // 2 else d
-
-
-def val(signal):
-    return int(signal.value)
-
-
-def peek(signal):
-    """Value of a datapath signal that may still be unknown, as None."""
-    value = signal.value
-    return int(value) if value.is_resolvable else None
-
-
-class Watchdog:
-    """Fail the test if it runs past a cycle budget."""
-
-    def __init__(self, dut, cycles):
-        self.task = cocotb.start_soon(self._run(dut, cycles))
-
-    @staticmethod
-    async def _run(dut, cycles):
-        await ClockCycles(dut.clk, cycles)
-        raise AssertionError(f"watchdog: test ran past {cycles} cycles")
-
-    def stop(self):
-        self.task.cancel()
 
 
 async def start(dut, idle_inputs, watchdog_cycles=400_000):
@@ -67,23 +35,17 @@ async def start(dut, idle_inputs, watchdog_cycles=400_000):
 
 async def cfg_access(dut, unit, index, write=False, wdata=0, table=None, limit=32):
     """One configuration bus access; returns (rdata, err, cycles to ack)."""
-    dut.cfg_unit.value = unit
-    dut.cfg_is_table.value = 1 if table is not None else 0
-    dut.cfg_table_id.value = table or 0
-    dut.cfg_index.value = index
-    dut.cfg_write.value = 1 if write else 0
-    dut.cfg_wdata.value = wdata
-    dut.cfg_valid.value = 1
-    for cycle in range(1, limit + 1):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        if val(dut.cfg_ack):
-            rdata, err = val(dut.cfg_rdata), val(dut.cfg_err)
-            await RisingEdge(dut.clk)
-            dut.cfg_valid.value = 0
-            await RisingEdge(dut.clk)
-            return rdata, err, cycle
-    raise AssertionError(f"no ack from unit {unit} index {index} in {limit} cycles")
+    fields = {
+        "cfg_unit": unit,
+        "cfg_is_table": 1 if table is not None else 0,
+        "cfg_table_id": table or 0,
+        "cfg_index": index,
+        "cfg_write": 1 if write else 0,
+        "cfg_wdata": wdata,
+    }
+    result = await cfg_handshake(dut, fields, limit, f"unit {unit} index {index}")
+    await RisingEdge(dut.clk)
+    return result
 
 
 async def reg_write(dut, unit, index, value):

@@ -2,10 +2,10 @@
 
 import cocotb
 
-from cases import build_sld_line, sld_patterns
 from env.bench import BROADCAST_LLID, build_dir, run
-from env.pcap import DissectorError, PcapWriter, tshark_check
+from env.pcap import PcapWriter
 from env.responder import register_links
+from framing_checks import check_discards, check_dissector, run_sld_cases
 from model.gep_model import frames, rs
 
 EXPECTED_ROWS = {
@@ -77,12 +77,7 @@ async def test_transmit_mode_llid(dut):
             bench.check(seen.get(kind, 0) > 0, f"no {kind} frame was sent (cover point)")
 
         # Check the capture with the EPON dissector
-        try:
-            decoded = tshark_check(pcap.path, pcap.count)
-            bench.check(decoded == model_rows, "dissector mode and LLID differ from the model")
-            bench.say(f"tshark checked {len(decoded)} CRC-8 values")
-        except DissectorError as error:
-            bench.check(False, f"tshark: {error}")
+        check_dissector(bench, pcap, model_rows)
 
     await run(dut, body, watchdog_cycles=400000)
 
@@ -93,17 +88,10 @@ async def test_sld_parsing(dut):
 
     async def body(bench):
         # The counter table starts from zero after the reset, so totals are compared at the end
-        discards = 0
-        for case, outcome, tokens in sld_patterns():
-            frame = frames.data_frame(bench.rng.randint(60, 300), bench.rng, BROADCAST_LLID,
-                                      ord(case))
-            line, mac_body, result = build_sld_line(tokens, 1, BROADCAST_LLID, frame)
+        discards, results = await run_sld_cases(bench, "SLD")
+        for case, outcome, result in results:
             bench.check(result.outcome == (rs.ACCEPT if outcome == "accept" else rs.SLD_DISCARD),
                         f"case {case}: model says {result.outcome}, table says {outcome}")
-            bench.say(f"SLD case {case}: {line[:8].hex(' ')} expecting {outcome}")
-            await bench.expect_upstream(line, mac_body if outcome == "accept" else None,
-                                        BROADCAST_LLID, what=f"SLD case {case}")
-            discards += outcome == "discard"
 
         # Discard a control character inside the preamble
         frame = frames.data_frame(100, bench.rng, BROADCAST_LLID, 99)
@@ -119,9 +107,7 @@ async def test_sld_parsing(dut):
                                                    "frame reached the egress")
         discards += 1
 
-        counted = await bench.counter("CNT_RS_SLD_DISCARD")
-        bench.check(counted == discards, f"CNT_RS_SLD_DISCARD reads {counted}, "
-                                         f"{discards} discards expected")
+        await check_discards(bench, "CNT_RS_SLD_DISCARD", discards)
         for name in ("CNT_RS_CRC8_DISCARD", "CNT_RS_LLID_DISCARD", "CNT_MAC_RX_FCS_ERR"):
             value = await bench.counter(name)
             bench.check(value == 0, f"{name} reads {value}, no such event was caused")
@@ -153,9 +139,7 @@ async def test_crc8_checking(dut):
             await bench.expect_upstream(bytes(line), frame if good else None, BROADCAST_LLID,
                                         what=f"CRC-8 trial {trial}")
             discards += not good
-        counted = await bench.counter("CNT_RS_CRC8_DISCARD")
-        bench.check(counted == discards, f"CNT_RS_CRC8_DISCARD reads {counted}, "
-                                         f"{discards} discards expected")
+        await check_discards(bench, "CNT_RS_CRC8_DISCARD", discards)
 
     await run(dut, body, watchdog_cycles=150000)
 

@@ -2,10 +2,10 @@
 
 import cocotb
 
-from cases import build_sld_line, sld_patterns
 from env.bench import BROADCAST_LLID, build_dir, run
 from env.olt_emulator import OltEmulator
-from env.pcap import DissectorError, PcapWriter, tshark_check
+from env.pcap import PcapWriter
+from framing_checks import check_discards, check_dissector, run_sld_cases
 from model.gep_model import frames, rs
 
 ONU_MAC = bytes.fromhex("020e00000009")
@@ -81,11 +81,7 @@ async def test_onu_transmit_mode_llid(dut):
         bench.check(not sent, f"{len(sent)} data frames never left the ONU")
         for kind in rows:
             bench.check(seen.get(kind, 0) > 0, f"no {kind} frame was sent (cover point)")
-        try:
-            decoded = tshark_check(pcap.path, pcap.count)
-            bench.check(decoded == model_rows, "dissector mode and LLID differ from the model")
-        except DissectorError as error:
-            bench.check(False, f"tshark: {error}")
+        check_dissector(bench, pcap, model_rows)
 
     await run(dut, body, watchdog_cycles=300000)
 
@@ -133,18 +129,8 @@ async def test_onu_sld_parsing(dut):
     """The eight SLD patterns on the ONU's receive side."""
 
     async def body(bench):
-        discards = 0
-        for case, outcome, tokens in sld_patterns():
-            frame = frames.data_frame(bench.rng.randint(60, 300), bench.rng, BROADCAST_LLID,
-                                      ord(case))
-            line, mac_body, _ = build_sld_line(tokens, 1, BROADCAST_LLID, frame)
-            bench.say(f"ONU SLD case {case}: {line[:8].hex(' ')} expecting {outcome}")
-            await bench.expect_upstream(line, mac_body if outcome == "accept" else None,
-                                        BROADCAST_LLID, what=f"ONU SLD case {case}")
-            discards += outcome == "discard"
-        counted = await bench.counter("CNT_RS_SLD_DISCARD")
-        bench.check(counted == discards, f"CNT_RS_SLD_DISCARD reads {counted}, "
-                                         f"{discards} discards expected")
+        discards, _ = await run_sld_cases(bench, "ONU SLD")
+        await check_discards(bench, "CNT_RS_SLD_DISCARD", discards)
 
     await run(dut, body, watchdog_cycles=120000)
 
@@ -164,8 +150,6 @@ async def test_onu_crc8_checking(dut):
             await bench.expect_upstream(bytes(line), frame if good else None, BROADCAST_LLID,
                                         what=f"ONU CRC-8 trial {trial}")
             discards += not good
-        counted = await bench.counter("CNT_RS_CRC8_DISCARD")
-        bench.check(counted == discards, f"CNT_RS_CRC8_DISCARD reads {counted}, "
-                                         f"{discards} discards expected")
+        await check_discards(bench, "CNT_RS_CRC8_DISCARD", discards)
 
     await run(dut, body, watchdog_cycles=100000)
