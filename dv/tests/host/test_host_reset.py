@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from host_env import (HOST_ID, HOST_ID_VALUE, HOST_READY, IRQ_ENABLE, IRQ_STATUS, IRQ_W,
                       TXQ_DATA, TXQ_SEND, HostEnv, unit_addr)
@@ -110,6 +110,62 @@ async def test_core_reset_slow_pclk(dut):
     assert len(env.cfg.requests) == before + 1, "the aborted request was replayed"
     await env.write(unit_addr(1, 0x14), 5)
     assert len(env.cfg.requests) == before + 2
+
+
+@cocotb.test()
+async def test_core_reset_unseen_by_apb(dut):
+    # Fit the reset and the table initialisation between two pclk edges, so
+    # that only the core side can notice the reset
+    pclk_ns = 64_001.0
+    env = HostEnv(dut, cycles=2_000_000, pclk_ns=pclk_ns)
+    await env.reset()
+    env.cfg.regs[(1, 4)] = 0x5A5A0004
+
+    # Record core ready as the APB side samples it
+    ready_at_pclk = []
+
+    async def sample_ready():
+        while True:
+            await RisingEdge(dut.pclk)
+            await ReadOnly()
+            ready_at_pclk.append(int(dut.core_ready.value))
+
+    env.log("core reset shorter than one pclk period during a held unit read")
+    env.cfg.hold = True
+    before = len(env.cfg.requests)
+    task = cocotb.start_soon(env.raw_access(unit_addr(1, 0x10), False))
+    await wait_request(env, before + 1)
+    monitor = cocotb.start_soon(sample_ready())
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    start = cocotb.utils.get_sim_time("ns")
+    await ClockCycles(dut.clk, 1)
+    env.cfg.hold = False
+    await ClockCycles(dut.clk, 1)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    length = cocotb.utils.get_sim_time("ns") - start
+    assert length < pclk_ns, f"core reset of {length} ns is not shorter than one pclk period"
+
+    # Bound the abort at four pclk cycles from the reset
+    for _ in range(4):
+        await RisingEdge(dut.pclk)
+    await ReadOnly()
+    monitor.cancel()
+    assert all(ready_at_pclk), "APB side saw core ready low, the case is not exercised"
+    assert task.done(), "interrupted access did not end within four pclk cycles"
+    rdata, err, _ = task.result()
+    assert (rdata, err) == (0, 1), f"interrupted access gave rdata {rdata:#x} err {err}"
+
+    env.log("next accesses complete normally")
+    await env.wait_ready()
+    assert len(env.cfg.requests) == before + 1, "the aborted request was replayed"
+    rdata, err, _ = await env.raw_access(unit_addr(1, 0x10), False)
+    assert (rdata, err) == (0x5A5A0004, 0), f"read after the reset gave {rdata:#x} err {err}"
+    _, err, _ = await env.raw_access(unit_addr(1, 0x14), True, 0x1234)
+    assert err == 0, "write after the reset failed"
+    assert env.cfg.regs.get((1, 5)) == 0x1234, "write after the reset not performed"
+    assert len(env.cfg.requests) == before + 3
 
 
 @cocotb.test()
