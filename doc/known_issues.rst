@@ -12,14 +12,15 @@ with its reason. A failing test is listed by its name in double backquotes
    * - Item
      - Reason
    * - ``test_olt_downstream.test_line_rate``
-     - The second of a run of back-to-back broadcast frames leaves after 7
-       idle words where the stretched minimum gap is 5, although its first
-       beat entered 28 clocks earlier, because the buffer offers its first
-       beat only 11 clocks after the first frame's end. Later frames of the
-       run leave at the minimum gap. The likely cause, not yet confirmed, is
-       that the first frame's read ends with the queue reported empty while
-       the second frame is still being admitted, so the second waits for a
-       new scheduling decision.
+     - Run alone (``--testcase test_line_rate``), the second of a run of
+       back-to-back broadcast frames leaves after 7 idle words where the
+       stretched minimum gap is 5, although its first beat entered 28 clocks
+       earlier, because the buffer offers its first beat only 11 clocks after
+       the first frame's end. Inside its whole module, where earlier tests
+       shift its start, the test passes, and the suite runs it that way. The
+       likely cause, not yet confirmed, is that the first frame's read ends
+       with the queue reported empty while the second frame is still being
+       admitted, so the second waits for a new scheduling decision.
    * - Area scaling
      - The target is under 5 % more standard-cell area from 64 to 512 LLIDs.
        ``make synth VARIANT=olt LLIDS=64`` and ``LLIDS=512`` give 13,490 and
