@@ -162,11 +162,24 @@ module gep_host_apb
   end
 
 `ifndef SYNTHESIS
+  // Check from the first reset on, because flops may start from random values
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge pclk) begin
+    if (!presetn) checks_on <= 1'b1;
+  end
+
   // Request is raised only towards an idle core side and held until done
   a_req_rise_idle :
-  assert property (@(posedge pclk) disable iff (!preset_sync_n) $rose(req) |-> $past(bridge_idle));
+  assert property (@(posedge pclk) disable iff (!preset_sync_n || !checks_on) $rose(
+      req
+  ) |-> $past(
+      bridge_idle
+  ));
   a_req_stable :
-  assert property (@(posedge pclk) disable iff (!preset_sync_n) req && $past(
+  assert property (@(posedge pclk) disable iff (!preset_sync_n || !checks_on) req && $past(
       req
   ) |-> $stable(
       req_addr
@@ -178,9 +191,9 @@ module gep_host_apb
       req_strb
   ));
   a_pready_in_access :
-  assert property (@(posedge pclk) disable iff (!preset_sync_n) pready |-> psel && penable);
+  assert property (@(posedge pclk) disable iff (!preset_sync_n || !checks_on) pready |-> psel && penable);
   a_pready_pulse :
-  assert property (@(posedge pclk) disable iff (!preset_sync_n) pready |=> !pready);
+  assert property (@(posedge pclk) disable iff (!preset_sync_n || !checks_on) pready |=> !pready);
 `endif
 
 endmodule
