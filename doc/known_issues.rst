@@ -47,12 +47,15 @@ with its reason. A failing test is listed by its name in double backquotes
        write cycles would need far fewer macros and still keep up with the
        event rate.
    * - Line and branch coverage
-     - ``make coverage`` is not part of CI. The OLT suite under Verilator gave
-       95.2 % of RTL lines and 90.9 % of branches. The ONU top-level tests stop
-       at time 0 under Verilator with random initial state, because the APB
-       assertion ``a_pready_in_access`` of ``gep_host_apb`` is evaluated on a
-       clock edge that the simulator sees before the testbench drives the
-       clocks, so the ONU build's coverage has not been measured.
+     - ``make coverage`` is not part of CI. Both suites under Verilator, with
+       random initial state, cover 97.8 % of RTL lines and 88.2 % of branches,
+       so the branch goal of 90 % is missed. No exclusions are made, and the
+       cover points of the test plan are not yet collected. Two OLT
+       top-level tests fail only under Verilator, so the target stops after
+       the OLT suite: ``test_corners.test_drift`` reports that an ONU is no
+       longer polled (not yet analysed), and ``test_corners.test_report_after_dereg``
+       counts a REPORT lost in a collision with the test's own unscheduled
+       burst as missing, because its tally leaves collisions out.
    * - Formal depth
      - The window-overlap and deadline proof of ``gep_usched`` is bounded at
        10 cycles, because the pipelined placement made each step slower. The
