@@ -324,7 +324,6 @@ module gep_dss
   typedef enum logic [2:0] {
     SCH_IDLE,
     SCH_SEND,
-    SCH_CHARGE,
     SCH_DECIDE
   } sch_state_e;
 
@@ -387,8 +386,23 @@ module gep_dss
   assign shaped = (cur_shaping.rate != '0);
   assign alone = !nxt_valid && (pf == PF_IDLE) && !active_valid;
 
+  // Take the end of a frame in the cycle it arrives
+  logic                        done_seen;
+  gep_len_t                    done_bytes_now;
+  logic                        done_empty_now;
+  logic                        goes_on;
+  logic signed [DEFICIT_W-1:0] renewed_deficit;
+
+  assign done_seen = rd_done.valid || done_pending;
+  assign done_bytes_now = rd_done.valid ? rd_done.bytes : done_bytes;
+  assign done_empty_now = rd_done.valid ? rd_done.empty : done_empty;
+  assign charged_deficit = cur_state.deficit - DEFICIT_W'(done_bytes_now);
+  assign charged_tokens  = shaped ? cur_state.tokens - (TOKENS_W'(done_bytes_now) << TOKEN_FRAC) : cur_state.tokens;
+  assign renewed_deficit = charged_deficit + DEFICIT_W'(cur_shaping.quantum);
+  assign goes_on         = !done_empty_now && !(shaped && charged_tokens < 0) && (charged_deficit > 0 || alone);
+
   assign sched_idle = !cur_valid && !nxt_valid && (pf == PF_IDLE);
-  assign ne_hold    = done_pending || (sch == SCH_CHARGE) || (sch == SCH_DECIDE) || ret_busy || (lq_count != '0);
+  assign ne_hold    = rd_done.valid || done_pending || (sch == SCH_DECIDE) || ret_busy || (lq_count != '0);
 
   // Start visits, bypass first, then the prefetch
   logic start_req_ok;
@@ -517,18 +531,20 @@ module gep_dss
           end
         end
 
+        // Post-charge the frame, and request the next one at once when the visit goes on
         SCH_SEND: begin
-          if (done_pending && cur_ready && !rq_valid) begin
-            done_pending <= 1'b0;
-            sch          <= SCH_CHARGE;
+          if (done_seen && cur_ready && !rq_valid) begin
+            done_pending      <= 1'b0;
+            cur_state.deficit <= charged_deficit;
+            cur_state.tokens  <= charged_tokens;
+            if (goes_on) begin
+              if (charged_deficit <= 0) cur_state.deficit <= renewed_deficit;
+              rq_valid <= 1'b1;
+              rq_idx   <= cur_idx;
+            end else begin
+              sch <= SCH_DECIDE;
+            end
           end
-        end
-
-        // Post-charge the frame to deficit and tokens
-        SCH_CHARGE: begin
-          cur_state.deficit <= charged_deficit;
-          cur_state.tokens  <= charged_tokens;
-          sch               <= SCH_DECIDE;
         end
 
         SCH_DECIDE: begin
@@ -621,9 +637,6 @@ module gep_dss
 
   // A shaper-blocked prefetch goes to the calendar when the retire path is free
   assign ret_take_nxt = !ret_take_cur && ret_room && nxt_valid && nxt_blocked;
-
-  assign charged_deficit = cur_state.deficit - DEFICIT_W'(done_bytes);
-  assign charged_tokens  = shaped ? cur_state.tokens - (TOKENS_W'(done_bytes) << TOKEN_FRAC) : cur_state.tokens;
 
   // Refresh sweep
 
