@@ -206,26 +206,31 @@ module gep_dsq
 
   // Reader
 
-  logic                   rstart_req;
-  gep_llid_t              rstart_llid;
-  logic                   rstart_grant;
-  logic                   rstart_rsp_valid;
-  logic                   rstart_rsp_frames;
-  logic                   rstart_rsp_follow;
-  cell_t                  rstart_rsp_cell;
-  off_t                   rstart_rsp_off;
-  logic                   rend_req;
-  gep_llid_t              rend_llid;
-  cell_t                  rend_cell;
-  off_t                   rend_off;
-  fbytes_t                rend_bytes;
-  cells_t                 rend_cells;
-  logic                   rend_grant;
-  logic                   rd_re;
-  logic      [ADDR_W-1:0] rd_addr;
-  word_t                  rd_rdata;
-  logic                   rd_busy;
-  gep_llid_t              rd_busy_llid;
+  logic                       rstart_req;
+  gep_llid_t                  rstart_llid;
+  logic                       rstart_grant;
+  logic                       rstart_rsp_valid;
+  logic                       rstart_rsp_frames;
+  logic                       rstart_rsp_follow;
+  cell_t                      rstart_rsp_cell;
+  off_t                       rstart_rsp_off;
+  logic                       rend_req;
+  gep_llid_t                  rend_llid;
+  cell_t                      rend_cell;
+  off_t                       rend_off;
+  fbytes_t                    rend_bytes;
+  cells_t                     rend_cells;
+  logic                       rend_grant;
+  logic                       rend_rsp_valid;
+  logic                       rend_rsp_frames;
+  logic                       rend_rsp_follow;
+  gep_llid_msg_t              closed;
+  logic                       rd_armed;
+  logic                       rd_re;
+  logic          [ADDR_W-1:0] rd_addr;
+  word_t                      rd_rdata;
+  logic                       rd_busy;
+  gep_llid_t                  rd_busy_llid;
 
   gep_dsq_reader #(
       .tx_beat_t     (tx_beat_t),
@@ -254,6 +259,11 @@ module gep_dsq
       .rend_bytes       (rend_bytes),
       .rend_cells       (rend_cells),
       .rend_grant       (rend_grant),
+      .rend_rsp_valid   (rend_rsp_valid),
+      .rend_rsp_frames  (rend_rsp_frames),
+      .rend_rsp_follow  (rend_rsp_follow),
+      .closed           (closed),
+      .armed            (rd_armed),
       .xr_req           (xr_req),
       .xr_cell          (xr_cell),
       .xr_valid         (xr_valid),
@@ -395,6 +405,11 @@ module gep_dsq
 
   assign cells_enough = (free_cells >= cells_t'(ADMIT_FREE_CELLS));
 
+  // Let a waiting admission pass a read start to the same queue, so that the read finds its frame
+  logic rstart_waits;
+
+  assign rstart_waits = admit_req && (admit_llid == rstart_llid);
+
   // Pick one operation a cycle
   always_comb begin
     sel_op        = '0;
@@ -425,7 +440,7 @@ module gep_dsq
       cfg_op_issued = 1'b1;
       sel_op.kind   = OP_CFG;
       sel_op.llid   = gep_llid_t'(cfg_q.index);
-    end else if (rstart_req) begin
+    end else if (rstart_req && !rstart_waits) begin
       rstart_grant = 1'b1;
       sel_op.kind  = OP_RSTART;
       sel_op.llid  = rstart_llid;
@@ -529,6 +544,16 @@ module gep_dsq
     if (s2_op.bad) base = '0;
     thr = s2_bcast ? bcast_thr : t_rdata_q;
   end
+
+  // Find an admission to the queue of this operation that is behind it in the pipeline
+  logic  admit_coming;
+  logic  admit_waits;
+  qidx_t admit_qidx;
+
+  assign admit_qidx = to_qidx(admit_llid);
+  assign admit_waits = admit_req && !bad_llid(admit_llid) && (admit_qidx == s2_op.qidx);
+  assign admit_coming = ((s1_op.kind == OP_ADMIT) && !s1_op.bad && (s1_op.qidx == s2_op.qidx))
+      || admit_waits;
 
   // Apply the operation
   entry_t next_entry;
@@ -678,6 +703,10 @@ module gep_dsq
       rstart_rsp_follow <= 1'b0;
       rstart_rsp_cell   <= '0;
       rstart_rsp_off    <= '0;
+      rend_rsp_valid    <= 1'b0;
+      rend_rsp_frames   <= 1'b0;
+      rend_rsp_follow   <= 1'b0;
+      closed            <= '0;
       xoff_evt          <= '0;
       nonempty          <= '0;
       rd_done           <= '0;
@@ -723,7 +752,12 @@ module gep_dsq
       rd_done.valid <= evt_done;
       rd_done.llid <= s2_op.llid;
       rd_done.bytes <= (s2_op.kind == OP_REND) ? gep_len_t'(s2_op.fbytes) : '0;
-      rd_done.empty <= (s2_op.kind == OP_REND) ? (next_entry.frames == '0) : 1'b1;
+      rd_done.empty <= (s2_op.kind == OP_REND) ? ((next_entry.frames == '0) && !admit_coming) : 1'b1;
+      rend_rsp_valid <= (s2_op.kind == OP_REND);
+      rend_rsp_frames <= (next_entry.frames != '0) && base.open;
+      rend_rsp_follow <= base.writing && (next_entry.frames == FRAMES_W'(1));
+      closed.valid <= (s2_op.kind == OP_CLOSE) && !s2_op.bad;
+      closed.llid <= s2_op.llid;
       flushed.valid <= (s2_op.kind == OP_FLUSH);
       flushed.llid <= s2_op.llid;
 
@@ -997,6 +1031,9 @@ module gep_dsq
 
   assert property (@(posedge clk) disable iff (!rst_n) s2_live |-> base.frames == shadow_frames[s2_op.qidx]);
   assert property (@(posedge clk) disable iff (!rst_n) s2_live && s2_op.kind == OP_REND |-> shadow_frames[s2_op.qidx] != '0);
+
+  // Check that no splice meets a position the reader keeps
+  assert property (@(posedge clk) disable iff (!rst_n) s2_op.kind == OP_FLUSH |-> !(rd_armed && rd_busy_llid == s2_op.llid));
 
   // Check that no splice meets the writer or the reader inside a frame of its queue
   assert property (@(posedge clk) disable iff (!rst_n) s2_live && s2_op.kind == OP_FLUSH |-> !writer_in[s2_op.qidx] && !reader_in[s2_op.qidx]);

@@ -36,6 +36,13 @@ module gep_dsq_reader
     output fbytes_t   rend_bytes,
     output cells_t    rend_cells,
     input  logic      rend_grant,
+    input  logic      rend_rsp_valid,
+    input  logic      rend_rsp_frames,
+    input  logic      rend_rsp_follow,
+
+    // Queue closes, which end a kept position
+    input  gep_llid_msg_t closed,
+    output logic          armed,
 
     // Cell crossing and release
     output logic  xr_req,
@@ -107,7 +114,7 @@ module gep_dsq_reader
 
   // Buffer words for the output
 
-  out_word_t              out_mem     [OUT_DEPTH];
+  out_word_t              out_mem      [OUT_DEPTH];
   logic      [OUT_AW-1:0] out_wptr;
   logic      [OUT_AW-1:0] out_rptr;
   logic      [  OUT_AW:0] out_count;
@@ -120,6 +127,7 @@ module gep_dsq_reader
   logic                   start_ok;
   logic                   start_shown;
   logic                   met_writer;
+  logic                   armed_follow;
 
   // Decode the returned word
   logic      [ TAG_W-1:0] tag;
@@ -174,41 +182,47 @@ module gep_dsq_reader
   // Follow the writer's own link without a RAM read
   logic cross_held;
 
-  assign cross_held   = (cross_ok && hold_valid && (hold_from == cell_ptr)) || cross_follow;
-  assign xr_req       = cross_ok && !cross_held;
-  assign xr_cell      = cell_ptr;
+  assign cross_held = (cross_ok && hold_valid && (hold_from == cell_ptr)) || cross_follow;
+  assign xr_req     = cross_ok && !cross_held;
+  assign xr_cell    = cell_ptr;
 
-  // Send a request straight to the queue pipeline
-  assign rstart_req   = (state == R_IDLE) && rd_req_valid && core_ready;
-  assign rstart_llid  = rd_req.llid;
-  assign rd_req_ready = rstart_req && rstart_grant;
-  assign rend_req     = (state == R_END);
-  assign rend_llid    = llid;
-  assign rend_cell    = end_cell;
-  assign rend_off     = end_off;
-  assign rend_bytes   = frame_bytes;
-  assign rend_cells   = cells_freed;
+  // Start the next frame of the queue just read from the kept position, and send any other
+  // request to the queue pipeline
+  logic resume;
 
-  assign busy         = (state != R_IDLE);
-  assign busy_llid    = llid;
+  assign resume = (state == R_IDLE) && rd_req_valid && core_ready && armed && (rd_req.llid == llid);
+  assign rstart_req = (state == R_IDLE) && rd_req_valid && core_ready && !resume;
+  assign rstart_llid = rd_req.llid;
+  assign rd_req_ready = resume || (rstart_req && rstart_grant);
+  assign rend_req = (state == R_END);
+  assign rend_llid = llid;
+  assign rend_cell = end_cell;
+  assign rend_off = end_off;
+  assign rend_bytes = frame_bytes;
+  assign rend_cells = cells_freed;
+
+  assign busy = (state != R_IDLE);
+  assign busy_llid = llid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= R_IDLE;
-      llid        <= '0;
-      cell_ptr    <= '0;
-      off         <= '0;
-      frame_bytes <= '0;
-      cells_freed <= '0;
-      first_word  <= 1'b0;
-      follow      <= 1'b0;
-      end_cell    <= '0;
-      end_off     <= '0;
-      read_s1     <= '0;
-      read_s2     <= '0;
-      free_valid  <= 1'b0;
-      free_cell   <= '0;
-      met_writer  <= 1'b0;
+      state        <= R_IDLE;
+      llid         <= '0;
+      cell_ptr     <= '0;
+      off          <= '0;
+      frame_bytes  <= '0;
+      cells_freed  <= '0;
+      first_word   <= 1'b0;
+      follow       <= 1'b0;
+      end_cell     <= '0;
+      end_off      <= '0;
+      read_s1      <= '0;
+      read_s2      <= '0;
+      free_valid   <= 1'b0;
+      free_cell    <= '0;
+      met_writer   <= 1'b0;
+      armed        <= 1'b0;
+      armed_follow <= 1'b0;
     end else begin
       free_valid <= 1'b0;
       if ((state == R_READ) && at_writer) met_writer <= 1'b1;
@@ -230,7 +244,16 @@ module gep_dsq_reader
 
       case (state)
         R_IDLE: begin
-          if (rd_req_ready) begin
+          if (resume) begin
+            frame_bytes <= '0;
+            cells_freed <= '0;
+            first_word  <= 1'b1;
+            met_writer  <= 1'b0;
+            follow      <= armed_follow && pub_active;
+            cell_ptr    <= end_cell;
+            off         <= end_off;
+            state       <= R_READ;
+          end else if (rd_req_ready) begin
             llid  <= rd_req.llid;
             state <= R_WAIT;
           end
@@ -279,6 +302,17 @@ module gep_dsq_reader
 
         default: state <= R_IDLE;
       endcase
+
+      // Keep the queue's next frame position after a read that left frames behind
+      if (rd_req_ready) begin
+        armed <= 1'b0;
+      end else if (rend_rsp_valid && (state == R_IDLE)) begin
+        armed        <= rend_rsp_frames;
+        armed_follow <= rend_rsp_follow && pub_active;
+      end else if (closed.valid && (closed.llid == llid)) begin
+        armed <= 1'b0;
+      end
+      if (armed && !pub_active) armed_follow <= 1'b0;
     end
   end
 
@@ -370,6 +404,9 @@ module gep_dsq_reader
   assert property (@(posedge clk) disable iff (!rst_n) xr_req |-> !read_s1.valid && !read_s2.valid);
   assert property (@(posedge clk) disable iff (!rst_n) cross_follow |-> !(ret_valid && ret_last));
   assert property (@(posedge clk) disable iff (!rst_n) xr_valid |-> state == R_XWAIT);
+
+  // Check that a position is kept only while idle
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> state == R_IDLE);
 
   // Check that reads stay inside a cell and a frame
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> off < off_t'(WORDS_PER_CELL));
