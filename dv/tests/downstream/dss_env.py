@@ -80,6 +80,8 @@ class DssBench(CycleBench):
         self.irqs = []
         self.nonempty_sent = []
         self.req_seen = []
+        self.done_sent = []
+        self.on_cycle = []
 
     def finish(self):
         self.check(not self.gate_late or self.allow_late, f"GATE discarded in a normal test: {self.gate_late}")
@@ -152,6 +154,7 @@ class DssBench(CycleBench):
         # Frame done, or an empty queue answered
         if self.done_delay and self.done_delay[0][0] <= self.cycle:
             _, llid, nbytes, empty = self.done_delay.pop(0)
+            self.done_sent.append((self.cycle, llid, nbytes, empty))
             dut.rd_done_valid.value = 1
             dut.rd_done_llid.value = llid
             dut.rd_done_bytes.value = nbytes
@@ -255,6 +258,8 @@ class DssBench(CycleBench):
             self.cnt_events.append((now, val(dut.cnt_id), val(dut.cnt_llid)))
         if val(dut.irq_gate_late):
             self.irqs.append(now)
+        for hook in self.on_cycle:
+            hook(self)
 
     # Configuration bus
 

@@ -489,3 +489,106 @@ async def test_dsq_buffered_start(dut):
                                          f"{bench.underrun_at[-4:]}")
     bench.check(bench.score() == 2 * count + 5, "not every frame left")
     bench.finish()
+
+
+
+async def read_against_admission(bench, llid, nbytes, delay):
+    """Read a queued frame and offer the next frame to its queue `delay` cycles after the request.
+
+    The test plays the scheduler: it asks again one cycle after a rd_done with empty clear, and
+    three cycles after a nonempty, as gep_dss does. Returns the first frame's rd_done, the cycle the
+    second frame's first beat was accepted, the cycle of the second request and the frames read."""
+    first = bench.send(llid, nbytes)
+    await bench.wait_for(lambda: first.sent_at is not None, 600, "the first frame")
+    await bench.clocks(16 + bench.cycle % 2)
+    marks = (len(bench.rd_dones), len(bench.nonempty), len(bench.received))
+    race = {}
+
+    def scheduler(b):
+        dones = b.rd_dones[marks[0]:]
+        if dones and "done" not in race:
+            race["done"] = dones[0]
+            if not dones[0][3]:
+                race["again"] = b.cycle + 1
+                b.req_pending = llid
+        news = [n for n in b.nonempty[marks[1]:] if n[1] == llid]
+        if news and "done" in race and "again" not in race and b.cycle == news[0][0] + 2:
+            race["again"] = b.cycle + 1
+            b.req_pending = llid
+
+    bench.on_cycle.append(scheduler)
+    request = bench.cycle + 1
+    bench.req_pending = llid
+    second = None
+    if delay is not None:
+        await bench.clocks(delay)
+        second = bench.send(llid, 60)
+        await bench.wait_for(lambda: len(bench.received) >= marks[2] + 2, 600, "both frames")
+        await bench.wait_for(lambda: len(bench.rd_dones) >= marks[0] + 2, 100, "the second rd_done")
+    else:
+        await bench.wait_for(lambda: "done" in race and len(bench.received) > marks[2], 600,
+                             "the first frame")
+    bench.on_cycle.remove(scheduler)
+    bench.active.clear()
+    accepted = bench.first_beat_cycle[second.ident] if second else None
+    return {"request": request, "done": race["done"], "again": race.get("again"),
+            "accepted": accepted, "first": first, "second": second,
+            "news": [n for n in bench.nonempty[marks[1]:] if n[1] == llid],
+            "got": bench.received[marks[2]:], "final": bench.rd_dones[marks[0] + 1:][:1]}
+
+
+@cocotb.test()
+async def test_dsq_read_end_meets_admission(dut):
+    """The last word of a frame is read while the next frame to its queue is admitted, at every offset."""
+    bench = await bench_up(dut, [6], watchdog=80000)
+    bench.auto_sched = False
+    offsets = {}
+    for llid in (6, BCAST):
+        for nbytes in (60, 248, 256):
+            # Find when the read of a lone frame ends, then sweep the second frame across it
+            alone = await read_against_admission(bench, llid, nbytes, None)
+            lead = alone["done"][0] - alone["request"]
+            bench.log.info(f"LLID {llid:#x}, {nbytes} bytes: rd_done {lead} cycles after the request")
+            for delay in range(lead - 20, lead + 4):
+                run = await read_against_admission(bench, llid, nbytes, delay)
+                done_cycle, done_llid, done_bytes, empty = run["done"]
+                accepted, again = run["accepted"], run["again"]
+                offset = accepted - done_cycle
+                offsets.setdefault(llid, set()).add(offset)
+                bench.check(done_llid == llid and done_bytes == nbytes,
+                            f"first rd_done {done_llid:#x}/{done_bytes}, expected {llid:#x}/{nbytes}")
+
+                # A frame whose first beat meets an idle ingress counts from two cycles later
+                bench.check(bool(empty) == (offset >= -1),
+                            f"LLID {llid:#x}, {nbytes} bytes, second frame in at {offset:+d} from "
+                            f"rd_done: empty {empty}")
+                if empty:
+                    bench.check(len(run["news"]) == 1,
+                                f"{len(run['news'])} nonempty messages after a drain, 1 expected")
+
+                # Both frames leave whole and in order, the second one within its bounds
+                got = run["got"]
+                bench.check([g[1] for g in got] == [run["first"].payload, run["second"].payload],
+                            f"LLID {llid:#x}: the two frames did not leave whole and in order")
+                if len(got) < 2:
+                    continue
+                sof = got[1][3]
+                kept = offset <= -5
+                start_word = ((nbytes + 7) // 8) if kept else 0
+                near_end = 32 - start_word % 32 < 6 or start_word == 32
+                bound = max(again + (5 if kept else 8) + (4 if near_end else 0), accepted + 15)
+                bench.log.info(f"LLID {llid:#x}, {nbytes} bytes: second frame in at {offset:+d}, "
+                               f"empty {empty}, asked again at +{again - done_cycle}, first beat "
+                               f"{sof - again} cycles later, {sof - accepted} after its entry")
+                bench.check(sof <= bound, f"LLID {llid:#x}, {nbytes} bytes, offset {offset:+d}: "
+                                          f"second frame's first beat {sof - bound} cycles late")
+                final = run["final"]
+                bench.check(final and final[0][1:] == (llid, 60, 1),
+                            f"second rd_done {final}, expected the last frame of LLID {llid:#x}")
+
+    # Cover both sides of the race on every queue
+    for llid, seen in offsets.items():
+        bench.check({-6, -5, -4, -3, -2, -1, 0, 1} <= seen,
+                    f"LLID {llid:#x}: offsets {sorted(seen)} miss the race")
+    bench.check(bench.score() == 2 * 3 * 25 + 2 * 3 * 24, "frames were lost")
+    bench.finish()

@@ -248,6 +248,77 @@ async def test_dss_bypass_latency(dut):
     bench.finish()
 
 
+async def refill_around_end(bench, llid, offset):
+    """Serve one 60-byte frame and queue the next one `offset` cycles from the first rd_done.
+
+    A negative offset puts the second frame in the queue before the first one ends, so rd_done
+    reports frames left. From 0 on the first rd_done reports the queue empty and the second frame's
+    nonempty arrives `offset` cycles after it. Returns the cycles of interest."""
+    marks = (len(bench.requests), len(bench.done_sent), len(bench.nonempty_sent))
+    race = {}
+
+    def refill(b):
+        requests = b.requests[marks[0]:]
+        if requests and "request" not in race:
+            race["request"] = requests[0][0]
+        if "request" in race and "added" not in race and b.cycle == race["request"] + race["lead"] + offset - 1:
+            race["added"] = b.cycle
+            b.add(llid, 60)
+
+    race["lead"] = bench.lead
+    bench.on_cycle.append(refill)
+    bench.add(llid, 60)
+    await bench.wait_for(lambda: len(bench.done_sent) >= marks[1] + 2 and bench.serving is None
+                         and not bench.queues[llid], 1000, "both frames")
+    await bench.clocks(40)
+    bench.on_cycle.remove(refill)
+    return {"requests": bench.requests[marks[0]:], "dones": bench.done_sent[marks[1]:],
+            "news": bench.nonempty_sent[marks[2]:]}
+
+
+@cocotb.test()
+async def test_dss_queue_refills_at_frame_end(dut):
+    """A queue refills around the end of its frame: no decision is lost, and the next request
+    follows rd_done by one cycle, or a refill's nonempty within the bound of an ended visit."""
+    bench = await bench_up(dut)
+    bench.lead = 0
+    worst = {}
+    for llid in (3, BCAST):
+        # Measure when rd_done of a lone frame comes after its request
+        mark = (len(bench.requests), len(bench.done_sent))
+        bench.add(llid, 60)
+        await bench.wait_for(lambda: len(bench.done_sent) > mark[1], 500, "a lone frame")
+        bench.lead = bench.done_sent[mark[1]][0] - bench.requests[mark[0]][0]
+        await bench.clocks(40)
+        for offset in range(-4, 10):
+            run = await refill_around_end(bench, llid, offset)
+            dones, requests, news = run["dones"], run["requests"], run["news"]
+            bench.check(len(requests) == 2 and all(r[1] == llid for r in requests),
+                        f"offset {offset}: requests {requests}, two for LLID {llid:#x} expected")
+            bench.check([d[1:3] for d in dones[:2]] == [(llid, 60), (llid, 60)],
+                        f"offset {offset}: rd_done {dones[:2]}, two frames expected")
+            if len(requests) < 2 or len(dones) < 2:
+                continue
+            done_cycle, empty = dones[0][0], dones[0][3]
+            again = requests[1][0]
+            bench.check(empty == (offset >= 0), f"offset {offset}: first rd_done empty {empty}")
+            if not empty:
+                # The visit goes on: the next request comes in the cycle after rd_done
+                bench.check(again == done_cycle + 1,
+                            f"offset {offset}: next request {again - done_cycle} cycles after rd_done")
+            else:
+                # The visit ended: the refill is served as a new visit
+                ne_cycle = news[-1][0]
+                bound = max(done_cycle + 8, ne_cycle + 3)
+                bench.check(again <= bound, f"offset {offset}: request {again - bound} cycles late")
+            worst[offset] = again - done_cycle
+            bench.log.info(f"LLID {llid:#x}, refill at {offset:+d}: rd_done empty {empty}, "
+                           f"next request {again - done_cycle} cycles after it")
+    served = bench.data_out()
+    bench.check(len(served) == 2 * (1 + 2 * 14), f"{len(served)} data frames served")
+    bench.finish()
+
+
 @cocotb.test()
 async def test_dss_registers(dut):
     """Registers and tables answer, refuse what they must, and keep what is written."""
