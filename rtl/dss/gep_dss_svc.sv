@@ -188,11 +188,19 @@ module gep_dss_svc
     end
   end
 
+  // Register the local time, because its subtract does not fit behind the port's input delay
+  logic [31:0] now_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now_q <= '0;
+    else now_q <= now_tq;
+  end
+
   // Compute the elapsed time and the new deficit
   logic [31:0] elapsed2;
   logic signed [DEFICIT_W-1:0] deficit2;
 
-  assign elapsed2 = now_tq - state2.last;
+  assign elapsed2 = now_q - state2.last;
   assign deficit2 = ((state2.deficit > 0) ? '0 : state2.deficit) + DEFICIT_W'(shaping2.quantum);
 
   always_ff @(posedge clk) begin
@@ -206,7 +214,7 @@ module gep_dss_svc
     full3      <= !elapsed2[31] && (elapsed2[31:ELAPSED_W] != '0);
     elapsed3   <= elapsed2[31] ? '0 : elapsed2[ELAPSED_W-1:0];
     if (op[2].kind == SV_START || op[2].kind == SV_SWEEP) begin
-      state3.last <= now_tq;
+      state3.last <= now_q;
       if (op[2].kind == SV_START) state3.deficit <= deficit2;
     end
 
