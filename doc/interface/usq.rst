@@ -36,7 +36,8 @@ OLT build: store and forward
 ----------------------------
 
 The buffer is one single-port RAM of 8,192 words of 64 bits plus a 4-bit
-tag. Even cycles are write slots and odd cycles are read slots, so ingress
+tag. Received beats are registered at the port, so every step below
+happens one cycle after its beat arrives. Even cycles are write slots and odd cycles are read slots, so ingress
 and egress each sustain 32 bits per cycle. Each frame occupies one header
 word (LLID and byte count) followed by its data words. The tag marks the
 last data word of a frame and gives the number of valid bytes in it.

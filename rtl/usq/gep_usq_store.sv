@@ -77,9 +77,22 @@ module gep_usq_store
     endcase
   endfunction
 
+  // Register received beats at the port, because admission and word packing take the whole cycle
+  rx_beat_t rx_q;
+  logic     rx_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rx_valid_q <= 1'b0;
+    else rx_valid_q <= rx_valid && core_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    rx_q <= rx_beat;
+  end
+
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg_req.table_id, rx_beat.arrival, rx_beat.phase};
+  assign unused_inputs = ^{cfg_req.table_id, rx_q.arrival, rx_q.phase};
 
   // Configuration registers
 
@@ -157,10 +170,10 @@ module gep_usq_store
   logic                  seen_ready;
 
   // Ignore beats until core_ready and the first sof after it
-  assign beat_take  = rx_valid && core_ready && (seen_ready || rx_beat.beat.sof);
-  assign beat_sof   = beat_take && rx_beat.beat.sof;
-  assign beat_eof   = beat_take && rx_beat.beat.eof;
-  assign beat_bytes = keep_bytes(rx_beat.beat.keep);
+  assign beat_take  = rx_valid_q && (seen_ready || rx_q.beat.sof);
+  assign beat_sof   = beat_take && rx_q.beat.sof;
+  assign beat_eof   = beat_take && rx_q.beat.eof;
+  assign beat_bytes = keep_bytes(rx_q.beat.keep);
 
   // An open frame cut by a new sof is rewound before the new one is admitted
   assign base_ptr   = in_frame ? hdr_ptr : wr_ptr;
@@ -182,20 +195,17 @@ module gep_usq_store
   assign word_room    = (word_ptr - rd_ptr) != DEPTH_WORDS;
 
   always_comb begin
-    word_emit = 1'b0;
-    word_out  = '0;
-    if (frame_active) begin
-      if (!half_full || beat_sof) begin
-        word_emit             = rx_beat.beat.eof;
-        word_out.data         = {32'd0, rx_beat.beat.data};
-        word_out.tag.last     = 1'b1;
-        word_out.tag.bytes_m1 = beat_bytes - 3'd1;
-      end else begin
-        word_emit             = 1'b1;
-        word_out.data         = {rx_beat.beat.data, low_half};
-        word_out.tag.last     = rx_beat.beat.eof;
-        word_out.tag.bytes_m1 = beat_bytes + 3'd3;
-      end
+    word_out = '0;
+    if (!half_full || beat_sof) begin
+      word_emit             = frame_active && rx_q.beat.eof;
+      word_out.data         = {32'd0, rx_q.beat.data};
+      word_out.tag.last     = 1'b1;
+      word_out.tag.bytes_m1 = beat_bytes - 3'd1;
+    end else begin
+      word_emit             = frame_active;
+      word_out.data         = {rx_q.beat.data, low_half};
+      word_out.tag.last     = rx_q.beat.eof;
+      word_out.tag.bytes_m1 = beat_bytes + 3'd3;
     end
   end
 
@@ -219,7 +229,7 @@ module gep_usq_store
   assign wq_head        = wq_mem[wq_rp[WQ_AW-1:0]];
   assign wq_pop         = write_slot && (wq_count != '0);
   assign wq_push_word   = word_emit && word_room;
-  assign frame_good_end = frame_active && beat_eof && !rx_beat.beat.err && !frame_overflow;
+  assign frame_good_end = frame_active && beat_eof && !rx_q.beat.err && !frame_overflow;
   assign wq_push_hdr    = frame_good_end;
 
   always_comb begin
@@ -229,15 +239,18 @@ module gep_usq_store
 
     wq_hdr_entry = '0;
     wq_hdr_entry.addr = beat_sof ? base_ptr[AW-1:0] : hdr_ptr[AW-1:0];
-    wq_hdr_entry.word.data = {32'd0, 1'b0, (beat_sof ? rx_beat.llid : frame_llid), next_bytes};
+    wq_hdr_entry.word.data = {32'd0, 1'b0, (beat_sof ? rx_q.llid : frame_llid), next_bytes};
     wq_hdr_entry.commit = 1'b1;
     wq_hdr_entry.commit_ptr = word_ptr + PW'(1);
   end
 
-  // A header always follows the last word of its frame
+  // Write both entries into free places every cycle and let the pushes move the pointer alone,
+  // which keeps the late admission result off the write enables. A header always follows the last
+  // word of its frame.
   always_ff @(posedge clk) begin
-    if (wq_push_word) wq_mem[wq_wp[WQ_AW-1:0]] <= wq_word_entry;
-    if (wq_push_hdr) wq_mem[WQ_AW'(wq_wp[WQ_AW-1:0]+WQ_AW'(1))] <= wq_hdr_entry;
+    if (wq_count < (WQ_AW + 1)'(WQ_DEPTH)) wq_mem[wq_wp[WQ_AW-1:0]] <= wq_word_entry;
+    if (wq_count < (WQ_AW + 1)'(WQ_DEPTH - 1))
+      wq_mem[WQ_AW'(wq_wp[WQ_AW-1:0]+WQ_AW'(1))] <= wq_hdr_entry;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -276,7 +289,7 @@ module gep_usq_store
 
       if (beat_take && (beat_sof || in_frame || in_drop)) begin
         frame_bytes <= next_bytes;
-        if (beat_sof) frame_llid <= rx_beat.llid;
+        if (beat_sof) frame_llid <= rx_q.llid;
       end
 
       if (beat_sof) begin
@@ -301,8 +314,8 @@ module gep_usq_store
         end else begin
           if (wq_push_word) wr_ptr <= word_ptr + PW'(1);
           if (!half_full || beat_sof) begin
-            low_half  <= rx_beat.beat.data;
-            half_full <= !rx_beat.beat.eof;
+            low_half  <= rx_q.beat.data;
+            half_full <= !rx_q.beat.eof;
           end else begin
             half_full <= 1'b0;
           end
@@ -313,16 +326,16 @@ module gep_usq_store
       if (frame_active && beat_eof && !frame_overflow) begin
         in_frame  <= 1'b0;
         half_full <= 1'b0;
-        if (rx_beat.beat.err) wr_ptr <= beat_sof ? base_ptr : hdr_ptr;
+        if (rx_q.beat.err) wr_ptr <= beat_sof ? base_ptr : hdr_ptr;
         else wr_ptr <= word_ptr + PW'(1);
       end
 
       // Count good frames that found no room
-      if (beat_eof && !rx_beat.beat.err && ((in_drop && !beat_sof) || (beat_sof && !admit) ||
+      if (beat_eof && !rx_q.beat.err && ((in_drop && !beat_sof) || (beat_sof && !admit) ||
                                             frame_overflow)) begin
         drop_event <= 1'b1;
         drop_bytes <= next_bytes;
-        drop_llid  <= beat_sof ? rx_beat.llid : frame_llid;
+        drop_llid  <= beat_sof ? rx_q.llid : frame_llid;
       end
       if (beat_eof && (in_drop || (beat_sof && !admit) || frame_overflow)) in_drop <= 1'b0;
     end
