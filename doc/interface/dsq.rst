@@ -88,16 +88,52 @@ request while it is idle, in the cycle the request enters the queue
 pipeline, so ``rd_req_ready`` depends on ``rd_req_valid`` in the same
 cycle. The beats of the head frame follow on
 ``rd_beat`` (``llid`` on sof, ``mpcpdu`` 0), one a cycle while data is
-there. ``rd_done`` carries the LLID, the frame's bytes and ``empty``, which
-is set when no frame, whole or in progress, remains in the queue. A request
-for an empty, closed or unknown queue is answered by ``rd_done`` with 0
-bytes, ``empty`` set and no beats.
+there. ``rd_done`` carries the LLID, the frame's bytes and ``empty``. A
+request for an empty, closed or unknown queue is answered by ``rd_done``
+with 0 bytes, ``empty`` set and no beats.
+
+``empty`` is set when no frame, whole or in progress, remains in the queue
+and no frame to the queue waits at the head of the ingress for its
+admission. With the ingress idle, a frame whose first beat is accepted in
+cycle c clears ``empty`` of every ``rd_done`` of its queue from cycle c + 2
+on. A frame that arrives later finds the queue empty and sends
+``nonempty``. A read start waits while a frame to the same queue waits for
+admission, so a request made after ``empty`` was clear finds that frame,
+unless the admission refuses it.
 
 ``rd_done`` is sent when the frame's last word has been read from the RAM,
 which can be up to 16 beats before its last beat leaves ``rd_beat``. The
 next ``rd_req`` may come at once. Its beats follow the previous frame's
 beats with no gap, so the scheduler's decision overlaps the end of the
 frame.
+
+Next frame of the same queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a read leaves frames in an open queue, the reader keeps the position
+of the queue's next frame. If the next request names the same LLID, the
+reader starts reading in the following cycle without a pass through the
+queue pipeline, which saves three cycles. Any other request goes through
+the pipeline and ends the kept position, and so does a close of the queue,
+so a flush never meets it.
+
+The first beat of the requested frame is offered within these bounds, when
+its words are in the RAM:
+
+==========================================================  ==========
+request                                                     cycles
+==========================================================  ==========
+the queue just read, with frames left at its ``rd_done``    5
+any other request                                           8
+either, when the frame starts fewer than 6 words before     4 more
+the end of a cell
+==========================================================  ==========
+
+A frame still being written leaves as the writer allows, and on an empty
+queue within the latency budget below. With these bounds and those of
+gep_dss, a frame whose first beat reaches the ingress at least 21 cycles
+before the end of the previous frame's minimum gap leaves at that gap,
+whether or not its queue was empty for a moment in between.
 
 A cell crossing stops the reads for up to 7 cycles while the next cell is
 looked up. To keep the output from running dry there, the first beat of a
@@ -257,8 +293,9 @@ Assertions
 The unit asserts that every FIFO stays within its depth, that handshakes
 hold, that a read never ends a frame that was not admitted, that a queue
 with no frames owns no cell and no bytes, that the frames admitted equal
-those read, flushed and still held, and that the cells on the free list,
-on their way back and in queues add up to 1,024.
+those read, flushed and still held, that no flush meets a position the
+reader keeps, and that the cells on the free list, on their way back and in
+queues add up to 1,024.
 
 Verification
 ------------
@@ -268,28 +305,34 @@ reference model of the cell packing and a scoreboard that checks that every
 frame sent leaves once, unaltered and in order, or is counted as dropped or
 flushed.
 
-=============================  ====================================================
-test                           covers
-=============================  ====================================================
-test_dsq_smoke                 frame lengths 1 to 2,000 bytes, broadcast queue
-test_dsq_random                random traffic, backpressure, close, flush, reopen
-test_dsq_line_rate             60 and 2,000-byte frames at line rate, LLID switches
-test_dsq_latency               first beat in to first beat out
-test_dsq_cut_through_pause     reader catching the writer
-test_dsq_buffered_start        frames starting 1 to 11 words before a cell end,
-                               buffered or far behind the writer, no underrun
-test_dsq_thresholds            drop, XOFF and XON thresholds against the model
-test_dsq_reset_mid_frame       core reset in mid-frame (design review R6)
-test_dsq_close_while_busy      close during a write and a read (second review
-                               case 1, design review R4 on the queue side)
-test_dsq_open_sends_xon        XON on every open (second review case 5)
-test_dsq_empty_request         reads of empty, closed and unknown queues
-test_dsq_registers             registers, tables, errors and answer times
-=============================  ====================================================
+====================================  ====================================================
+test                                  covers
+====================================  ====================================================
+test_dsq_smoke                        frame lengths 1 to 2,000 bytes, broadcast queue
+test_dsq_random                       random traffic, backpressure, close, flush, reopen
+test_dsq_line_rate                    60 and 2,000-byte frames at line rate, LLID switches
+test_dsq_latency                      first beat in to first beat out
+test_dsq_cut_through_pause            reader catching the writer
+test_dsq_buffered_start               frames starting 1 to 11 words before a cell end,
+                                      buffered or far behind the writer, no underrun
+test_dsq_thresholds                   drop, XOFF and XON thresholds against the model
+test_dsq_reset_mid_frame              core reset in mid-frame (design review R6)
+test_dsq_close_while_busy             close during a write and a read (second review
+                                      case 1, design review R4 on the queue side)
+test_dsq_open_sends_xon               XON on every open (second review case 5)
+test_dsq_empty_request                reads of empty, closed and unknown queues
+test_dsq_registers                    registers, tables, errors and answer times
+test_dsq_read_end_meets_admission     a frame's last word read while the next frame to its
+                                      queue is admitted, at every offset from 20 cycles
+                                      before its ``rd_done`` to 3 after, for an LLID and
+                                      broadcast, with the next frame at a cell end or not:
+                                      ``empty``, ``nonempty`` and the bounds above
+====================================  ====================================================
 
 The tests were run in the simulator at 64 LLIDs with seeds 1 and 2, in
 Verilator with assertions and random initial state with seed 3, and a
-subset at 512 LLIDs. All pass.
+subset at 512 LLIDs, before the kept position was added. The present
+version was run in the simulator and in Verilator with seed 1 at 64 LLIDs.
 
 =====================================================  ==================
 measurement                                            result

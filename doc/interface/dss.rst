@@ -76,14 +76,25 @@ empty. It ends in one of three ways:
 * the deficit is used up: the LLID is appended to the tail of the list.
 
 When the list holds no other LLID, a visit whose deficit is used up goes on
-with a new quantum instead. The next ``rd_req`` follows ``rd_done`` by 4
-cycles, well inside the 21 cycles of a minimum frame.
+with a new quantum instead. The frame is charged in the cycle its
+``rd_done`` arrives, and a visit that goes on sends its next ``rd_req`` in
+the following cycle. Together with the kept position of gep_dsq, the next
+frame of the queue then reaches ``rd_beat`` 6 cycles after ``rd_done``
+when its words are in the RAM (up to 4 more when it starts near the end of
+a cell), so back-to-back frames of one queue leave at the MAC's minimum
+gap.
 
 An LLID joins the list on ``nonempty`` only when its listed flag is clear,
 so an LLID that is in service, prefetched, listed or on the calendar is
 never linked twice. An LLID retired and reused before the scheduler met it
 again is served in place. A request that finds the queue empty (a flushed
 queue) ends the visit, and the LLID leaves the list.
+
+A ``nonempty`` that arrives while a visit ends is held until the visit's
+list step has run, so an LLID whose queue refills just after its
+``rd_done`` reported it empty leaves the list first and then joins it
+again, or is bypassed. Its ``rd_req`` then follows that ``rd_done`` by at
+most 8 cycles, or the ``nonempty`` by 3 cycles when it comes later.
 
 Shaper
 ~~~~~~
@@ -94,7 +105,8 @@ bucket in bytes. At a visit start
     tokens = min(bucket, tokens + rate x (now - last)),  last = now
 
 where an elapsed time of 2^24 TQ or more fills the bucket, and a negative
-elapsed time counts as zero. A rate of 0 turns the shaper off. Tokens are
+elapsed time counts as zero. ``now`` is registered at the unit, so the
+refill uses the local time of the cycle before its step. A rate of 0 turns the shaper off. Tokens are
 charged after the frame, so they may go negative by up to one frame.
 
 Calendar
@@ -202,32 +214,40 @@ The testbench ``tb_dss`` drives the unit with a stand-in for gep_dsq, MPCP
 and host sources, and a MAC sink. Expected values come from a post-charged
 DRR model written from the rules above and from the programmed rates.
 
-=================================  ===================================================
-test                               covers
-=================================  ===================================================
-test_dss_drr_order                 exact DRR frame order and byte shares, broadcast
-test_dss_shaper_rates              1 and 2.5 Gb/s shapers beside an unshaped LLID
-test_dss_r8_calendar_wait          calendar wait from the inverse rate (R8)
-test_dss_r1_append_during_service  append behind the LLID in service, software write
-                                   during a visit (R1)
-test_dss_r7_sweep                  2.5 x 2^30 TQ idle with a short sweep (R7)
-test_dss_r4_flushed_llid           flushed and reused LLID, never linked twice (R4)
-test_dss_priority                  MPCP, host, data at every frame boundary
-test_dss_gate_late                 late GATE discarded, counted and reported
-test_dss_bypass_latency            ``nonempty`` to ``rd_req`` in 3 cycles
-test_dss_registers                 registers, tables, errors and answer times
-=================================  ===================================================
+====================================  ===================================================
+test                                  covers
+====================================  ===================================================
+test_dss_drr_order                    exact DRR frame order and byte shares, broadcast
+test_dss_shaper_rates                 1 and 2.5 Gb/s shapers beside an unshaped LLID
+test_dss_r8_calendar_wait             calendar wait from the inverse rate (R8)
+test_dss_r1_append_during_service     append behind the LLID in service, software write
+                                      during a visit (R1)
+test_dss_r7_sweep                     2.5 x 2^30 TQ idle with a short sweep (R7)
+test_dss_r4_flushed_llid              flushed and reused LLID, never linked twice (R4)
+test_dss_priority                     MPCP, host, data at every frame boundary
+test_dss_gate_late                    late GATE discarded, counted and reported
+test_dss_bypass_latency               ``nonempty`` to ``rd_req`` in 3 cycles
+test_dss_queue_refills_at_frame_end   a queue that refills from 4 cycles before its
+                                      ``rd_done`` to 9 cycles after it, for an LLID and
+                                      broadcast: the next ``rd_req`` in the cycle after
+                                      ``rd_done``, or within the bound of an ended visit,
+                                      and every frame served once
+test_dss_registers                    registers, tables, errors and answer times
+====================================  ===================================================
 
 Every test except ``test_dss_gate_late`` fails if a GATE is discarded.
 
 The tests were run in the simulator at 16 LLIDs with seeds 1 and 2, in
 Verilator with assertions and random initial state with seed 3, and a
-subset at 512 LLIDs. All pass.
+subset at 512 LLIDs, before the one-cycle charge was added. The present
+version was run in the simulator and in Verilator with seed 1 at 16 LLIDs.
 
 =================================================  ===========================================
 measurement                                        result
 =================================================  ===========================================
 ``nonempty`` to ``rd_req``, idle scheduler         3 cycles
+``rd_done`` to the next ``rd_req`` of a visit       1 cycle
+``rd_done`` (empty) to ``rd_req`` of a refill      8 cycles
 byte shares, quanta 1000, 2000, 3000, 1500         0.140, 0.271, 0.396, 0.194
                                                    (quantum shares 0.133, 0.267, 0.400, 0.200)
 1 and 2.5 Gb/s shapers over 30,000 TQ              60,000 and 150,000 bytes, the exact rates
