@@ -1014,18 +1014,23 @@ module gep_dsq
       for (int queue = 0; queue < QUEUES; queue++) shadow_frames[queue] <= '0;
       writer_in <= '0;
       reader_in <= '0;
-    end else if (s2_live) begin
-      if (admit_ok) begin
-        shadow_frames[s2_op.qidx] <= shadow_frames[s2_op.qidx] + 1'b1;
-        writer_in[s2_op.qidx]     <= 1'b1;
+    end else begin
+      // Count a read resumed from a kept position as the reader entering a frame
+      if (rd_armed && rd_req_valid && rd_req_ready && rd_req.llid == rd_busy_llid)
+        reader_in[to_qidx(rd_busy_llid)] <= 1'b1;
+      if (s2_live) begin
+        if (admit_ok) begin
+          shadow_frames[s2_op.qidx] <= shadow_frames[s2_op.qidx] + 1'b1;
+          writer_in[s2_op.qidx]     <= 1'b1;
+        end
+        if (s2_op.kind == OP_REND) begin
+          shadow_frames[s2_op.qidx] <= shadow_frames[s2_op.qidx] - 1'b1;
+          reader_in[s2_op.qidx]     <= 1'b0;
+        end
+        if (s2_op.kind == OP_FLUSH) shadow_frames[s2_op.qidx] <= '0;
+        if (s2_op.kind == OP_WEND) writer_in[s2_op.qidx] <= 1'b0;
+        if (s2_op.kind == OP_RSTART && base.frames != '0) reader_in[s2_op.qidx] <= 1'b1;
       end
-      if (s2_op.kind == OP_REND) begin
-        shadow_frames[s2_op.qidx] <= shadow_frames[s2_op.qidx] - 1'b1;
-        reader_in[s2_op.qidx]     <= 1'b0;
-      end
-      if (s2_op.kind == OP_FLUSH) shadow_frames[s2_op.qidx] <= '0;
-      if (s2_op.kind == OP_WEND) writer_in[s2_op.qidx] <= 1'b0;
-      if (s2_op.kind == OP_RSTART && base.frames != '0) reader_in[s2_op.qidx] <= 1'b1;
     end
   end
 
