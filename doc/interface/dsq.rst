@@ -323,10 +323,10 @@ test_dsq_open_sends_xon               XON on every open (second review case 5)
 test_dsq_empty_request                reads of empty, closed and unknown queues
 test_dsq_registers                    registers, tables, errors and answer times
 test_dsq_read_end_meets_admission     a frame's last word read while the next frame to its
-                                      queue is admitted, at every offset from 20 cycles
-                                      before its ``rd_done`` to 3 after, for an LLID and
-                                      broadcast, with the next frame at a cell end or not:
-                                      ``empty``, ``nonempty`` and the bounds above
+                                      queue is admitted, at 24 consecutive offsets around
+                                      its ``rd_done``, for an LLID and broadcast, with the
+                                      next frame at a cell end or not: ``empty``,
+                                      ``nonempty`` and the bounds above
 ====================================  ====================================================
 
 The tests were run in the simulator at 64 LLIDs with seeds 1 and 2, in
