@@ -11,7 +11,7 @@ GOAL = 90.0
 
 def main():
     run_dirs = [Path(name) for name in sys.argv[1:]]
-    data = sorted(path for run_dir in run_dirs for path in run_dir.glob("*/coverage.dat"))
+    data = sorted(path for run_dir in run_dirs for path in run_dir.rglob("coverage.dat"))
     if not data:
         print(f"[coverage] no coverage data under {' '.join(sys.argv[1:])}")
         return 1

@@ -46,7 +46,7 @@ def main():
     parser.add_argument("--sim", choices=["sim", "verilator"], default="sim")
     parser.add_argument("--top", required=True)
     parser.add_argument("--module", required=True, help="cocotb test module")
-    parser.add_argument("--testcase", default="")
+    parser.add_argument("--testcase", default="", help="run only the test of this name")
     parser.add_argument("--build", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("-f", dest="filelists", action="append", default=[])
@@ -77,8 +77,9 @@ def main():
     env["COCOTB_RANDOM_SEED"] = str(args.seed)
     env["COCOTB_RESULTS_FILE"] = str(results)
     env["GEP_SEED"] = str(args.seed)
-    if args.testcase:
-        env["COCOTB_TEST_FILTER"] = args.testcase
+    test_filter = rf"\.{args.testcase}$" if args.testcase else None
+    if test_filter:
+        env["COCOTB_TEST_FILTER"] = test_filter
     env["PYGPI_PYTHON_BIN"] = sys.executable
     libpython = subprocess.check_output(["cocotb-config", "--libpython"], text=True).strip()
     entry = subprocess.check_output(
@@ -110,7 +111,7 @@ def main():
                     test_dir=str(build), results_xml=str(results), seed=args.seed,
                     test_args=[], pre_cmd=None,
                     extra_env={"GEP_SEED": env["GEP_SEED"]},
-                    testcase=args.testcase or None,
+                    test_filter=test_filter,
                     plusargs=[f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"])
         proc = subprocess.CompletedProcess([], 0)
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every test module listed for a build, in parallel, and total the results."""
+"""Run every test of a build's list, one job per test case, and total the results."""
 
 import argparse
 import os
@@ -7,6 +7,7 @@ import re
 import shlex
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -22,27 +23,39 @@ def known_failures():
     return set(re.findall(r"``([A-Za-z0-9_]+\.[A-Za-z0-9_]+)``", KNOWN_ISSUES.read_text()))
 
 
-def load_list(variant):
-    entries = []
+def test_names(testdir, module):
+    """Names of the cocotb tests of a module, in file order."""
+    source = (ROOT / testdir / f"{module}.py").read_text()
+    return re.findall(r"^@cocotb\.test\b[^\n]*\n(?:@[^\n]*\n)*async def (\w+)", source, re.M)
+
+
+def load_jobs(variant):
+    """One job per test case of every module listed for the build."""
+    jobs = []
     for raw in (ROOT / "dv" / "tests" / f"{variant}.list").read_text().splitlines():
         line = raw.split("#")[0].strip()
-        if line:
-            testdir, top, module, *extra = shlex.split(line)
-            entries.append((testdir, top, module, extra))
-    return entries
+        if not line:
+            continue
+        testdir, top, module, *extra = shlex.split(line)
+        names = test_names(testdir, module)
+        if not names:
+            raise SystemExit(f"[suite] no cocotb tests found in {testdir}/{module}.py")
+        for name in names:
+            jobs.append((testdir, top, module, name, extra))
+    return jobs
 
 
-def run_one(entry, variant, seed, sim, timeout):
-    testdir, top, module, extra = entry
-    build = ROOT / "build" / "suite" / variant / sim / module
-    log = build.parent / f"{module}.log"
+def run_one(job, variant, seed, sim, timeout):
+    testdir, top, module, name, extra = job
+    build = ROOT / "build" / "suite" / variant / sim / module / name
+    log = build / "run.log"
     build.mkdir(parents=True, exist_ok=True)
     cmd = [sys.executable, str(ROOT / "dv" / "run_cocotb.py"), "--sim", sim, "--top", top,
-           "--module", module, "--testdir", str(ROOT / testdir), "--build", str(build),
-           "--seed", str(seed), *extra]
+           "--module", module, "--testcase", name, "--testdir", str(ROOT / testdir),
+           "--build", str(build), "--seed", str(seed), *extra]
     if sim == "verilator":
         cmd.append("--coverage")
-    print(f"[suite] start {module}", flush=True)
+    start = time.monotonic()
     with open(log, "w") as out:
         try:
             proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
@@ -50,15 +63,16 @@ def run_one(entry, variant, seed, sim, timeout):
             code = proc.returncode
         except subprocess.TimeoutExpired:
             code = "timeout"
+    seconds = time.monotonic() - start
     cases = []
     results = build / "results.xml"
     if results.exists():
         for case in ET.parse(results).iter("testcase"):
             failed = case.find("failure") is not None or case.find("error") is not None
             cases.append((f"{module}.{case.get('name')}", not failed))
-    print(f"[suite] done  {module}: exit {code}, {sum(ok for _, ok in cases)}/{len(cases)} passed",
-          flush=True)
-    return module, code, cases, log
+    verdict = "pass" if cases and all(ok for _, ok in cases) and code == 0 else "FAIL"
+    print(f"[suite] {verdict} {module}.{name} in {seconds:.0f} s (exit {code})", flush=True)
+    return f"{module}.{name}", code, cases, log
 
 
 def main():
@@ -67,33 +81,46 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sim", default="sim", choices=["sim", "verilator"])
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--only", default="", help="regular expression on module names")
     args = parser.parse_args()
 
-    entries = [e for e in load_list(args.variant) if re.search(args.only, e[2])]
+    jobs = [j for j in load_jobs(args.variant) if re.search(args.only, j[2])]
+    # Start the longest modules first so that they do not end the run alone
+    jobs.sort(key=lambda j: not j[1].startswith("gep_") and j[1] != "tb_e2e")
     known = known_failures()
+    print(f"[suite] {args.variant} on {args.sim}: {len(jobs)} test cases, {args.jobs} at a time",
+          flush=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = list(pool.map(lambda e: run_one(e, args.variant, args.seed, args.sim,
-                                               args.timeout), entries))
+        runs = list(pool.map(lambda j: run_one(j, args.variant, args.seed, args.sim,
+                                               args.timeout), jobs))
 
     passed = failed = expected = 0
-    for module, code, cases, log in runs:
+    for name, code, cases, log in runs:
+        where = log.relative_to(ROOT)
         if not cases:
-            failed += 1
-            print(f"FAILED {module}: no results (exit {code}), see {log.relative_to(ROOT)}")
-            continue
-        for name, ok in cases:
-            if ok:
-                passed += 1
-                if name in known:
-                    print(f"NOW PASSES {name}: take it off the known-issues list")
-            elif name in known:
+            if name in known:
                 expected += 1
-                print(f"KNOWN FAILURE {name}")
+                print(f"KNOWN FAILURE {name}: no results (exit {code})")
             else:
                 failed += 1
-                print(f"FAILED {name}, see {log.relative_to(ROOT)}")
+                print(f"FAILED {name}: no results (exit {code}), see {where}")
+            continue
+        for case, ok in cases:
+            if ok and code != 0 and case not in known:
+                # A failed assertion can end the simulator after the test reported a pass
+                failed += 1
+                print(f"FAILED {case}: the run exited {code}, see {where}")
+            elif ok:
+                passed += 1
+                if case in known:
+                    print(f"NOW PASSES {case}: take it off the known-issues list")
+            elif case in known:
+                expected += 1
+                print(f"KNOWN FAILURE {case}")
+            else:
+                failed += 1
+                print(f"FAILED {case}, see {where}")
     print(f"known failures, listed in doc/known_issues.rst: {expected}")
     print(f"{args.variant}: {passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
