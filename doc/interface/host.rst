@@ -127,8 +127,8 @@ offset  name           type  reset       fields
 0x000   HOST_ID        RO    0x47450100  [31:16] 0x4745, [15:8] major 1, [7:0] minor 0
 0x004   HOST_BUILD     RO    build       [0] variant (0 OLT, 1 ONU), [31:16] LLID count
 0x008   HOST_READY     RO    0           [0] core ready
-0x010   IRQ_STATUS     W1C   0           [14:0] interrupt status, see Interrupts
-0x014   IRQ_ENABLE     RW    0           [14:0] a bit set to 1 lets the status bit drive ``irq``
+0x010   IRQ_STATUS     W1C   0           [15:0] interrupt status, see Interrupts
+0x014   IRQ_ENABLE     RW    0           [15:0] a bit set to 1 lets the status bit drive ``irq``
 0x020   TBL_CTRL       RW    0           [3:0] unit, [11:8] table id, [16] write, [31] go (reads busy)
 0x024   TBL_INDEX      RW    0           [15:0] entry index
 0x028   TBL_STATUS     RO    0           [0] busy, [1] error of the last table access
@@ -138,6 +138,7 @@ offset  name           type  reset       fields
 0x03C   TBL_DATA3      RW    0           entry bits 127:96
 0x040   CNT_OVF        RC    0           counter overflow FIFO head, popped by the read
 0x044   CNT_OVF_LEVEL  RO    0           [4:0] entries in the overflow FIFO
+0x04C   CNT_LOST       RC    0           [15:0] dropped counter events, [27:16] units, see Lost events
 0x050   RXQ_INFO       RO    0           [31] frame ready, [30:16] LLID, [11:0] length in bytes
 0x054   RXQ_DATA       RC    0           next 32-bit word of the head frame
 0x058   RXQ_CTRL       WO    0           [0] release the head frame
@@ -162,7 +163,7 @@ and a new event in the same cycle as the clear wins, so no event is lost.
 The ``irq`` output is high while any bit is set in both IRQ_STATUS and
 IRQ_ENABLE. It is registered, so it follows a change of status or enable by
 one clk cycle. Bits 0 to 11 are the ``gep_irq_e`` events of all units ORed
-together, one cycle after they arrive. Bits 3 to 6 and 12 to 14 are raised
+together, one cycle after they arrive. Bits 3 to 6 and 12 to 15 are raised
 by the host itself.
 
 ===  ================  ===========================================================
@@ -183,6 +184,7 @@ bit  name              set when
 12   CNT_OVF_LOST      a wrap was lost because the overflow FIFO was full
 13   RXQ_DROP          a receive frame was dropped
 14   TBL_DONE          an indirect table access completed
+15   CNT_EVT_LOST      a counter event was dropped at a full unit FIFO
 ===  ================  ===========================================================
 
 Indirect table access
@@ -236,19 +238,169 @@ No counter is kept that software can derive from others. There is no total
 over all LLIDs, no sum of drop reasons and no frame count where the event
 count already gives it.
 
-Each unit's events enter a four-entry FIFO. A round-robin arbiter takes one
-event per clk cycle, from the waiting unit with the next higher id after the
-unit served last (wrapping to the lowest id), into a read-modify-write
-pipeline, which forwards its
-own writes so that back-to-back events on one counter are all counted. A
-table access enters the same pipeline ahead of the events and completes
-within 16 clk cycles. A unit must not send more events than the FIFOs
-absorb at one event per cycle in total, and one event every 12 cycles from
-each unit is always safe. A FIFO overflow is a design fault and is caught
-by an assertion in simulation.
+Storage
+~~~~~~~
 
-When the events field or the bytes field wraps, an entry is pushed to a
-16-entry overflow FIFO and CNT_WRAP is set. Read CNT_OVF to pop it:
+The LLID rows are held in single-port SRAM, LLID count times 32 words of 64
+bits, split into a low and a high half of 32 bits. Each half is one
+``gep_ram_sp`` of 2,048-word macros (fakeram7_2048x39), so the 512-LLID
+build uses 16 macros (8 deep, 2 wide) and the 64-LLID build 2. The 32 words
+of the global row would add a ninth row of large macros, so they are held
+instead in one small register-file macro (fakeregfile_64x64, 32 of its 64
+words used, 229 um\ :sup:`2` in the kit against 6,708 um\ :sup:`2` for a row
+of two large macros). Both stores are driven by the same pipeline and the
+split is not visible to software.
+
+Update pipeline
+~~~~~~~~~~~~~~~
+
+Every event is a read-modify-write of one counter word, and a single-port
+macro does one read or one write per clk cycle. The pipeline therefore
+alternates between the two: every second clk cycle is an issue slot, in
+which one operation (an event, a table read or a table write) enters the
+pipeline. Its word is read in the next cycle, the SRAM output is registered
+in the second, the new value is computed in the third and written in the
+fourth, which is never a read cycle. The sustained rate is
+therefore one operation every two clk cycles (156.25 million a second).
+
+Operations take effect in the order in which they enter, and each one sees
+the result of every operation that entered before it. The word of the
+operation issued one slot earlier is not yet written when the next one
+reads, so its result is forwarded into the next operation's update. Back-to-
+back events on one counter are therefore all counted.
+
+Each unit's events enter a four-entry FIFO. At an issue slot a waiting
+table access always wins. Otherwise a round-robin arbiter takes the event at
+the head of the waiting unit with the next higher id after the unit served
+last (wrapping to the lowest id). The sources are the units of the build:
+10 in the OLT (ids 0 to 9, where unit 0 is the host's own receive queue) and
+7 in the ONU (ids 0, 1, 2, 5, 9, 10 and 11).
+
+======================================================  ==========================
+figure                                                  value
+======================================================  ==========================
+issue slots                                             one every 2 clk
+event entry, its FIFO empty and no other source         1 or 2 clk after the event
+waiting                                                 on ``cnt_evt``
+event entry, every FIFO full                            at most 99 clk (OLT),
+                                                        70 clk (ONU)
+table access, from the TBL_CTRL write taking effect in  at most 8 clk
+the core to TBL_STATUS busy clearing
+table access, from the counters' start to their answer  at most 5 clk
+init walk after a core reset                            LLID count x 32 clk
+                                                        (16,384 at 512 LLIDs)
+======================================================  ==========================
+
+An event is visible to every table read that enters after it, so once an
+event has waited out the entry figure above, a table read includes it. The
+worst-case entry time assumes the event is fourth in its FIFO, every other
+source holds four events, and software takes one slot in every 12 clk
+(see below).
+
+A table read returns the counter as left by every operation that entered
+before it. A table write and an event on the same counter take effect in
+their order of entry: an event that entered first is overwritten by the
+written value, and an event that enters later is added to it. Because a
+table access takes the first issue slot after it reaches the counters, an
+event presented on ``cnt_evt`` while a table access is in progress (from the
+TBL_CTRL write until TBL_STATUS busy clears) may fall on either side of it,
+and the order is free. Either way the event is applied once and is never
+lost. A table write never posts to the overflow FIFO itself, and an event
+that wraps a written value posts as usual.
+
+After a core reset the table is cleared by a walk that writes one word of
+the LLID rows per clk cycle, LLID count times 32 cycles (16,384 at 512
+LLIDs, 2,048 at 64), and clears the global row in its first 32 cycles.
+``init_done`` then rises. Events that arrive before ``init_done`` are
+ignored and are not counted as lost.
+
+Event rates
+~~~~~~~~~~~
+
+A table access needs at least one APB write through the bridge, so software
+takes at most one issue slot in every 12 clk cycles. At least five issue
+slots in six are left for events, 5/12 event per clk (130 million a
+second).
+
+The table gives the fastest that each unit can send events, read from where
+it drives ``cnt_evt``, and its rate under line-rate traffic of well-formed
+frames (64 bytes or more on XGMII, 21 clk with preamble and minimum gap,
+and 60 bytes or more on AXI4-Stream ingress).
+
+=======  ========================================  ===================  ==============
+unit     events                                    fastest              line rate
+=======  ========================================  ===================  ==============
+host     receive queue drops, one per frame        1 per 3 clk          1 per 21 clk
+rs       one per discarded or rejected frame, at   1 per clk            1 per 21 clk
+         its Start word. A Start character in
+         lane 0 of every received word gives one
+         event per clk.
+mac      one per received frame (a Start, one      1 per clk for 4,     2 per 21 clk
+         preamble word and a Terminate, 3 clk)     then 8 per 21 clk
+         and one per sent frame (21 clk), merged
+         through the unit's own four-entry queue
+dsq      one per refused frame (one-beat frames,   1 per clk for 5      1 per 20 clk
+         5 clk with the admission), flushes in     (flush), then 1 per
+         chunks of 65,535 bytes at one per clk     5 clk
+dss      one per late GATE discarded, at most      1 per 16 clk         1 per 21 clk
+         one per 16-beat GATE
+mpcp     six sources merged through an 8-entry     1 per clk for 8,     2 per 21 clk
+         queue: per received MPCPDU, per sent      then 1 per 4 clk
+         MPCPDU, and the timeout scanner (one      (scanner)
+         visit per SCAN_INTERVAL, 4 clk or more)
+dba      none                                      0                    0
+usched   none                                      0                    0
+usmon    one per burst outcome, 3 clk per          1 per 3 clk          1 per 21 clk
+         outcome through its engine
+usq      one per frame delivered and one per       2 per 16 clk         2 per 21 clk
+         frame dropped
+ogate    grant drops, up to two per GATE           1 per clk for 2,     2 per 21 clk
+                                                   then 2 per 21 clk
+orpt     one per dropped ingress frame, and a      1 per clk            1 per 15 clk
+         dropped one-beat frame frees the
+         ingress in the next clk
+=======  ========================================  ===================  ==============
+
+The line-rate figures do not add up directly, because one received frame
+gives events in several units, at most four in all (gep_mac, gep_mpcp twice
+and gep_usmon for an MPCPDU, for example). With four events per received
+frame, two per sent frame, one per delivered frame and the refused ingress
+frames, the OLT sends at most about 0.38 event per clk and the ONU about
+0.35, below the 5/12 left for events. A mass timeout adds up to one event
+per SCAN_INTERVAL clk from gep_mpcp on top.
+
+The fastest figures are not absorbed. gep_rs and gep_orpt can send one event
+per clk for as long as their input allows, twice the pipeline rate, and
+short runs from gep_mac, gep_dsq, gep_mpcp and gep_ogate can fill their
+FIFOs when other sources compete. A FIFO can therefore fill, and an event
+that finds its unit's FIFO full is dropped and counted.
+
+Lost events
+~~~~~~~~~~~
+
+Every dropped event adds one to CNT_LOST and sets CNT_EVT_LOST in
+IRQ_STATUS. Several units can drop in the same clk cycle, and each drop is
+counted. CNT_LOST is read and cleared in one access, and a drop in the cycle
+of the read is kept for the next reading:
+
+=======  ==================================================================
+bits     field
+=======  ==================================================================
+15:0     events dropped since the last read, saturating at 65,535
+27:16    one bit per unit (bit 16 + unit id) that dropped an event since
+         the last read
+=======  ==================================================================
+
+The counts of a counter with a drop are low by the dropped events. No
+counter word is otherwise affected.
+
+Overflow FIFO
+~~~~~~~~~~~~~
+
+When an event wraps the events field or the bytes field, an entry is pushed
+to a 16-entry overflow FIFO and CNT_WRAP is set. Entries are pushed in the
+order in which their events entered the pipeline. Read CNT_OVF to pop the
+oldest:
 
 =======  ===========================================
 bits     field
@@ -260,11 +412,8 @@ bits     field
 14:0     LLID (0x7FFF for the global row)
 =======  ===========================================
 
-When the FIFO is full the entry is lost and CNT_OVF_LOST is set.
-
-After a core reset the counter table is cleared by a walk over every word,
-one word per clk cycle (rows times 32 cycles, 16,416 at 512 LLIDs), and
-``init_done`` then rises.
+When the FIFO is full the entry is lost and CNT_OVF_LOST is set. The
+counter itself still wraps correctly.
 
 Receive queue
 -------------
