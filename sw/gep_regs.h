@@ -48,6 +48,7 @@
 #define GEP_IRQ_CNT_OVF_LOST (1u << 12)
 #define GEP_IRQ_RXQ_DROP     (1u << 13)
 #define GEP_IRQ_TBL_DONE     (1u << 14)
+#define GEP_IRQ_CNT_EVT_LOST (1u << 15)
 
 /* Counter ids, one counter word per id in every row */
 #define GEP_CNT_RS_SLD_DISCARD     0u
@@ -94,6 +95,12 @@
 #define GEP_CNT_BYTES_BITS         40u
 #define GEP_CNT_EVENTS(word)       ((unsigned)((word) & 0xffffffull))
 #define GEP_CNT_BYTES(word)        ((unsigned long long)(word) >> GEP_CNT_EVENTS_BITS)
+
+/* Counter events dropped at a full unit FIFO, read and cleared together */
+#define GEP_HOST_CNT_LOST             0x04Cu
+#define GEP_HOST_CNT_LOST_COUNT_MASK  0x0000ffffu
+#define GEP_HOST_CNT_LOST_UNITS_SHIFT 16u
+#define GEP_HOST_CNT_LOST_UNITS_MASK  0x0fff0000u
 
 #include "regs/gep_host.h"
 #include "regs/gep_rs.h"
