@@ -194,29 +194,37 @@ module gep_host
   logic                               ovf_pop;
   logic                               cnt_wrap;
   logic                               cnt_lost;
+  logic                               evt_lost_read;
+  logic     [         CNT_LOST_W-1:0] evt_lost_count;
+  logic     [          CFG_UNITS-1:0] evt_lost_units;
+  logic                               evt_lost;
   cnt_evt_t                           rxq_drop_evt;
 
   gep_host_counters #(
       .CFG      (CFG),
       .cnt_evt_t(cnt_evt_t)
   ) u_counters (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .init_done(init_done),
-      .cnt_evt  (cnt_evt),
-      .host_evt (rxq_drop_evt),
-      .sw_start (cnt_start),
-      .sw_write (table_write),
-      .sw_index (table_index),
-      .sw_wdata (table_wdata[CNT_WORD_W-1:0]),
-      .sw_ack   (cnt_ack),
-      .sw_err   (cnt_err),
-      .sw_rdata (cnt_rdata),
-      .ovf_pop  (ovf_pop),
-      .ovf_head (ovf_head),
-      .ovf_level(ovf_level),
-      .wrap     (cnt_wrap),
-      .lost     (cnt_lost)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (init_done),
+      .cnt_evt   (cnt_evt),
+      .host_evt  (rxq_drop_evt),
+      .sw_start  (cnt_start),
+      .sw_write  (table_write),
+      .sw_index  (table_index),
+      .sw_wdata  (table_wdata[CNT_WORD_W-1:0]),
+      .sw_ack    (cnt_ack),
+      .sw_err    (cnt_err),
+      .sw_rdata  (cnt_rdata),
+      .ovf_pop   (ovf_pop),
+      .ovf_head  (ovf_head),
+      .ovf_level (ovf_level),
+      .wrap      (cnt_wrap),
+      .lost      (cnt_lost),
+      .lost_read (evt_lost_read),
+      .lost_count(evt_lost_count),
+      .lost_units(evt_lost_units),
+      .evt_lost  (evt_lost)
   );
 
   // Interrupt events of every unit
@@ -367,6 +375,10 @@ module gep_host
       .ovf_pop         (ovf_pop),
       .cnt_wrap        (cnt_wrap),
       .cnt_lost        (cnt_lost),
+      .evt_lost_read   (evt_lost_read),
+      .evt_lost_count  (evt_lost_count),
+      .evt_lost_units  (evt_lost_units),
+      .evt_lost        (evt_lost),
       .unit_irq        (unit_irq),
       .irq             (irq),
       .rxq_info_valid  (rxq_info_valid),

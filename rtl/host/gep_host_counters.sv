@@ -29,15 +29,27 @@ module gep_host_counters
     output logic [                   31:0] ovf_head,
     output logic [$clog2(CNT_OVF_DEPTH):0] ovf_level,
     output logic                           wrap,
-    output logic                           lost
+    output logic                           lost,
+
+    // Events dropped at full unit FIFOs
+    input  logic                  lost_read,
+    output logic [CNT_LOST_W-1:0] lost_count,
+    output logic [ CFG_UNITS-1:0] lost_units,
+    output logic                  evt_lost
 );
 
   localparam int unsigned ROWS = CFG.llids + 1;
   localparam int unsigned ROW_W = gep_clog2(ROWS);
-  localparam int unsigned DEPTH = ROWS * CNT_IDS;
-  localparam int unsigned ADDR_W = ROW_W + CNT_ID_W;
+  localparam int unsigned INDEX_LIMIT = ROWS * CNT_IDS;
   localparam int unsigned OVF_W = 2 + CNT_ID_W + LLID_W;
   localparam logic [ROW_W-1:0] GLOBAL_ROW = ROW_W'(CFG.llids);
+
+  // LLID rows fill whole 2,048-word macros, the global row has its own store
+  localparam int unsigned MACRO_WORDS = 2048;
+  localparam int unsigned MAIN_WORDS = CFG.llids * CNT_IDS;
+  localparam int unsigned MAIN_DEPTH = (MAIN_WORDS + MACRO_WORDS - 1) / MACRO_WORDS * MACRO_WORDS;
+  localparam int unsigned MAIN_AW = $clog2(MAIN_DEPTH);
+  localparam int unsigned HALF_W = CNT_WORD_W / 2;
 
   typedef enum logic [1:0] {
     OP_EVENT,
@@ -46,20 +58,20 @@ module gep_host_counters
   } op_kind_e;
 
   typedef struct packed {
+    logic                is_global;
     logic [ROW_W-1:0]    row;
     logic [CNT_ID_W-1:0] id;
     gep_len_t            amount;
   } entry_t;
 
   typedef struct packed {
-    logic              valid;
-    op_kind_e          kind;
-    logic [ADDR_W-1:0] addr;
-    gep_len_t          amount;
-  } stage_t;
+    logic     valid;
+    op_kind_e kind;
+    entry_t   entry;
+  } op_t;
 
   // Clear the table after reset
-  logic [ADDR_W-1:0] init_addr;
+  logic [MAIN_AW-1:0] init_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,30 +79,43 @@ module gep_host_counters
       init_done <= 1'b0;
     end else if (!init_done) begin
       init_addr <= init_addr + 1'b1;
-      if (init_addr == ADDR_W'(DEPTH - 1)) init_done <= 1'b1;
+      if (init_addr == MAIN_AW'(MAIN_WORDS - 1)) init_done <= 1'b1;
     end
   end
 
-  // Queue the events of each unit
+  // Alternate issue slots with write cycles
+  logic issue_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issue_slot <= 1'b0;
+    else issue_slot <= !issue_slot;
+  end
+
+  // Queue the events of each unit, counting those that find the FIFO full
   logic   [CFG_UNITS-1:0] fifo_valid;
   entry_t [CFG_UNITS-1:0] fifo_head;
   logic   [CFG_UNITS-1:0] fifo_pop;
+  logic   [CFG_UNITS-1:0] drop;
 
   for (genvar unit = 0; unit < CFG_UNITS; unit++) begin : g_unit
     if (unit_present(CFG.variant, 4'(unit))) begin : g_fifo
       cnt_evt_t                            source;
       entry_t                              entry;
+      logic                                arrive;
       logic                                empty;
-      logic                                unused_full;
+      logic                                full;
       logic     [$clog2(CNT_FIFO_DEPTH):0] unused_count;
 
       assign source = (unit == GEP_U_HOST) ? host_evt : cnt_evt[unit];
+      assign arrive = source.valid && init_done;
+      assign drop[unit] = arrive && full && !fifo_pop[unit];
 
       // Map the LLID to its row
       always_comb begin
-        entry.row    = (32'(source.llid) < CFG.llids) ? ROW_W'(source.llid) : GLOBAL_ROW;
-        entry.id     = CNT_ID_W'(source.id);
-        entry.amount = source.amount;
+        entry.is_global = !(32'(source.llid) < CFG.llids);
+        entry.row       = entry.is_global ? GLOBAL_ROW : ROW_W'(source.llid);
+        entry.id        = CNT_ID_W'(source.id);
+        entry.amount    = source.amount;
       end
 
       gep_host_fifo #(
@@ -99,12 +124,12 @@ module gep_host_counters
       ) u_fifo (
           .clk  (clk),
           .rst_n(rst_n),
-          .push (source.valid && init_done),
+          .push (arrive && !drop[unit]),
           .wdata(entry),
           .pop  (fifo_pop[unit]),
           .rdata(fifo_head[unit]),
           .empty(empty),
-          .full (unused_full),
+          .full (full),
           .count(unused_count)
       );
 
@@ -118,23 +143,48 @@ module gep_host_counters
     end else begin : g_absent
       assign fifo_valid[unit] = 1'b0;
       assign fifo_head[unit]  = '0;
+      assign drop[unit]       = 1'b0;
     end
   end
 
-  // Take software requests ahead of events
+  // Count dropped events, a drop in the cycle of a read kept for the next one
+  logic [  CNT_LOST_W:0] lost_sum;
+  logic [CNT_LOST_W-1:0] lost_base;
+
+  always_comb begin
+    lost_base = lost_read ? '0 : lost_count;
+    lost_sum  = {1'b0, lost_base};
+    for (int unit = 0; unit < CFG_UNITS; unit++) lost_sum += (CNT_LOST_W + 1)'(drop[unit]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_count <= '0;
+      lost_units <= '0;
+      evt_lost   <= 1'b0;
+    end else begin
+      lost_count <= lost_sum[CNT_LOST_W] ? '1 : lost_sum[CNT_LOST_W-1:0];
+      lost_units <= (lost_read ? '0 : lost_units) | drop;
+      evt_lost   <= |drop;
+    end
+  end
+
+  // Take a software access at the next issue slot, ahead of events
   logic sw_pending;
-  logic sw_take;
+  logic sw_request;
   logic sw_in_range;
+  logic sw_take;
 
-  assign sw_in_range = (32'(sw_index) < DEPTH);
-  assign sw_take     = sw_pending && sw_in_range;
+  assign sw_request  = sw_start || sw_pending;
+  assign sw_in_range = (32'(sw_index) < INDEX_LIMIT);
+  assign sw_take     = issue_slot && sw_request && sw_in_range;
 
-  // Pick one event per cycle
+  // Pick one event per issue slot
   logic [CFG_UNITS-1:0] grant;
   logic [CFG_UNITS-1:0] last_grant;
   logic                 arb_enable;
 
-  assign arb_enable = init_done && !sw_take;
+  assign arb_enable = init_done && issue_slot && !(sw_request && sw_in_range);
 
   // Prefer the units after the one served last, then wrap to the lowest
   always_comb begin
@@ -173,9 +223,16 @@ module gep_host_counters
   end
 
   // Select the operation
-  stage_t chosen;
-  stage_t s1;
+  op_t    chosen;
   entry_t granted;
+  entry_t sw_entry;
+
+  always_comb begin
+    sw_entry           = '0;
+    sw_entry.row       = ROW_W'(sw_index >> CNT_ID_W);
+    sw_entry.id        = CNT_ID_W'(sw_index);
+    sw_entry.is_global = (sw_entry.row == GLOBAL_ROW);
+  end
 
   always_comb begin
     granted = '0;
@@ -186,37 +243,123 @@ module gep_host_counters
     if (sw_take) begin
       chosen.valid = 1'b1;
       chosen.kind  = sw_write ? OP_WRITE : OP_READ;
-      chosen.addr  = ADDR_W'(sw_index);
+      chosen.entry = sw_entry;
     end else if (|grant) begin
-      chosen.valid  = 1'b1;
-      chosen.kind   = OP_EVENT;
-      chosen.addr   = {granted.row, granted.id};
-      chosen.amount = granted.amount;
+      chosen.valid = 1'b1;
+      chosen.kind  = OP_EVENT;
+      chosen.entry = granted;
     end
   end
 
-  // Follow the table read
-  stage_t s2;
-  stage_t s3;
-  logic s3_write;
-  logic s4_write;
-  logic [ADDR_W-1:0] s4_addr;
-  logic [CNT_WORD_W-1:0] s4_data;
-  logic [CNT_WORD_W-1:0] s3_rdata;
-  logic [CNT_WORD_W-1:0] ram_rdata;
-  logic hist1_write;
-  logic [ADDR_W-1:0] hist1_addr;
-  logic [CNT_WORD_W-1:0] hist1_data;
-  logic [CNT_WORD_W-1:0] hist2_data;
-  logic [2:0] s3_match;
-  logic [2:0] s2_match;
+  // Stages: read, data, update, write
+  op_t read_op;
+  op_t data_op;
+  op_t update_op;
+  op_t write_op;
 
-  assign s3_write = s3.valid && (s3.kind != OP_READ);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_op   <= '0;
+      data_op   <= '0;
+      update_op <= '0;
+      write_op  <= '0;
+    end else begin
+      read_op   <= chosen;
+      data_op   <= read_op;
+      update_op <= data_op;
+      write_op  <= update_op;
+    end
+  end
 
-  // Compare against the writes that the stage-1 read could not see
-  assign s2_match[0] = s3_write && (s3.addr == s2.addr);
-  assign s2_match[1] = s4_write && (s4_addr == s2.addr);
-  assign s2_match[2] = hist1_write && (hist1_addr == s2.addr);
+  // Table addresses
+  logic [MAIN_AW-1:0] read_addr;
+  logic [MAIN_AW-1:0] write_addr;
+
+  assign read_addr  = MAIN_AW'({read_op.entry.row, read_op.entry.id});
+  assign write_addr = MAIN_AW'({write_op.entry.row, write_op.entry.id});
+
+  // Keep the LLID rows in single-port macros and the global row in a small one
+  logic                  main_read;
+  logic                  main_write;
+  logic [   MAIN_AW-1:0] main_addr;
+  logic [    HALF_W-1:0] main_rdata_low;
+  logic [    HALF_W-1:0] main_rdata_high;
+  logic                  global_read;
+  logic                  global_write;
+  logic [  CNT_ID_W-1:0] global_waddr;
+  logic [CNT_WORD_W-1:0] global_rdata;
+  logic [CNT_WORD_W-1:0] result_q;
+  logic [CNT_WORD_W-1:0] table_wdata;
+  logic                  write_back;
+
+  assign write_back = write_op.valid && (write_op.kind != OP_READ);
+  assign main_read = read_op.valid && !read_op.entry.is_global;
+  assign main_write = !init_done || (write_back && !write_op.entry.is_global);
+  assign main_addr = init_done ? (main_read ? read_addr : write_addr) : init_addr;
+  assign global_read = read_op.valid && read_op.entry.is_global;
+  assign global_write = (!init_done && init_addr < MAIN_AW'(CNT_IDS))
+                        || (write_back && write_op.entry.is_global);
+  assign global_waddr = init_done ? write_op.entry.id : CNT_ID_W'(init_addr);
+  assign table_wdata = init_done ? result_q : '0;
+
+  gep_ram_sp #(
+      .DEPTH(MAIN_DEPTH),
+      .WIDTH(HALF_W)
+  ) u_low (
+      .clk  (clk),
+      .en   (main_read || main_write),
+      .we   (!main_read),
+      .addr (main_addr),
+      .wdata(table_wdata[HALF_W-1:0]),
+      .rdata(main_rdata_low)
+  );
+
+  gep_ram_sp #(
+      .DEPTH(MAIN_DEPTH),
+      .WIDTH(HALF_W)
+  ) u_high (
+      .clk  (clk),
+      .en   (main_read || main_write),
+      .we   (!main_read),
+      .addr (main_addr),
+      .wdata(table_wdata[CNT_WORD_W-1:HALF_W]),
+      .rdata(main_rdata_high)
+  );
+
+  gep_ram_1r1w #(
+      .DEPTH(CNT_IDS),
+      .WIDTH(CNT_WORD_W)
+  ) u_global (
+      .clk  (clk),
+      .re   (global_read),
+      .raddr(read_op.entry.id),
+      .rdata(global_rdata),
+      .we   (global_write),
+      .waddr(global_waddr),
+      .wdata(table_wdata)
+  );
+
+  // Register the read word and find a match with the last operation
+  logic [CNT_WORD_W-1:0] word_q;
+  logic                  last_valid;
+  logic [     ROW_W-1:0] last_row;
+  logic [  CNT_ID_W-1:0] last_id;
+  logic                  forward;
+
+  always_ff @(posedge clk) begin
+    if (data_op.valid) begin
+      word_q <= data_op.entry.is_global ? global_rdata : {main_rdata_high, main_rdata_low};
+    end
+  end
+
+  // The last operation's word is written after this one was read, so forward it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward <= 1'b0;
+    end else if (data_op.valid) begin
+      forward <= last_valid && (last_row == data_op.entry.row) && (last_id == data_op.entry.id);
+    end
+  end
 
   // Merge the newest value and update it
   logic [CNT_WORD_W-1:0] base;
@@ -226,111 +369,78 @@ module gep_host_counters
   logic events_wrap;
   logic bytes_wrap;
 
-  always_comb begin
-    if (s3_match[0]) base = s4_data;
-    else if (s3_match[1]) base = hist1_data;
-    else if (s3_match[2]) base = hist2_data;
-    else base = s3_rdata;
-  end
-
+  assign base = forward ? result_q : word_q;
   assign events_next = base[CNT_EVENTS_W-1:0] + 1'b1;
-  assign bytes_sum   = {1'b0, base[CNT_WORD_W-1:CNT_EVENTS_W]} + (CNT_BYTES_W + 1)'(s3.amount);
-  assign events_wrap = (s3.kind == OP_EVENT) && (&base[CNT_EVENTS_W-1:0]);
-  assign bytes_wrap  = (s3.kind == OP_EVENT) && bytes_sum[CNT_BYTES_W];
+  assign bytes_sum   = {1'b0, base[CNT_WORD_W-1:CNT_EVENTS_W]} + (CNT_BYTES_W + 1)'(update_op.entry.amount);
+  assign events_wrap = (update_op.kind == OP_EVENT) && (&base[CNT_EVENTS_W-1:0]);
+  assign bytes_wrap = (update_op.kind == OP_EVENT) && bytes_sum[CNT_BYTES_W];
 
   always_comb begin
-    case (s3.kind)
+    case (update_op.kind)
       OP_EVENT: result = {bytes_sum[CNT_BYTES_W-1:0], events_next};
       OP_WRITE: result = sw_wdata;
       default:  result = base;
     endcase
   end
 
-  // Advance the pipeline
-  logic s4_valid;
-  logic s4_events_wrap;
-  logic s4_bytes_wrap;
+  // Hold the result for the write and the next operation
+  logic write_events_wrap;
+  logic write_bytes_wrap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1             <= '0;
-      s2             <= '0;
-      s3             <= '0;
-      s3_match       <= '0;
-      s4_valid       <= 1'b0;
-      s4_write       <= 1'b0;
-      s4_events_wrap <= 1'b0;
-      s4_bytes_wrap  <= 1'b0;
-      s4_addr        <= '0;
-      hist1_write    <= 1'b0;
-      hist1_addr     <= '0;
-      sw_pending     <= 1'b0;
-      sw_ack         <= 1'b0;
-      sw_err         <= 1'b0;
+      last_valid        <= 1'b0;
+      last_row          <= '0;
+      last_id           <= '0;
+      write_events_wrap <= 1'b0;
+      write_bytes_wrap  <= 1'b0;
     end else begin
-      s1             <= chosen;
-      s2             <= s1;
-      s3             <= s2;
-      s3_match       <= s2.valid ? s2_match : 3'b000;
+      write_events_wrap <= update_op.valid && events_wrap;
+      write_bytes_wrap  <= update_op.valid && bytes_wrap;
+      if (update_op.valid) begin
+        last_valid <= 1'b1;
+        last_row   <= update_op.entry.row;
+        last_id    <= update_op.entry.id;
+      end
+    end
+  end
 
-      s4_valid       <= s3.valid;
-      s4_write       <= s3_write;
-      s4_events_wrap <= s3.valid && events_wrap;
-      s4_bytes_wrap  <= s3.valid && bytes_wrap;
-      s4_addr        <= s3.addr;
+  always_ff @(posedge clk) begin
+    if (update_op.valid) result_q <= result;
+    if (update_op.valid && (update_op.kind != OP_EVENT)) sw_rdata <= result;
+  end
 
-      hist1_write    <= s4_write;
-      hist1_addr     <= s4_addr;
-
-      // Accept and answer the software access
-      sw_ack         <= 1'b0;
-      sw_err         <= 1'b0;
+  // Answer the software access
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_pending <= 1'b0;
+      sw_ack     <= 1'b0;
+      sw_err     <= 1'b0;
+    end else begin
+      sw_ack <= 1'b0;
+      sw_err <= 1'b0;
       if (sw_start) sw_pending <= 1'b1;
-      if (sw_pending && !sw_in_range) begin
+      if (sw_request && !sw_in_range) begin
         sw_pending <= 1'b0;
         sw_ack     <= 1'b1;
         sw_err     <= 1'b1;
       end
       if (sw_take) sw_pending <= 1'b0;
-      if (s3.valid && (s3.kind != OP_EVENT)) sw_ack <= 1'b1;
+      if (update_op.valid && (update_op.kind != OP_EVENT)) sw_ack <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    s3_rdata   <= ram_rdata;
-    s4_data    <= result;
-    hist1_data <= s4_data;
-    hist2_data <= hist1_data;
-    if (s3.valid && (s3.kind != OP_EVENT)) sw_rdata <= result;
-  end
-
-  // Keep the counters, written by this pipeline and the initialiser only
-  gep_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(CNT_WORD_W)
-  ) u_table (
-      .clk  (clk),
-      .re   (s1.valid),
-      .raddr(s1.addr),
-      .rdata(ram_rdata),
-      .we   (!init_done || s4_write),
-      .waddr(init_done ? s4_addr : init_addr),
-      .wdata(init_done ? s4_data : '0)
-  );
-
   // Post wraps to the overflow FIFO
-  logic [ROW_W-1:0] s4_row;
-  logic [LLID_W-1:0] s4_llid;
+  logic [LLID_W-1:0] write_llid;
   logic [OVF_W-1:0] ovf_entry;
   logic [OVF_W-1:0] ovf_rdata;
   logic ovf_full;
   logic ovf_empty;
   logic ovf_push;
 
-  assign s4_row    = s4_addr[ADDR_W-1:CNT_ID_W];
-  assign s4_llid   = (s4_row == GLOBAL_ROW) ? LLID_BCAST : LLID_W'(s4_row);
-  assign ovf_entry = {s4_bytes_wrap, s4_events_wrap, s4_addr[CNT_ID_W-1:0], s4_llid};
-  assign ovf_push  = s4_valid && (s4_events_wrap || s4_bytes_wrap);
+  assign write_llid = write_op.entry.is_global ? LLID_BCAST : LLID_W'(write_op.entry.row);
+  assign ovf_entry  = {write_bytes_wrap, write_events_wrap, write_op.entry.id, write_llid};
+  assign ovf_push   = write_events_wrap || write_bytes_wrap;
 
   gep_host_fifo #(
       .WIDTH(OVF_W),
@@ -362,14 +472,28 @@ module gep_host_counters
   end
 
 `ifndef SYNTHESIS
+  initial
+    assert (CFG.llids * CNT_IDS <= MAIN_DEPTH && MAIN_DEPTH % MACRO_WORDS == 0)
+    else $error("counter table depth %0d does not fill whole macros", MAIN_DEPTH);
+
   a_sw_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) sw_start |-> !sw_pending);
+  a_sw_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_start |-> ##[1:5] sw_ack);
   a_no_ops_during_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !chosen.valid);
   a_one_op_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
-  a_software_waits_for_events :
+  a_software_first :
   assert property (@(posedge clk) disable iff (!rst_n) sw_take |-> grant == '0);
+  a_issue_on_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) chosen.valid |-> issue_slot);
+  a_read_never_meets_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(main_read && write_back));
+  a_global_read_never_meets_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(global_read && write_back));
+  a_lost_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) |drop |=> evt_lost && lost_count != '0);
 `endif
 
 endmodule

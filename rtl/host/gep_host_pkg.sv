@@ -19,6 +19,7 @@ package gep_host_pkg;
   localparam logic [9:0] REG_TBL_DATA3 = 10'd15;
   localparam logic [9:0] REG_CNT_OVF = 10'd16;
   localparam logic [9:0] REG_CNT_OVF_LEVEL = 10'd17;
+  localparam logic [9:0] REG_CNT_LOST = 10'd19;
   localparam logic [9:0] REG_RXQ_INFO = 10'd20;
   localparam logic [9:0] REG_RXQ_DATA = 10'd21;
   localparam logic [9:0] REG_RXQ_CTRL = 10'd22;
@@ -39,7 +40,8 @@ package gep_host_pkg;
   localparam int unsigned IRQ_CNT_OVF_LOST = 12;
   localparam int unsigned IRQ_RXQ_DROP = 13;
   localparam int unsigned IRQ_TBL_DONE = 14;
-  localparam int unsigned HOST_IRQ_W = 15;
+  localparam int unsigned IRQ_CNT_EVT_LOST = 15;
+  localparam int unsigned HOST_IRQ_W = 16;
 
   // Counter word
   localparam int unsigned CNT_EVENTS_W = 24;
@@ -48,6 +50,7 @@ package gep_host_pkg;
   localparam int unsigned CNT_ID_W = 5;
   localparam int unsigned CNT_FIFO_DEPTH = 4;
   localparam int unsigned CNT_OVF_DEPTH = 16;
+  localparam int unsigned CNT_LOST_W = 16;
 
   // Frame queues
   localparam int unsigned FRAME_LEN_W = 12;

@@ -43,6 +43,12 @@ module gep_host_regs
     input  logic                           cnt_wrap,
     input  logic                           cnt_lost,
 
+    // Counter events dropped at full unit FIFOs
+    output logic                  evt_lost_read,
+    input  logic [CNT_LOST_W-1:0] evt_lost_count,
+    input  logic [ CFG_UNITS-1:0] evt_lost_units,
+    input  logic                  evt_lost,
+
     // Interrupts
     input  gep_irq_t unit_irq,
     output logic     irq,
@@ -165,6 +171,7 @@ module gep_host_regs
       REG_TBL_STATUS: read_value = {30'd0, tbl_err, tbl_busy};
       REG_CNT_OVF: read_value = host_write ? 32'd0 : ovf_head;
       REG_CNT_OVF_LEVEL: read_value = 32'(ovf_level);
+      REG_CNT_LOST: read_value = host_write ? 32'd0 : {4'd0, evt_lost_units, evt_lost_count};
       REG_RXQ_INFO: begin
         if (rxq_info_valid) read_value = {1'b1, rxq_info_llid, 4'd0, rxq_info_length};
       end
@@ -223,6 +230,7 @@ module gep_host_regs
 
   assign accept          = write_hit && known && !refused;
   assign ovf_pop         = read_hit && (host_index == REG_CNT_OVF);
+  assign evt_lost_read   = read_hit && (host_index == REG_CNT_LOST);
   assign rxq_read        = read_hit && (host_index == REG_RXQ_DATA);
   assign rxq_discard     = accept && (host_index == REG_RXQ_CTRL) && wbits[0];
   assign txq_push        = accept && (host_index == REG_TXQ_DATA);
@@ -249,6 +257,7 @@ module gep_host_regs
     irq_set[IRQ_CNT_OVF_LOST] = cnt_lost;
     irq_set[IRQ_RXQ_DROP]     = rxq_dropped;
     irq_set[IRQ_TBL_DONE]     = tbl_done;
+    irq_set[IRQ_CNT_EVT_LOST] = evt_lost;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
