@@ -177,7 +177,7 @@ module gep_host_counters
 
   assign sw_request  = sw_start || sw_pending;
   assign sw_in_range = (32'(sw_index) < INDEX_LIMIT);
-  assign sw_take     = issue_slot && sw_request && sw_in_range;
+  assign sw_take     = init_done && issue_slot && sw_request && sw_in_range;
 
   // Pick one event per issue slot
   logic [CFG_UNITS-1:0] grant;
@@ -251,7 +251,7 @@ module gep_host_counters
     end
   end
 
-  // Stages: read, data, update, write
+  // Advance the read, data, update and write stages
   op_t read_op;
   op_t data_op;
   op_t update_op;
@@ -271,7 +271,7 @@ module gep_host_counters
     end
   end
 
-  // Table addresses
+  // Form the table addresses
   logic [MAIN_AW-1:0] read_addr;
   logic [MAIN_AW-1:0] write_addr;
 
