@@ -96,12 +96,6 @@
 #define GEP_CNT_EVENTS(word)       ((unsigned)((word) & 0xffffffull))
 #define GEP_CNT_BYTES(word)        ((unsigned long long)(word) >> GEP_CNT_EVENTS_BITS)
 
-/* Counter events dropped at a full unit FIFO, read and cleared together */
-#define GEP_HOST_CNT_LOST             0x04Cu
-#define GEP_HOST_CNT_LOST_COUNT_MASK  0x0000ffffu
-#define GEP_HOST_CNT_LOST_UNITS_SHIFT 16u
-#define GEP_HOST_CNT_LOST_UNITS_MASK  0x0fff0000u
-
 #include "regs/gep_host.h"
 #include "regs/gep_rs.h"
 #include "regs/gep_mac.h"

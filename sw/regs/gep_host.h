@@ -17,7 +17,7 @@
 /* Interrupts, bits as GEP_IRQ_* */
 #define GEP_HOST_IRQ_STATUS           0x010u
 #define GEP_HOST_IRQ_ENABLE           0x014u
-#define GEP_HOST_IRQ_MASK             0x00007fffu
+#define GEP_HOST_IRQ_MASK             0x0000ffffu
 
 /* Indirect table access */
 #define GEP_HOST_TBL_CTRL             0x020u
@@ -40,9 +40,15 @@
 #define GEP_HOST_CNT_OVF_EVENTS       0x01000000u
 #define GEP_HOST_CNT_OVF_ID_SHIFT     16u
 #define GEP_HOST_CNT_OVF_ID_MASK      0x001f0000u
-#define GEP_HOST_CNT_OVF_LLID_MASK    0x00007fffu
+#define GEP_HOST_CNT_OVF_LLID_MASK    0x0000ffffu
 #define GEP_HOST_CNT_OVF_LEVEL        0x044u
 #define GEP_HOST_CNT_OVF_DEPTH        16u
+
+/* Events dropped at a full unit FIFO, cleared by the read */
+#define GEP_HOST_CNT_LOST             0x04Cu
+#define GEP_HOST_CNT_LOST_COUNT_MASK  0x0000ffffu
+#define GEP_HOST_CNT_LOST_UNITS_SHIFT 16u
+#define GEP_HOST_CNT_LOST_UNITS_MASK  0x0fff0000u
 
 /* Receive queue */
 #define GEP_HOST_RXQ_INFO             0x050u

@@ -29,7 +29,7 @@ async def test_id_and_build(dut):
 async def test_read_write_and_strobes(dut):
     env = HostEnv(dut)
     await env.reset()
-    model = {IRQ_ENABLE: (0, 0x7FFF), TBL_INDEX: (0, 0xFFFF), MDIO_DATA: (0, 0xFFFF)}
+    model = {IRQ_ENABLE: (0, 0xFFFF), TBL_INDEX: (0, 0xFFFF), MDIO_DATA: (0, 0xFFFF)}
     for addr in TBL_DATA:
         model[addr] = (0, 0xFFFFFFFF)
     env.log("random writes with random byte strobes")
@@ -163,7 +163,7 @@ async def test_indirect_tables(dut):
 async def test_interrupts(dut):
     env = HostEnv(dut)
     await env.reset()
-    await env.write(IRQ_STATUS, 0x7FFF)
+    await env.write(IRQ_STATUS, 0xFFFF)
     assert await env.read(IRQ_STATUS) == 0
     expected = 0
     env.log("pulse unit interrupt events and check the status bits")
@@ -186,7 +186,7 @@ async def test_interrupts(dut):
         assert int(dut.irq.value) == (expected >> bit & 1), f"irq for bit {bit}"
 
     env.log("write one to clear, with a partial strobe")
-    await env.write(IRQ_ENABLE, 0x7FFF)
+    await env.write(IRQ_ENABLE, 0xFFFF)
     await env.write(IRQ_STATUS, 0xFFFF_FFFF, strb=0b0001)
     expected &= ~0xFF
     assert await env.read(IRQ_STATUS) == expected
@@ -230,4 +230,4 @@ async def test_event_wins_over_clear(dut):
         await task
         status = await env.read(IRQ_STATUS)
         assert status & 1 == (1 if trial % 2 == 0 else 0), f"status {status:#x}"
-        await env.write(IRQ_STATUS, 0x7FFF)
+        await env.write(IRQ_STATUS, 0xFFFF)
