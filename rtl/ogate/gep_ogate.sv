@@ -56,12 +56,12 @@ module gep_ogate
     gep_time_t     start;
     gep_time_t     exec_tq;
     gep_phase_t    exec_phase;
-    gep_time_t     on_tq;         // laser on from {on_tq, 4}, one clock early for the register
-    gep_time_t     off_tq;        // laser off and retire from {off_tq, 4}
+    // Laser on and off from {on_tq, 4} and {off_tq, 4}, one clock early for the register
+    gep_time_t     on_tq;
+    gep_time_t     off_tq;
     gep_len_t      exec_length;
     gep_win_kind_e kind;
     logic          force_report;
-    logic          released;
   } entry_t;
 
   // Modular "time reached" test on {tq, phase}
@@ -253,6 +253,10 @@ module gep_ogate
   assign drift_low = drift_below || ((sync_drift == guard_negative) && (sync_arrival_phase != '0));
   assign drift_seen = sync_valid && onu_registered && (drift_high || drift_low);
 
+  gep_time_t loaded_tq;
+
+  assign loaded_tq = sync_timestamp + sync_elapsed_tq + load_carry;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_set    <= '0;
@@ -262,7 +266,7 @@ module gep_ogate
     end else begin
       time_set.valid <= sync_valid;
       if (sync_valid) begin
-        time_set.tq    <= sync_timestamp + sync_elapsed_tq + load_carry;
+        time_set.tq    <= loaded_tq;
         time_set.phase <= load_phase;
         last_drift     <= sync_drift;
       end
@@ -270,6 +274,29 @@ module gep_ogate
       irq_evt <= '0;
       irq_evt[IRQ_DRIFT] <= drift_seen;
     end
+  end
+
+  // Predict the local time of the next cycle
+  // gep_mpcp either takes time_set or counts on by one clock, so the time of the next cycle is
+  // known one cycle early. The list compares against it, so that every decision is registered.
+
+  gep_now_t now_next;
+
+  function automatic gep_now_t later_by(gep_now_t at, logic [1:0] clocks);
+    logic [PHASE_W:0] phase;
+    phase = (PHASE_W + 1)'(at.phase) + (PHASE_W + 1)'(clocks);
+    if (phase >= (PHASE_W + 1)'(CLOCKS_PER_TQ)) begin
+      return '{tq: at.tq + 1'b1, phase: gep_phase_t'(phase - (PHASE_W + 1)'(CLOCKS_PER_TQ))};
+    end
+    return '{tq: at.tq, phase: gep_phase_t'(phase)};
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now_next <= '0;
+    else if (sync_valid) now_next <= '{tq: loaded_tq, phase: load_phase};
+    else if (time_set.valid) begin
+      now_next <= later_by('{tq: time_set.tq, phase: time_set.phase}, 2'd1);
+    end else now_next <= later_by(now, 2'd2);
   end
 
   // Release advance in clocks
@@ -368,14 +395,11 @@ module gep_ogate
     end
   end
 
-  // Insertion stage A: derive the event times
+  // Insert stage A: derive the event times
 
-  logic stage_a_valid;
+  logic   stage_a_valid;
   entry_t stage_a;
-  logic stage_b_valid;
-  entry_t stage_b;
-  logic [GW-1:0] stage_b_pos;
-  logic stage_b_passed;
+  logic   stage_b_valid;
 
   assign inq_pop = (inq_wp != inq_rp) && !stage_a_valid && !stage_b_valid && !flush;
 
@@ -395,99 +419,155 @@ module gep_ogate
                                 inq_head.length - gep_len_t'(guard_total) : '0;
         stage_a.kind <= inq_head.kind;
         stage_a.force_report <= inq_head.force_report;
-        stage_a.released <= 1'b0;
       end
     end
   end
 
-  // Insertion stage B: place by start time, test the release time
+  // Grant list
+  // Entries are ordered by start, released ones first. Each entry carries its marks, the times
+  // it has reached, which are compared against the next cycle's time and move with the entry.
+
+  typedef struct packed {
+    logic due;
+    logic on;
+    logic off;
+  } marks_t;
+
+  function automatic marks_t marks_at(gep_now_t at, gep_time_t exec_tq, gep_phase_t exec_phase,
+                                      gep_time_t on_tq, gep_time_t off_tq);
+    marks_t marks;
+    marks.due = reached(at, exec_tq, exec_phase);
+    marks.on  = reached(at, on_tq, LAST_PHASE);
+    marks.off = reached(at, off_tq, LAST_PHASE);
+    return marks;
+  endfunction
 
   entry_t [GRANTS-1:0] list;
+  marks_t [GRANTS-1:0] marks;
   logic   [    GW-1:0] released_count;
-  logic   [    GW-1:0] place;
-  logic                pop_head;
   logic                fire;
+  logic                pop_head;
+
+  // Release the first unreleased entry and retire the head on registered marks
+  assign fire = core_ready && (released_count < list_count) && marks[GIDX'(released_count)].due;
+  assign pop_head = (released_count != '0) && marks[0].off;
+
+  // Insert stage B: compare the start against every entry, after this cycle's retire
+  // Listed entries that start no later than the new one form a prefix, so the compares give a
+  // thermometer code of the insert position.
+
+  entry_t              stage_b;
+  logic   [GRANTS-1:0] stage_b_ahead;
+  logic                stage_b_late;
+  logic   [GRANTS-1:0] not_later;
+  logic                late_release;
+  logic                late_laser;
 
   always_comb begin
-    place = '0;
     for (int i = 0; i < GRANTS; i++) begin
-      if ((GW'(i) < list_count) && not_before(stage_a.start, list[i].start)) begin
-        place = place + 1'b1;
-      end
+      not_later[i] = (GW'(i) < list_count) && not_before(stage_a.start, list[i].start);
     end
   end
 
-  logic exec_passed;
-  logic start_passed;
-
-  assign exec_passed  = reached(now, stage_a.exec_tq, stage_a.exec_phase);
-  assign start_passed = reached(now, stage_a.on_tq, LAST_PHASE);
+  assign late_release = reached(now_next, stage_a.exec_tq, stage_a.exec_phase);
+  assign late_laser   = reached(now_next, stage_a.on_tq, LAST_PHASE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_b_valid  <= 1'b0;
-      stage_b        <= '0;
-      stage_b_pos    <= '0;
-      stage_b_passed <= 1'b0;
+      stage_b_valid <= 1'b0;
+      stage_b       <= '0;
+      stage_b_ahead <= '0;
+      stage_b_late  <= 1'b0;
     end else begin
       stage_b_valid <= stage_a_valid && !flush;
       if (stage_a_valid) begin
-        stage_b <= stage_a;
-        stage_b_pos <= (place == '0) ? '0 : place - GW'(pop_head);
-        stage_b_passed <= exec_passed || start_passed;
+        stage_b       <= stage_a;
+        stage_b_ahead <= pop_head ? (not_later >> 1) : not_later;
+        stage_b_late  <= late_release || late_laser;
       end
     end
   end
 
-  // Insertion stage C: insert or drop
+  // Insert stage C: drop or shift in, after this cycle's retire and release
+  // A grant that sorts before a released entry would start before a window already under
+  // way, and one whose laser-on or release time has come can no longer be run on time.
 
-  logic          insert;
-  logic          insert_drop;
-  logic          list_full;
-  logic          conflict;
-  logic [GW-1:0] insert_at;
+  logic [GRANTS-1:0] ahead;
+  logic [    GW-1:0] insert_at;
+  logic [    GW-1:0] released_next;
+  logic              list_full;
+  logic              conflict;
+  logic              insert;
+  logic              insert_drop;
 
-  assign list_full   = (list_count - GW'(pop_head)) == GW'(GRANTS);
-  assign conflict    = stage_b_pos < (released_count + GW'(fire));
-  assign insert_drop = stage_b_valid && !flush && (list_full || stage_b_passed || conflict);
-  assign insert      = stage_b_valid && !flush && !insert_drop;
-  assign insert_at   = stage_b_pos - GW'(pop_head);
-
-  // Release and retire
-
-  entry_t next_release;
-  logic   unused_entry_fields;
-
-  assign next_release = list[GIDX'(released_count)];
-  assign unused_entry_fields = ^{next_release.start, next_release.on_tq, next_release.off_tq,
-                                 next_release.released, inq_head.valid};
-  assign fire = core_ready && (released_count < list_count) && reached(
-      now, next_release.exec_tq, next_release.exec_phase
-  );
-  assign pop_head = (released_count != '0) && reached(now, list[0].off_tq, LAST_PHASE);
-
-  // List update: release flag, then retire, then insert
-
-  entry_t [GRANTS-1:0] list_next;
+  assign ahead = pop_head ? (stage_b_ahead >> 1) : stage_b_ahead;
 
   always_comb begin
-    list_next = list;
-    if (fire) list_next[GIDX'(released_count)].released = 1'b1;
-    if (pop_head) begin
-      for (int i = 0; i < GRANTS - 1; i++) list_next[i] = list_next[i+1];
-      list_next[GRANTS-1] = '0;
-    end
-    if (insert) begin
-      for (int i = GRANTS - 1; i > 0; i--) begin
-        if (GW'(i) > insert_at) list_next[i] = list_next[i-1];
+    insert_at = '0;
+    for (int i = 0; i < GRANTS; i++) insert_at = insert_at + GW'(ahead[i]);
+  end
+
+  assign released_next = released_count + GW'(fire) - GW'(pop_head);
+  assign list_full     = (list_count - GW'(pop_head)) == GW'(GRANTS);
+  assign conflict      = insert_at < released_next;
+  assign insert_drop   = stage_b_valid && !flush && (list_full || stage_b_late || conflict);
+  assign insert        = stage_b_valid && !flush && !insert_drop;
+
+  // Next arrangement: retire shifts down, insert shifts the entries behind it up
+  // The marks of every entry are taken against the next cycle's time on the way.
+
+  entry_t [GRANTS-1:0] kept;
+  marks_t [GRANTS-1:0] kept_marks;
+  marks_t [GRANTS-1:0] list_marks;
+  entry_t [GRANTS-1:0] list_next;
+  marks_t [GRANTS-1:0] marks_next;
+  marks_t              stage_b_marks;
+
+  for (genvar i = 0; i < GRANTS; i++) begin : g_marks_next
+    assign list_marks[i] = marks_at(
+        now_next, list[i].exec_tq, list[i].exec_phase, list[i].on_tq, list[i].off_tq
+    );
+  end
+
+  assign stage_b_marks = marks_at(
+      now_next, stage_b.exec_tq, stage_b.exec_phase, stage_b.on_tq, stage_b.off_tq
+  );
+
+  always_comb begin
+    for (int i = 0; i < GRANTS; i++) begin
+      if (!pop_head) begin
+        kept[i]       = list[i];
+        kept_marks[i] = list_marks[i];
+      end else if (i < GRANTS - 1) begin
+        kept[i]       = list[i+1];
+        kept_marks[i] = list_marks[i+1];
+      end else begin
+        kept[i]       = '0;
+        kept_marks[i] = '0;
       end
-      list_next[GIDX'(insert_at)] = stage_b;
+    end
+
+    list_next  = kept;
+    marks_next = kept_marks;
+    if (insert) begin
+      for (int i = 0; i < GRANTS; i++) begin
+        if (!ahead[i]) begin
+          if ((i == 0) || ahead[i-1]) begin
+            list_next[i]  = stage_b;
+            marks_next[i] = stage_b_marks;
+          end else begin
+            list_next[i]  = kept[i-1];
+            marks_next[i] = kept_marks[i-1];
+          end
+        end
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list           <= '0;
+      marks          <= '0;
       list_count     <= '0;
       released_count <= '0;
     end else if (flush) begin
@@ -495,10 +575,20 @@ module gep_ogate
       released_count <= '0;
     end else begin
       list           <= list_next;
+      marks          <= marks_next;
       list_count     <= list_count + GW'(insert) - GW'(pop_head);
-      released_count <= released_count + GW'(fire) - GW'(pop_head);
+      released_count <= released_next;
     end
   end
+
+  // Release pulse
+
+  entry_t next_release;
+  logic   unused_entry_fields;
+
+  assign next_release = list[GIDX'(released_count)];
+  assign unused_entry_fields = ^{next_release.start, next_release.exec_tq, next_release.exec_phase,
+                                 next_release.on_tq, next_release.off_tq, inq_head.valid};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,15 +606,13 @@ module gep_ogate
   // Laser window of every listed grant
 
   logic [GRANTS-1:0] window_open;
-  logic [GRANTS-1:0] window_closed;
   logic              window_on;
 
   for (genvar i = 0; i < GRANTS; i++) begin : g_window
-    assign window_open[i]   = (GW'(i) < list_count) && reached(now, list[i].on_tq, LAST_PHASE);
-    assign window_closed[i] = reached(now, list[i].off_tq, LAST_PHASE);
+    assign window_open[i] = (GW'(i) < list_count) && marks[i].on && !marks[i].off;
   end
 
-  assign window_on = |(window_open & ~window_closed);
+  assign window_on = |window_open;
 
   // Delay line and detector
 
@@ -574,20 +662,80 @@ module gep_ogate
     if (!rst_n) checks_on <= 1'b1;
   end
 
+  // Time of this cycle as predicted in the last one
+  gep_now_t now_predicted;
+  logic     predicted;
+  logic     steady_before;
+  logic     release_early;
+  logic     release_exact;
+
+  always @(posedge clk) begin
+    now_predicted <= now_next;
+    steady_before <= !fire && core_ready && !time_set.valid;
+  end
+
+  assign predicted = now == now_predicted;
+  assign release_early = !reached(now, next_release.exec_tq, next_release.exec_phase);
+  assign release_exact = (now.tq == next_release.exec_tq) && (now.phase == next_release.exec_phase);
+
   a_list_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) list_count <= GW'(GRANTS));
 
   a_released_prefix :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) released_count <= list_count);
 
-  a_list_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) (list_count >= GW'(2)) |-> not_before(
-      list[1].start, list[0].start
-  ));
+  for (genvar i = 0; i < GRANTS; i++) begin : g_checks
+    marks_t marks_now;
+
+    assign marks_now = marks_at(
+        now, list[i].exec_tq, list[i].exec_phase, list[i].on_tq, list[i].off_tq
+    );
+
+    if (i > 0) begin : g_ordered
+      logic ordered;
+
+      assign ordered = not_before(list[i].start, list[i-1].start);
+
+      a_list_ordered :
+      assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+        (list_count > GW'(i)) |-> ordered);
+    end
+
+    // Marks match the time whenever now took the predicted value
+    a_marks_exact :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      predicted && (GW'(i) < list_count) |-> (marks[i] == marks_now));
+  end
+
+  // One grant in the insert pipeline at a time
+  a_one_insert :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    !(stage_a_valid && stage_b_valid) && !(inq_pop && (stage_a_valid || stage_b_valid)));
+
+  a_search_thermometer :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    stage_b_valid |-> ((stage_b_ahead & (stage_b_ahead + 1'b1)) == '0));
 
   a_insert_has_room :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     insert |-> (list_count - GW'(pop_head)) < GW'(GRANTS));
+
+  a_insert_behind_released :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    insert |-> insert_at >= released_next);
+
+  a_retire_released :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    pop_head |-> released_count != '0);
+
+  // A release is never early, and exact unless the time jumped or a release went just before
+  a_release_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    fire && predicted |-> !release_early);
+
+  a_release_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    fire && predicted && steady_before |-> release_exact);
 
   a_drops_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) drops_pending < 3'd6);

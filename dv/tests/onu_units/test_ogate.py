@@ -48,6 +48,8 @@ class Trace:
                 "irq": val(dut.irq_drift),
                 "rs": (val(dut.rs_txd), val(dut.rs_txc)),
                 "pins": (val(dut.xgmii_txd), val(dut.xgmii_txc)),
+                "grant": (val(dut.grant_start), val(dut.grant_length))
+                if val(dut.grant_valid) else None,
             })
 
 
@@ -330,4 +332,217 @@ async def register_reset_values(dut):
         if value != reset_value:
             wrong.append(f"{name} {value:#x} (reset {reset_value:#x})")
     assert not wrong, "registers off their reset values: " + ", ".join(wrong)
+    dog.stop()
+
+
+# Grant list hazards
+# The expected outcome of every grant follows the specification's acceptance rule: each grant
+# is decided four clocks after onu_grant presents it, or three clocks after the decision of the
+# grant ahead of it in the input FIFO, against the list as it stands at that instant.
+
+HAZARD_REGS = {"on": 1, "off": 1, "sync": 0, "delay": 1, "lead": 2}
+LIST_DEPTH = 4
+INPUT_FIFO = 4
+
+
+def grant_times(regs, start, length):
+    """Local times in clocks of one grant's events."""
+    advance = regs["delay"] + regs["lead"]
+    return {
+        "start": start,
+        "laser_on": clocks(start, 0),
+        "release": clocks(start + regs["on"] + regs["sync"], 0) - advance,
+        "laser_off": clocks(start + length - regs["off"], 0),
+        "length": max(0, length - regs["on"] - regs["sync"] - regs["off"]),
+    }
+
+
+def expect_grants(regs, presented):
+    """Accepted grants and the drop count for grants presented as (local time, start, length)."""
+    listed, drops, decided = [], 0, []
+    last_decision = None
+    for time, start, length in presented:
+        waiting = sum(1 for (t, d) in decided if t < time and d - 3 >= time)
+        if waiting >= INPUT_FIFO:
+            drops += 1
+            continue
+        decision = time + 4 if last_decision is None else max(time + 4, last_decision + 3)
+        last_decision = decision
+        decided.append((time, decision))
+        grant = grant_times(regs, start, length)
+        present = [g for g in listed if max(g["laser_off"], g["release"] + 1) > decision]
+        released = [g for g in present if g["release"] <= decision]
+        accept = (len(present) < LIST_DEPTH and grant["laser_on"] > decision
+                  and grant["release"] > decision
+                  and all(g["start"] <= start for g in released))
+        if accept:
+            listed.append(grant)
+        else:
+            drops += 1
+    return listed, drops
+
+
+async def present_grants(dut, schedule):
+    """Drive each (local time, start, length) grant in the cycle that has that local time."""
+    pending = sorted(schedule)
+    while pending:
+        await ReadOnly()
+        upcoming = clocks(val(dut.now_tq), val(dut.now_phase)) + 1
+        assert pending[0][0] >= upcoming, f"grant time {pending[0][0]} already passed"
+        await RisingEdge(dut.clk)
+        if pending[0][0] == upcoming:
+            _, start, length = pending.pop(0)
+            dut.grant_valid.value = 1
+            dut.grant_start.value = start % TIME_MOD
+            dut.grant_length.value = length
+            dut.grant_discovery.value = 0
+            dut.grant_force_report.value = 0
+        else:
+            dut.grant_valid.value = 0
+    await RisingEdge(dut.clk)
+    dut.grant_valid.value = 0
+
+
+async def empty_list(dut):
+    """Drop the link for a few cycles, which empties the list and the input FIFO."""
+    dut.onu_registered.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.onu_registered.value = 1
+    await ClockCycles(dut.clk, 2)
+
+
+async def run_hazard(dut, name, regs, plan):
+    """Present grants planned from the current local time and compare with the specification.
+
+    plan(now_tq) returns the grants as (local time, start, length). Returns the accepted grants.
+    """
+    await empty_list(dut)
+    counters = CounterMonitor(dut)
+    now = await now_clocks(dut)
+    schedule = plan(now // 5)
+    trace = Trace(dut)
+    await present_grants(dut, schedule)
+    latest = max(max(t, clocks(s + length, 0)) for t, s, length in schedule)
+    while await now_clocks(dut) < latest + 40:
+        pass
+    trace.task.cancel()
+    rows = trace.rows
+    presented = [(row["now"], *row["grant"]) for row in rows if row["grant"]]
+    assert [p[0] for p in presented] == [g[0] for g in sorted(schedule)], \
+        f"{name}: grants presented at {presented}, planned {sorted(schedule)}"
+    accepted, drops = expect_grants(regs, sorted(schedule))
+
+    # Releases
+    execs = [(row["now"], row["length"]) for row in rows if row["exec"]]
+    expect_exec = sorted((g["release"], g["length"]) for g in accepted)
+    assert execs == expect_exec, f"{name}: releases {execs}, specification {expect_exec}"
+
+    # Laser, clock by clock
+    first = rows[0]["now"]
+    for row in rows:
+        if row["now"] < first + 2:
+            continue
+        on = any(g["laser_on"] <= row["now"] < g["laser_off"] for g in accepted)
+        assert row["laser"] == int(on), \
+            f"{name}: laser {row['laser']} at {row['now']}, specification {int(on)}"
+
+    # Drops
+    events = counters.of(CNT_OGATE_GRANT_DROP)
+    assert len(events) == drops, f"{name}: {len(events)} drop events, specification {drops}"
+    dut._log.info(f"{name}: {len(accepted)} accepted, {drops} dropped, releases {execs}")
+    return accepted
+
+
+@cocotb.test()
+async def insert_meets_release(dut):
+    """A grant inserted in the cycle that releases the grant ahead of it leaves both on time."""
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    regs = HAZARD_REGS
+    await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    accepted_total = 0
+    for shift in range(-5, 5):
+        for later in (True, False):
+            def plan(base, shift=shift, later=later):
+                first = base + 20
+                release = grant_times(regs, first, 6)["release"]
+                # Decide the second grant around the first one's release
+                second = first + 10 if later else first - 4
+                return [(clocks(base + 2, 0), first, 6), (release - 4 + shift, second, 3)]
+            accepted = await run_hazard(dut, f"shift {shift:+d}, later {later}", regs, plan)
+            accepted_total += len(accepted)
+    assert accepted_total > 20, "too few grants accepted to exercise the release"
+    dog.stop()
+
+
+@cocotb.test()
+async def insert_ahead_of_due_head(dut):
+    """A grant that sorts ahead of the head, decided up to and past the head's release."""
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    regs = HAZARD_REGS
+    await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    outcomes = set()
+    for shift in range(-22, 3):
+        def plan(base, shift=shift):
+            head = base + 30
+            release = grant_times(regs, head, 6)["release"]
+            return [(clocks(base + 2, 0), head, 6), (release - 4 + shift, head - 3, 3)]
+        accepted = await run_hazard(dut, f"shift {shift:+d}", regs, plan)
+        outcomes.add(len(accepted))
+    assert outcomes == {1, 2}, f"the sweep should both insert at the head and drop, saw {outcomes}"
+    dog.stop()
+
+
+@cocotb.test()
+async def retire_meets_insert(dut):
+    """A grant decided around the head's laser-off, placed behind or between listed grants."""
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    regs = HAZARD_REGS
+    await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    for listed, place in ((LIST_DEPTH, "behind"), (LIST_DEPTH, "between"), (2, "between")):
+        outcomes = set()
+        for shift in range(-4, 4):
+            def plan(base, shift=shift, listed=listed, place=place):
+                starts = [base + 30 + 6 * i for i in range(listed)]
+                grants = [(clocks(base + 2 + i, 0), s, 3) for i, s in enumerate(starts)]
+                laser_off = grant_times(regs, starts[0], 3)["laser_off"]
+                start = starts[-1] + 6 if place == "behind" else starts[0] + 3
+                return grants + [(laser_off - 4 + shift, start, 3)]
+            name = f"{listed} listed, {place}, shift {shift:+d}"
+            accepted = await run_hazard(dut, name, regs, plan)
+            outcomes.add(len(accepted))
+        expect = {listed, listed + 1} if listed == LIST_DEPTH else {listed + 1}
+        assert outcomes == expect, f"{listed} listed: accepted counts {outcomes}, expected {expect}"
+    dog.stop()
+
+
+@cocotb.test()
+async def full_list(dut):
+    """Grants presented back to back fill the list; the next one is dropped until one retires."""
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    regs = HAZARD_REGS
+    await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+
+    def plan(base):
+        burst = [(clocks(base + 2, 0) + i, base + 40 + 5 * i, 3) for i in range(LIST_DEPTH + 2)]
+        first_off = grant_times(regs, base + 40, 3)["laser_off"]
+        return burst + [(first_off + 2, base + 80, 3)]
+
+    accepted = await run_hazard(dut, "back to back", regs, plan)
+    assert len(accepted) == LIST_DEPTH + 1, f"accepted {len(accepted)}"
+
+    # The status register counts the listed grants
+    await empty_list(dut)
+    now = await now_clocks(dut)
+    for i in range(LIST_DEPTH + 1):
+        await send_grant(dut, now // 5 + 100 + 5 * i, 3)
+    await ClockCycles(dut.clk, 30)
+    assert (await cfg_read(dut, REG_STATUS)) & 0x7 == LIST_DEPTH
     dog.stop()
