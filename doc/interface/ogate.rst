@@ -48,6 +48,13 @@ through ``time_set`` two cycles after ``ts_evt``, with the pipeline delay
 added, so the local time is exact from the cycle after the load. The load
 happens on every ``ts_evt``, registered or not.
 
+The grant list compares its times against the local time of the next cycle
+and registers the result, so every release, laser edge and retirement comes
+from a flop. The unit predicts that time from ``now`` and ``time_set``, so
+``now`` must count on by one clock a cycle or take the value of
+``time_set``. If it is loaded from anywhere else, the list follows the new
+time one clock late.
+
 The drift is timestamp minus arrival, counted in clocks with the arrival
 phase. While ``onu_registered`` is high, a drift of more than OGATE_GUARD TQ
 in either direction pulses IRQ_DRIFT and, when DRIFT_DEREG_EN is set,
@@ -59,12 +66,29 @@ Grant list
 
 Grants from ``onu_grant`` enter a four-entry input FIFO and are inserted one
 at a time into a list of CFG.onu_grants (4) entries ordered by start time.
-Grants that arrive with equal start times keep their arrival order. A grant
-is dropped and counted (CNT_OGATE_GRANT_DROP, global row) when the list is
-full, when its start or its release time (below) is less than one clock
-away, or when it would start before a grant that has already been
-released. The list and the input FIFO are emptied when ``onu_registered``
-falls.
+Grants that arrive with equal start times keep their arrival order, and the
+later of the two is released one clock after the earlier. A grant that finds
+the input FIFO full is dropped.
+
+Each grant is decided at one instant, its decision time, which is four
+clocks after ``onu_grant`` presents it. The FIFO passes on one grant every
+three clocks, so a grant that waits behind another is decided three clocks
+after the grant ahead of it if that is later. The grant is dropped if, at
+its decision time,
+
+- the list holds CFG.onu_grants grants,
+- its laser-on time or its release time (below) has been reached, or
+- a grant that has been released starts after it.
+
+Otherwise it is listed from its decision time on. A grant stays listed until
+its laser-off time, or until one clock after its release if that is later.
+For example, with OGATE_LASER_ON 1, OGATE_SYNC 0, OGATE_DELAY 1 and
+OGATE_TX_LEAD 2, a grant with start 100 has its laser-on at {100, 0} and its
+release at {100, 2}. Presented at {99, 0} it is decided at {99, 4} and
+listed, and presented at {99, 1} it is decided at {100, 0} and dropped.
+
+Every dropped grant is counted in CNT_OGATE_GRANT_DROP (global row). The
+list and the input FIFO are emptied when ``onu_registered`` falls.
 
 Grant execution
 ---------------
@@ -94,12 +118,15 @@ need to change OGATE_TX_LEAD if another stage is placed between gep_orpt and
 gep_rs. A larger value makes frames start inside the sync time. ``grant_exec``
 carries length L - ON - SYNC - OFF (zero when the guards exceed L), the
 grant's kind and its force-report flag. gep_orpt sends only within that
-length, so sending stops OFF before the end of the grant. An entry leaves
-the list at its laser-off time.
+length, so sending stops OFF before the end of the grant.
 
 The unit converts A and the guard times into TQ over a few pipeline stages.
 A write to OGATE_LASER_ON, OGATE_SYNC, OGATE_LASER_OFF, OGATE_DELAY or
 OGATE_TX_LEAD applies to grants that arrive from the eighth cycle after it.
+Grants are released in list order. Change OGATE_LASER_ON, OGATE_SYNC,
+OGATE_DELAY and OGATE_TX_LEAD only while no grant is listed, because a
+grant listed with other values can have its release out of start order and
+is then released late.
 
 Delay line and laser
 --------------------
@@ -168,4 +195,21 @@ delay_line_and_detector    pins equal ``rs_tx`` exactly OGATE_DELAY clocks later
                            0, 1, 2, 3, 7, 80 and 160 clocks, detector window to the
                            clock, no data at the pins without the laser
 reset_with_grants_pending  laser off and idle pins in reset, empty list after it
+insert_meets_release       a grant decided in each clock around the release of the
+                           grant ahead of it, so that it is inserted in the cycle of
+                           that release, both released exactly on time
+insert_ahead_of_due_head   a grant that sorts ahead of the head, decided in each
+                           clock from before its own laser-on to past the head's
+                           release, listed only while its times are ahead, the head
+                           released on time in every case
+retire_meets_insert        a grant decided in each clock around the head's laser-off,
+                           with a full list and with two grants listed, placed behind
+                           or between them, listed only once the head has left a
+                           full list
+full_list                  six grants presented on consecutive clocks, four listed
+                           and two dropped, then one listed after the first retires,
+                           and OGATE_STATUS reading 4
 =========================  ==========================================================
+
+The last four tests compare every release, the laser clock by clock and the
+drop count with the decision rule above.
