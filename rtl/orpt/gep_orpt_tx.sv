@@ -78,14 +78,13 @@ module gep_orpt_tx
 
   // Grant window
 
-  gep_phase_t               end_phase;
-  logic                     discovery;
-  logic        [       4:0] wait_count;
-  logic                     mpcp_sent;
-  gep_time_t                margin_end_tq;
-  logic signed [TIME_W-1:0] room_tq;
-  gep_time_t                room_raw;
-  tx_state_e                state;
+  gep_phase_t       end_phase;
+  logic             discovery;
+  logic       [4:0] wait_count;
+  logic             mpcp_sent;
+  gep_time_t        margin_end_tq;
+  gep_time_t        room_raw;
+  tx_state_e        state;
 
   // Whole TQ left before the end less the tail margin, with the local time rounded up
   assign room_raw = margin_end_tq - now.tq - TIME_W'(now.phase > end_phase);
@@ -99,7 +98,6 @@ module gep_orpt_tx
   logic                     room_from_grant;
 
   assign grant_span = $signed((LEN_W + 2)'(grant_exec.length) - (LEN_W + 2)'(tail_tq));
-  assign room_tq    = room_from_grant ? TIME_W'(room_grant) : $signed(room_run);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,8 +111,32 @@ module gep_orpt_tx
     end
   end
 
-  function automatic logic fits(logic [TQ_W-1:0] length, logic signed [TIME_W-1:0] room);
-    return $signed({1'b0, TIME_W'(length)}) <= $signed({room[TIME_W-1], room});
+  // Clip the room to the charge range behind the flops
+  // Every charge is below 2^TQ_W, so a room of 2^TQ_W or more fits them all, and the fit
+  // compares need only TQ_W + 1 bits.
+
+  localparam int unsigned ROOM_W = TQ_W + 1;
+
+  function automatic logic [ROOM_W-1:0] clip(logic signed [TIME_W-1:0] room);
+    if (room[TIME_W-1]) return '0;
+    if (|room[TIME_W-2:TQ_W]) return ROOM_W'(1 << TQ_W);
+    return ROOM_W'(room[TQ_W-1:0]);
+  endfunction
+
+  logic [ROOM_W-1:0] room_grant_clip;
+  logic [ROOM_W-1:0] room_run_clip;
+  logic [ROOM_W-1:0] room_clip;
+  logic              room_negative;
+  logic              room_empty;
+
+  assign room_grant_clip = clip(TIME_W'(room_grant));
+  assign room_run_clip   = clip($signed(room_run));
+  assign room_clip       = room_from_grant ? room_grant_clip : room_run_clip;
+  assign room_negative   = room_from_grant ? room_grant[LEN_W+1] : room_run[TIME_W-1];
+  assign room_empty      = room_negative || (room_clip == '0);
+
+  function automatic logic fits(logic [TQ_W-1:0] length, logic negative, logic [ROOM_W-1:0] room);
+    return !negative && (ROOM_W'(length) <= room);
   endfunction
 
   logic          wait_done;
@@ -126,8 +148,8 @@ module gep_orpt_tx
   logic [QW-1:0] pick_queue;
 
   assign wait_done = mpcp_sent || (wait_count == '0);
-  assign mpcp_fits = fits(mpcp_charge, room_tq);
-  assign host_fits = fits(host_charge, room_tq);
+  assign mpcp_fits = fits(mpcp_charge, room_negative, room_clip);
+  assign host_fits = fits(host_charge, room_negative, room_clip);
   assign pick_mpcp = grant_open && mpcp_valid && mpcp_beat.beat.sof && mpcp_fits;
   assign pick_host = grant_open && !discovery && wait_done && host_valid && host_beat.beat.sof &&
                      host_fits;
@@ -142,7 +164,7 @@ module gep_orpt_tx
     for (int q = 0; q < QUEUES; q++) begin
       if (!blocked && !pick_data && queue_nonempty[q]) begin
         if (!head_valid[q]) blocked = 1'b1;
-        else if (fits(head_tq[q], room_tq)) begin
+        else if (fits(head_tq[q], room_negative, room_clip)) begin
           pick_data  = 1'b1;
           pick_queue = QW'(q);
         end
@@ -187,7 +209,7 @@ module gep_orpt_tx
       end else begin
         if (wait_count != '0) wait_count <= wait_count - 1'b1;
         // Close the grant once nothing can fit any more
-        if (grant_open && (room_tq <= 0)) grant_open <= 1'b0;
+        if (grant_open && room_empty) grant_open <= 1'b0;
       end
 
       case (state)
@@ -368,6 +390,19 @@ module gep_orpt_tx
   a_select_in_grant :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     (state == TX_SELECT) && (pick_mpcp || pick_host || pick_data) |-> grant_open);
+
+  // The clipped room decides exactly as the full-width room would
+  logic signed [TIME_W-1:0] room_full;
+  logic signed [  TIME_W:0] room_wide;
+  logic signed [  TIME_W:0] charge_wide;
+
+  assign room_full   = room_from_grant ? TIME_W'(room_grant) : $signed(room_run);
+  assign room_wide   = {room_full[TIME_W-1], room_full};
+  assign charge_wide = {1'b0, TIME_W'(mpcp_charge)};
+
+  a_room_clip_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    (room_empty == (room_full <= 0)) && (mpcp_fits == (charge_wide <= room_wide)));
 
   a_read_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) read_issue |-> read_slot);
