@@ -691,14 +691,21 @@ module gep_ogate
         now, list[i].exec_tq, list[i].exec_phase, list[i].on_tq, list[i].off_tq
     );
 
+    // Start order is release order while the release advance stays put
     if (i > 0) begin : g_ordered
       logic ordered;
+      logic release_ordered;
 
       assign ordered = not_before(list[i].start, list[i-1].start);
+      assign release_ordered = reached(
+          '{tq: list[i].exec_tq, phase: list[i].exec_phase},
+          list[i-1].exec_tq,
+          list[i-1].exec_phase
+      );
 
       a_list_ordered :
       assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-        (list_count > GW'(i)) |-> ordered);
+        (list_count > GW'(i)) |-> ordered && release_ordered);
     end
 
     // Marks match the time whenever now took the predicted value
