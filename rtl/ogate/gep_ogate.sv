@@ -292,11 +292,15 @@ module gep_ogate
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) now_next <= '0;
-    else if (sync_valid) now_next <= '{tq: loaded_tq, phase: load_phase};
-    else if (time_set.valid) begin
+    if (!rst_n) begin
+      now_next <= '0;
+    end else if (sync_valid) begin
+      now_next <= '{tq: loaded_tq, phase: load_phase};
+    end else if (time_set.valid) begin
       now_next <= later_by('{tq: time_set.tq, phase: time_set.phase}, 2'd1);
-    end else now_next <= later_by(now, 2'd2);
+    end else begin
+      now_next <= later_by(now, 2'd2);
+    end
   end
 
   // Release advance in clocks
