@@ -411,13 +411,13 @@ async def empty_list(dut):
     await ClockCycles(dut.clk, 2)
 
 
-async def run_hazard(dut, name, regs, plan):
+async def run_hazard(dut, counters, name, regs, plan):
     """Present grants planned from the current local time and compare with the specification.
 
     plan(now_tq) returns the grants as (local time, start, length). Returns the accepted grants.
     """
     await empty_list(dut)
-    counters = CounterMonitor(dut)
+    drops_before = len(counters.of(CNT_OGATE_GRANT_DROP))
     now = await now_clocks(dut)
     schedule = plan(now // 5)
     trace = Trace(dut)
@@ -438,17 +438,14 @@ async def run_hazard(dut, name, regs, plan):
     assert execs == expect_exec, f"{name}: releases {execs}, specification {expect_exec}"
 
     # Laser, clock by clock
-    first = rows[0]["now"]
     for row in rows:
-        if row["now"] < first + 2:
-            continue
         on = any(g["laser_on"] <= row["now"] < g["laser_off"] for g in accepted)
         assert row["laser"] == int(on), \
             f"{name}: laser {row['laser']} at {row['now']}, specification {int(on)}"
 
     # Drops
-    events = counters.of(CNT_OGATE_GRANT_DROP)
-    assert len(events) == drops, f"{name}: {len(events)} drop events, specification {drops}"
+    events = len(counters.of(CNT_OGATE_GRANT_DROP)) - drops_before
+    assert events == drops, f"{name}: {events} drop events, specification {drops}"
     dut._log.info(f"{name}: {len(accepted)} accepted, {drops} dropped, releases {execs}")
     return accepted
 
@@ -461,6 +458,7 @@ async def insert_meets_release(dut):
     dut.onu_registered.value = 1
     regs = HAZARD_REGS
     await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    counters = CounterMonitor(dut)
     accepted_total = 0
     for shift in range(-5, 5):
         for later in (True, False):
@@ -470,7 +468,8 @@ async def insert_meets_release(dut):
                 # Decide the second grant around the first one's release
                 second = first + 10 if later else first - 4
                 return [(clocks(base + 2, 0), first, 6), (release - 4 + shift, second, 3)]
-            accepted = await run_hazard(dut, f"shift {shift:+d}, later {later}", regs, plan)
+            name = f"shift {shift:+d}, {'behind' if later else 'ahead'}"
+            accepted = await run_hazard(dut, counters, name, regs, plan)
             accepted_total += len(accepted)
     assert accepted_total > 20, "too few grants accepted to exercise the release"
     dog.stop()
@@ -484,13 +483,14 @@ async def insert_ahead_of_due_head(dut):
     dut.onu_registered.value = 1
     regs = HAZARD_REGS
     await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    counters = CounterMonitor(dut)
     outcomes = set()
     for shift in range(-22, 3):
         def plan(base, shift=shift):
             head = base + 30
             release = grant_times(regs, head, 6)["release"]
             return [(clocks(base + 2, 0), head, 6), (release - 4 + shift, head - 3, 3)]
-        accepted = await run_hazard(dut, f"shift {shift:+d}", regs, plan)
+        accepted = await run_hazard(dut, counters, f"shift {shift:+d}", regs, plan)
         outcomes.add(len(accepted))
     assert outcomes == {1, 2}, f"the sweep should both insert at the head and drop, saw {outcomes}"
     dog.stop()
@@ -504,6 +504,7 @@ async def retire_meets_insert(dut):
     dut.onu_registered.value = 1
     regs = HAZARD_REGS
     await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    counters = CounterMonitor(dut)
     for listed, place in ((LIST_DEPTH, "behind"), (LIST_DEPTH, "between"), (2, "between")):
         outcomes = set()
         for shift in range(-4, 4):
@@ -514,7 +515,7 @@ async def retire_meets_insert(dut):
                 start = starts[-1] + 6 if place == "behind" else starts[0] + 3
                 return grants + [(laser_off - 4 + shift, start, 3)]
             name = f"{listed} listed, {place}, shift {shift:+d}"
-            accepted = await run_hazard(dut, name, regs, plan)
+            accepted = await run_hazard(dut, counters, name, regs, plan)
             outcomes.add(len(accepted))
         expect = {listed, listed + 1} if listed == LIST_DEPTH else {listed + 1}
         assert outcomes == expect, f"{listed} listed: accepted counts {outcomes}, expected {expect}"
@@ -529,13 +530,14 @@ async def full_list(dut):
     dut.onu_registered.value = 1
     regs = HAZARD_REGS
     await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    counters = CounterMonitor(dut)
 
     def plan(base):
         burst = [(clocks(base + 2, 0) + i, base + 40 + 5 * i, 3) for i in range(LIST_DEPTH + 2)]
         first_off = grant_times(regs, base + 40, 3)["laser_off"]
         return burst + [(first_off + 2, base + 80, 3)]
 
-    accepted = await run_hazard(dut, "back to back", regs, plan)
+    accepted = await run_hazard(dut, counters, "back to back", regs, plan)
     assert len(accepted) == LIST_DEPTH + 1, f"accepted {len(accepted)}"
 
     # The status register counts the listed grants
