@@ -83,39 +83,61 @@ module gep_orpt_tx
   logic       [4:0] wait_count;
   logic             mpcp_sent;
   gep_time_t        margin_end_tq;
-  gep_time_t        room_raw;
   tx_state_e        state;
 
-  // Whole TQ left before the end less the tail margin, with the local time rounded up
-  assign room_raw = margin_end_tq - now.tq - TIME_W'(now.phase > end_phase);
+  // Room left in the grant
+  // The local time and the grant strobe arrive late from other units, so every 32-bit sum
+  // with them is cut at bit 16. The grant end picks its upper half by the lower carry, and
+  // the room registers both halves and the lower borrow and settles the borrow behind them.
+  // The first room after a release comes from the grant, as the end is loaded with it.
 
-  // The first value after a release comes from the grant, as the end is loaded with it
-  // Both values are registered on their own and selected behind the flops, to keep the late
-  // grant strobe out of the 32-bit subtraction.
+  localparam int unsigned HALF_W = TIME_W / 2;
+
   logic signed [ LEN_W+1:0] grant_span;
+  gep_time_t                span_wide;
+  logic        [  HALF_W:0] end_low;
+  logic        [HALF_W-1:0] end_high;
+  logic        [HALF_W-1:0] end_high_carry;
+  gep_time_t                end_next;
+  logic                     room_round;
   logic signed [ LEN_W+1:0] room_grant;
-  logic        [TIME_W-1:0] room_run;
+  logic        [  HALF_W:0] room_low;
+  logic        [HALF_W-1:0] room_high;
   logic                     room_from_grant;
 
-  assign grant_span = $signed((LEN_W + 2)'(grant_exec.length) - (LEN_W + 2)'(tail_tq));
+  // End of the grant less the tail margin
+  assign grant_span     = $signed((LEN_W + 2)'(grant_exec.length) - (LEN_W + 2)'(tail_tq));
+  assign span_wide      = TIME_W'(grant_span);
+  assign end_low        = {1'b0, now.tq[HALF_W-1:0]} + {1'b0, span_wide[HALF_W-1:0]};
+  assign end_high       = now.tq[TIME_W-1:HALF_W] + span_wide[TIME_W-1:HALF_W];
+  assign end_high_carry = end_high + 1'b1;
+  assign end_next       = {end_low[HALF_W] ? end_high_carry : end_high, end_low[HALF_W-1:0]};
+
+  // Whole TQ left before the end less the tail margin, with the local time rounded up
+  assign room_round     = now.phase > end_phase;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_grant      <= '0;
-      room_run        <= '0;
+      room_low        <= '0;
+      room_high       <= '0;
       room_from_grant <= 1'b0;
     end else begin
       if (grant_exec.valid) room_grant <= grant_span - 1'sb1;
-      room_run        <= room_raw;
+      room_low <= {1'b0, margin_end_tq[HALF_W-1:0]} - {1'b0, now.tq[HALF_W-1:0]} -
+                  (HALF_W + 1)'(room_round);
+      room_high <= margin_end_tq[TIME_W-1:HALF_W] - now.tq[TIME_W-1:HALF_W];
       room_from_grant <= grant_exec.valid && core_ready;
     end
   end
 
   // Clip the room to the charge range behind the flops
   // Every charge is below 2^TQ_W, so a room of 2^TQ_W or more fits them all, and the fit
-  // compares need only TQ_W + 1 bits.
+  // compares need only TQ_W + 1 bits. The upper half less the borrow is judged by equality
+  // tests alone, so no carry runs behind the flops.
 
   localparam int unsigned ROOM_W = TQ_W + 1;
+  localparam logic [HALF_W-1:0] HIGH_MIN = {1'b1, (HALF_W - 1)'(0)};
 
   function automatic logic [ROOM_W-1:0] clip(logic signed [TIME_W-1:0] room);
     if (room[TIME_W-1]) return '0;
@@ -123,17 +145,30 @@ module gep_orpt_tx
     return ROOM_W'(room[TQ_W-1:0]);
   endfunction
 
+  logic              run_borrow;
+  logic              run_negative;
+  logic              run_high_nonzero;
+  logic              run_big;
   logic [ROOM_W-1:0] room_grant_clip;
   logic [ROOM_W-1:0] room_run_clip;
   logic [ROOM_W-1:0] room_clip;
   logic              room_negative;
   logic              room_empty;
 
+  // Sign and upper bits of the upper half less the borrow
+  assign run_borrow = room_low[HALF_W];
+  assign run_negative = run_borrow ?
+      ((room_high == '0) || (room_high[HALF_W-1] && (room_high != HIGH_MIN))) :
+      room_high[HALF_W-1];
+  assign run_high_nonzero = room_high[HALF_W-2:0] != (HALF_W - 1)'(run_borrow);
+  assign run_big = run_high_nonzero || (room_low[HALF_W-1:TQ_W] != '0);
+
   assign room_grant_clip = clip(TIME_W'(room_grant));
-  assign room_run_clip   = clip($signed(room_run));
-  assign room_clip       = room_from_grant ? room_grant_clip : room_run_clip;
-  assign room_negative   = room_from_grant ? room_grant[LEN_W+1] : room_run[TIME_W-1];
-  assign room_empty      = room_negative || (room_clip == '0);
+  assign room_run_clip   = run_negative ? '0 : run_big ? ROOM_W'(1 << TQ_W) :
+                                                       ROOM_W'(room_low[TQ_W-1:0]);
+  assign room_clip = room_from_grant ? room_grant_clip : room_run_clip;
+  assign room_negative = room_from_grant ? room_grant[LEN_W+1] : run_negative;
+  assign room_empty = room_negative || (room_clip == '0);
 
   function automatic logic fits(logic [TQ_W-1:0] length, logic negative, logic [ROOM_W-1:0] room);
     return !negative && (ROOM_W'(length) <= room);
@@ -201,7 +236,7 @@ module gep_orpt_tx
     end else begin
       if (grant_exec.valid && core_ready) begin
         grant_open <= 1'b1;
-        margin_end_tq <= now.tq + TIME_W'(grant_span);
+        margin_end_tq <= end_next;
         end_phase <= now.phase;
         discovery <= grant_exec.kind == WIN_DISCOVERY;
         wait_count <= mpcp_wait;
@@ -391,18 +426,37 @@ module gep_orpt_tx
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     (state == TX_SELECT) && (pick_mpcp || pick_host || pick_data) |-> grant_open);
 
-  // The clipped room decides exactly as the full-width room would
+  // The split sums and the clipped room decide exactly as full-width sums would
+  gep_time_t                room_expected;
+  logic                     room_checked;
+  gep_time_t                room_run_full;
   logic signed [TIME_W-1:0] room_full;
   logic signed [  TIME_W:0] room_wide;
   logic signed [  TIME_W:0] charge_wide;
+  logic        [ROOM_W-1:0] room_full_clip;
 
-  assign room_full   = room_from_grant ? TIME_W'(room_grant) : $signed(room_run);
-  assign room_wide   = {room_full[TIME_W-1], room_full};
-  assign charge_wide = {1'b0, TIME_W'(mpcp_charge)};
+  always @(posedge clk) begin
+    room_expected <= margin_end_tq - now.tq - TIME_W'(room_round);
+    room_checked  <= rst_n;
+  end
+
+  assign room_run_full  = {room_high - HALF_W'(run_borrow), room_low[HALF_W-1:0]};
+  assign room_full      = room_from_grant ? TIME_W'(room_grant) : $signed(room_run_full);
+  assign room_wide      = {room_full[TIME_W-1], room_full};
+  assign charge_wide    = {1'b0, TIME_W'(mpcp_charge)};
+  assign room_full_clip = clip(room_full);
+
+  a_end_split :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) end_next == now.tq + span_wide);
+
+  a_room_split :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    room_checked |-> (room_run_full == room_expected));
 
   a_room_clip_exact :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-    (room_empty == (room_full <= 0)) && (mpcp_fits == (charge_wide <= room_wide)));
+    (room_clip == room_full_clip) && (room_negative == (room_full < 0)) &&
+      (room_empty == (room_full <= 0)) && (mpcp_fits == (charge_wide <= room_wide)));
 
   a_read_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) read_issue |-> read_slot);
