@@ -165,6 +165,9 @@ packing_and_priority   MPCPDU first, then host, then data; every data frame ends
                        inside the grant; no higher queue had a fitting head; a
                        fitting head is always sent; discovery grants carry the MPCPDU
                        alone; nothing is offered between grants
+grant_over_boundary    grants across a multiple of 2^16 TQ of local time, most ending
+                       8 to 60 TQ past it, every data frame still ends inside the
+                       grant
 reset_mid_traffic      reset while frames enter and leave, register answer in the
                        first cycle after it, the cut frame's tail dropped and counted
                        once, empty queues, traffic resumes

@@ -358,6 +358,41 @@ async def packing_and_priority(dut):
 
 
 @cocotb.test()
+async def grant_over_boundary(dut):
+    """Grants that run across a multiple of 2^16 TQ still end their frames before the end."""
+    rng = seed_rng(dut)
+    dog = await start_open(dut, rng, watchdog_cycles=800_000)
+    dut.onu_llid.value = ONU_LLID
+    counters = CounterMonitor(dut)
+    sink = MacSink(dut, rng)
+    model = Model()
+    carried = 0
+    # End most grants a few TQ past the boundary, where the room is small before it
+    for boundary, after in [(1 << 16, 8), (5 << 16, 30), (0x7FFF << 16, 60),
+                            (0xABCD << 16, None)]:
+        # Load the local time shortly before the boundary
+        await fill_queues(dut, rng, model, counters, 30, low=60, high=1514)
+        length = rng.randint(300, 900)
+        before = length - after if after is not None else rng.randint(20, length - 20)
+        await RisingEdge(dut.clk)
+        dut.time_load.value = 1
+        dut.time_load_tq.value = boundary - before
+        await RisingEdge(dut.clk)
+        dut.time_load.value = 0
+        await ClockCycles(dut.clk, 3)
+
+        # Run a grant across it
+        sent = await run_grant(dut, rng, model, sink, length)
+        data = sum(1 for frame in sent if not frame["mpcpdu"])
+        assert data > 0, f"grant of {length} TQ across {boundary:#x} carried no frame"
+        carried += data
+        dut._log.info(f"grant of {length} TQ across {boundary:#x}, {before} TQ before it: "
+                      f"{data} data frames")
+    assert carried > 8, "grants across the boundaries carried too little"
+    dog.stop()
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """A reset while frames enter and leave empties the queues; the bus answers at once after it."""
     rng = seed_rng(dut)
