@@ -206,10 +206,12 @@ retire_meets_insert        a grant decided in each clock around the head's laser
                            with a full list and with two grants listed, placed behind
                            or between them, listed only once the head has left a
                            full list
+equal_starts               two grants with one start, presented 1 and 5 clocks
+                           apart, both listed and released on consecutive clocks
 full_list                  six grants presented on consecutive clocks, four listed
                            and two dropped, then one listed after the first retires,
                            and OGATE_STATUS reading 4
 =========================  ==========================================================
 
-The last four tests compare every release, the laser clock by clock and the
+The last five tests compare every release, the laser clock by clock and the
 drop count with the decision rule above.

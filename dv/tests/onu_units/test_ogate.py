@@ -432,9 +432,13 @@ async def run_hazard(dut, counters, name, regs, plan):
         f"{name}: grants presented at {presented}, planned {sorted(schedule)}"
     accepted, drops = expect_grants(regs, sorted(schedule))
 
-    # Releases
+    # Releases, the later of two equal starts one clock after the earlier
     execs = [(row["now"], row["length"]) for row in rows if row["exec"]]
-    expect_exec = sorted((g["release"], g["length"]) for g in accepted)
+    expect_exec = []
+    for release, length in sorted((g["release"], g["length"]) for g in accepted):
+        if expect_exec and release <= expect_exec[-1][0]:
+            release = expect_exec[-1][0] + 1
+        expect_exec.append((release, length))
     assert execs == expect_exec, f"{name}: releases {execs}, specification {expect_exec}"
 
     # Laser, clock by clock
@@ -519,6 +523,23 @@ async def retire_meets_insert(dut):
             outcomes.add(len(accepted))
         expect = {listed, listed + 1} if listed == LIST_DEPTH else {listed + 1}
         assert outcomes == expect, f"{listed} listed: accepted counts {outcomes}, expected {expect}"
+    dog.stop()
+
+
+@cocotb.test()
+async def equal_starts(dut):
+    """Two grants with one start are both listed and released on consecutive clocks."""
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    regs = HAZARD_REGS
+    await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    counters = CounterMonitor(dut)
+    for gap in (1, 5):
+        def plan(base, gap=gap):
+            return [(clocks(base + 2, 0), base + 30, 4), (clocks(base + 2, 0) + gap, base + 30, 6)]
+        accepted = await run_hazard(dut, counters, f"gap {gap}", regs, plan)
+        assert len(accepted) == 2, f"gap {gap}: {len(accepted)} listed"
     dog.stop()
 
 
