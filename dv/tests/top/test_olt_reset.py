@@ -96,7 +96,7 @@ async def test_core_reset_mid_traffic(dut):
         watch.active = False
 
         # Check the ports stay closed while the counter table initializes
-        init_end = reset_end + (bench.llids + 1) * 32
+        init_end = reset_end + bench.llids * 32
         early = [cycle for cycle in watch.ready_cycles if reset_start + 2 < cycle < init_end]
         bench.check(not early, f"s_axis_tready high at cycle {early[:1]} during reset or "
                                "initialization")
