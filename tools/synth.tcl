@@ -57,8 +57,10 @@ foreach macro {fakeram7_256x32 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_12
 }
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs {*}$macro_libs
 
-# Read the design with the macros as black boxes
+# Read the design with the macros as black boxes, and keep every module as a
+# group of cells so that the area can be told by instance
 read_slang -top $top -D GEP_MACROS=1 -D SYNTHESIS=1 {*}$params $sources
+set_keep_hierarchy -all -across
 link_design $top
 read_sdc $sdc
 
@@ -83,6 +85,28 @@ foreach cell [get_cells *] {
 }
 set register_count [llength [all_registers -cells]]
 
+# Sum the areas under every instance
+set tree [dict create]
+foreach cell [get_cells *] {
+  set path [split [get_full_name $cell] /]
+  set macro [get_property $cell is_macro]
+  set area [get_property $cell area]
+  for {set level 1} {$level < [llength $path]} {incr level} {
+    set inst [join [lrange $path 0 [expr {$level - 1}]] /]
+    if {![dict exists $tree $inst]} {
+      dict set tree $inst {0.0 0 0.0}
+    }
+    lassign [dict get $tree $inst] inst_cells inst_macros inst_macro_area
+    if {$macro} {
+      incr inst_macros
+      set inst_macro_area [expr {$inst_macro_area + $area}]
+    } else {
+      set inst_cells [expr {$inst_cells + $area}]
+    }
+    dict set tree $inst [list $inst_cells $inst_macros $inst_macro_area]
+  }
+}
+
 # Keep the readable reports beside the summary
 puts "\[synth\] writing reports"
 report_results > $outdir/results.txt
@@ -92,6 +116,15 @@ report_checks -path_count 1000 -format end > $outdir/endpoints.txt
 report_cell_usage > $outdir/cells.txt
 report_memories > $outdir/memories.txt
 write_verilog $outdir/$top.v
+
+set handle [open $outdir/hierarchy.txt w]
+puts $handle [format "%-60s %12s %6s %12s" instance cell_um2 macros macro_um2]
+puts $handle [format "%-60s %12.2f %6d %12.2f" $top $cell_area $macro_count $macro_area]
+foreach inst [lsort [dict keys $tree]] {
+  lassign [dict get $tree $inst] inst_cells inst_macros inst_macro_area
+  puts $handle [format "%-60s %12.2f %6d %12.2f" $inst $inst_cells $inst_macros $inst_macro_area]
+}
+close $handle
 
 # Time the paths between registers and macros apart from the port budgets
 set starts [concat [all_registers -clock_pins] $macro_pins]
