@@ -1,9 +1,10 @@
 // Dual-port RAM wrapper, one read and one write port
 
 module gep_ram_1r1w #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 32,
-    parameter bit          MACRO = 1'b1
+    parameter int unsigned DEPTH   = 256,
+    parameter int unsigned WIDTH   = 32,
+    parameter bit          MACRO   = 1'b1,
+    parameter int unsigned LATENCY = 1
 ) (
     input  logic                     clk,
     input  logic                     re,
@@ -23,79 +24,209 @@ module gep_ram_1r1w #(
   localparam bit UseMacro = 1'b0;
 `endif
 
-  if (UseMacro) begin : g_macro
-    localparam int unsigned TILE_D = (DEPTH >= 128) ? 128 : 64;
-    localparam int unsigned TILE_W = 64;
-    localparam int unsigned TILE_AW = $clog2(TILE_D);
-    localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
-    localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
-    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  // Register files of the kit
+  localparam int unsigned KINDS = 3;
 
-    logic [       ROWS-1:0][COLS*TILE_W-1:0] tile_rdata;
-    logic [COLS*TILE_W-1:0]                  wdata_wide;
-    logic [      ROW_W-1:0]                  row_q;
+  // Cost a tiling by the floorplan footprint of each macro with the 6 um
+  // placement halo of the layout, in units of 0.01 um^2, because the halo and
+  // not the Liberty area is what a small macro costs. Each row beyond the
+  // first adds a 2:1 multiplexer (about 0.2 um^2) to every data bit.
+  localparam int unsigned HALO = 600;
+  localparam int unsigned MUX_COST = 20;
 
-    assign wdata_wide = {{(COLS * TILE_W - WIDTH) {1'b0}}, wdata};
+  function automatic int unsigned kit_depth(int unsigned kind);
+    case (kind)
+      0: return 128;
+      1: return 64;
+      default: return 32;
+    endcase
+  endfunction
 
-    for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic rsel;
-      logic wsel;
+  function automatic int unsigned kit_width(int unsigned kind);
+    case (kind)
+      0, 1: return 64;
+      default: return 46;
+    endcase
+  endfunction
 
-      if (ROWS > 1) begin : g_sel
-        assign rsel = (raddr[AW-1:TILE_AW] == row[AW-TILE_AW-1:0]);
-        assign wsel = (waddr[AW-1:TILE_AW] == row[AW-TILE_AW-1:0]);
-      end else begin : g_one
-        assign rsel = 1'b1;
-        assign wsel = 1'b1;
+  // Footprint from the LEF size in 10 nm units
+  function automatic int unsigned kit_footprint(int unsigned kind);
+    int unsigned size_x;
+    int unsigned size_y;
+    case (kind)
+      0: begin
+        size_x = 836;
+        size_y = 3360;
       end
+      1: begin
+        size_x = 836;
+        size_y = 2800;
+      end
+      default: begin
+        size_x = 608;
+        size_y = 1680;
+      end
+    endcase
+    return (size_x + 2 * HALO) * (size_y + 2 * HALO) / 100;
+  endfunction
 
-      for (genvar col = 0; col < COLS; col++) begin : g_col
-        if (TILE_D == 128) begin : g_128
-          fakeregfile_128x64 u_ram (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (re && rsel),
-              .raddr_in (TILE_AW'(raddr)),
-              .rdata_out(tile_rdata[row][col*TILE_W+:TILE_W]),
-              .wen_in   (we && wsel),
-              .waddr_in (TILE_AW'(waddr)),
-              .wdata_in (wdata_wide[col*TILE_W+:TILE_W]),
-              .wmask_in ({TILE_W{1'b1}})
-          );
-        end else begin : g_64
-          fakeregfile_64x64 u_ram (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (re && rsel),
-              .raddr_in (TILE_AW'(raddr)),
-              .rdata_out(tile_rdata[row][col*TILE_W+:TILE_W]),
-              .wen_in   (we && wsel),
-              .waddr_in (TILE_AW'(waddr)),
-              .wdata_in (wdata_wide[col*TILE_W+:TILE_W]),
-              .wmask_in ({TILE_W{1'b1}})
-          );
+  // Full rows of one macro and a last row of another for the rest
+  function automatic bit tiling_valid(int unsigned full_kind, int unsigned last_kind);
+    int unsigned rest = DEPTH % kit_depth(full_kind);
+    if (rest == 0 || DEPTH < kit_depth(full_kind)) return full_kind == last_kind;
+    return kit_depth(last_kind) >= rest;
+  endfunction
+
+  function automatic int unsigned tiling_cost(int unsigned full_kind, int unsigned last_kind);
+    int unsigned full_rows = DEPTH / kit_depth(full_kind);
+    int unsigned rows = (DEPTH + kit_depth(full_kind) - 1) / kit_depth(full_kind);
+    int unsigned full_cols = (WIDTH + kit_width(full_kind) - 1) / kit_width(full_kind);
+    int unsigned last_cols = (WIDTH + kit_width(last_kind) - 1) / kit_width(last_kind);
+    int unsigned cost;
+    cost = full_rows * full_cols * kit_footprint(full_kind) + (rows - 1) * WIDTH * MUX_COST;
+    if (rows > full_rows) cost += last_cols * kit_footprint(last_kind);
+    return cost;
+  endfunction
+
+  // Cheapest tiling, as full kind times KINDS plus last kind
+  function automatic int unsigned pick_tiling();
+    int unsigned best_cost = '1;
+    int unsigned best = 0;
+    for (int unsigned full_kind = 0; full_kind < KINDS; full_kind++) begin
+      for (int unsigned last_kind = 0; last_kind < KINDS; last_kind++) begin
+        if (tiling_valid(
+                full_kind, last_kind
+            ) && tiling_cost(
+                full_kind, last_kind
+            ) < best_cost) begin
+          best_cost = tiling_cost(full_kind, last_kind);
+          best = full_kind * KINDS + last_kind;
         end
       end
     end
+    return best;
+  endfunction
 
-    // Remember the row read for the output mux
+  logic [WIDTH-1:0] read_word;
+
+  if (UseMacro) begin : g_macro
+    localparam int unsigned TILING = pick_tiling();
+    localparam int unsigned FULL_KIND = TILING / KINDS;
+    localparam int unsigned LAST_KIND = TILING % KINDS;
+    localparam int unsigned TILE_D = kit_depth(FULL_KIND);
+    localparam int unsigned TILE_AW = $clog2(TILE_D);
+    localparam int unsigned FULL_ROWS = DEPTH / TILE_D;
+    localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [2**ROW_W-1:0][WIDTH-1:0] row_rdata;
+    logic [   ROW_W-1:0]            row_q;
+
+    for (genvar row = 0; row < 2 ** ROW_W; row++) begin : g_row
+      if (row < ROWS) begin : g_tiles
+        localparam int unsigned KIND = (row < FULL_ROWS) ? FULL_KIND : LAST_KIND;
+        localparam int unsigned KIND_W = kit_width(KIND);
+        localparam int unsigned KIND_AW = $clog2(kit_depth(KIND));
+        localparam int unsigned COLS = (WIDTH + KIND_W - 1) / KIND_W;
+        localparam int unsigned LOW_W = (AW < TILE_AW) ? ((AW < KIND_AW) ? AW : KIND_AW) :
+            ((TILE_AW < KIND_AW) ? TILE_AW : KIND_AW);
+
+        logic                   read_sel;
+        logic                   write_sel;
+        logic [    KIND_AW-1:0] tile_raddr;
+        logic [    KIND_AW-1:0] tile_waddr;
+        logic [COLS*KIND_W-1:0] tile_wdata;
+        logic [COLS*KIND_W-1:0] tile_rdata;
+
+        if (ROWS > 1) begin : g_sel
+          assign read_sel  = (raddr[AW-1:TILE_AW] == ROW_W'(row));
+          assign write_sel = (waddr[AW-1:TILE_AW] == ROW_W'(row));
+        end else begin : g_one
+          assign read_sel  = 1'b1;
+          assign write_sel = 1'b1;
+        end
+
+        assign tile_raddr     = KIND_AW'(raddr[LOW_W-1:0]);
+        assign tile_waddr     = KIND_AW'(waddr[LOW_W-1:0]);
+        assign tile_wdata     = (COLS * KIND_W)'(wdata);
+        assign row_rdata[row] = WIDTH'(tile_rdata);
+
+        if (COLS * KIND_W > WIDTH) begin : g_pad
+          logic unused_pad;
+          assign unused_pad = ^tile_rdata[COLS*KIND_W-1:WIDTH];
+        end
+
+        for (genvar col = 0; col < COLS; col++) begin : g_col
+          if (KIND == 0) begin : g_128x64
+            fakeregfile_128x64 u_ram (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (re && read_sel),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata[col*KIND_W+:KIND_W]),
+                .wen_in   (we && write_sel),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata[col*KIND_W+:KIND_W]),
+                .wmask_in ({KIND_W{1'b1}})
+            );
+          end else if (KIND == 1) begin : g_64x64
+            fakeregfile_64x64 u_ram (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (re && read_sel),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata[col*KIND_W+:KIND_W]),
+                .wen_in   (we && write_sel),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata[col*KIND_W+:KIND_W]),
+                .wmask_in ({KIND_W{1'b1}})
+            );
+          end else begin : g_32x46
+            fakeregfile_32x46 u_ram (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (re && read_sel),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata[col*KIND_W+:KIND_W]),
+                .wen_in   (we && write_sel),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata[col*KIND_W+:KIND_W]),
+                .wmask_in ({KIND_W{1'b1}})
+            );
+          end
+        end
+      end else begin : g_empty
+        assign row_rdata[row] = '0;
+      end
+    end
+
+    // Remember the row read for the output multiplexer
     if (ROWS > 1) begin : g_row_q
       always_ff @(posedge clk) begin
-        if (re) row_q <= ROW_W'(raddr >> TILE_AW);
+        if (re) row_q <= raddr[AW-1:TILE_AW];
       end
     end else begin : g_row_zero
       assign row_q = '0;
     end
 
-    assign rdata = WIDTH'(tile_rdata[row_q]);
+    assign read_word = row_rdata[row_q];
   end else begin : g_behavioral
     logic [WIDTH-1:0] mem[DEPTH];
 
     // Read returns the old word when both ports meet on one address
     always_ff @(posedge clk) begin
-      if (re) rdata <= mem[raddr];
+      if (re) read_word <= mem[raddr];
       if (we) mem[waddr] <= wdata;
     end
+  end
+
+  // Register the read data once more where the user asks for two cycles
+  if (LATENCY > 1) begin : g_output_reg
+    always_ff @(posedge clk) begin
+      rdata <= read_word;
+    end
+  end else begin : g_output_wire
+    assign rdata = read_word;
   end
 
 endmodule
