@@ -52,8 +52,8 @@ foreach group {AO INVBUF OA SEQ SIMPLE} {
   lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
 }
 set macro_libs {}
-foreach macro {fakeram7_256x32 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64} {
-  lappend macro_libs $lib_dir/$macro.lib
+foreach path [lsort [glob rtl/macros/*.sv]] {
+  lappend macro_libs $lib_dir/[file rootname [file tail $path]].lib
 }
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs {*}$macro_libs
 

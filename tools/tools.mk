@@ -2,8 +2,7 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 ASAP7     := $(FLOW_HOME)/platforms/asap7
-MACRO_MODELS := $(addprefix --ours rtl/macros/,fakeram7_256x32.sv fakeram7_2048x39.sv \
-                  fakeregfile_64x64.sv fakeregfile_128x64.sv)
+MACRO_MODELS := $(addprefix --ours ,$(sort $(wildcard rtl/macros/*.sv)))
 
 .PHONY: elab synth pnr
 
