@@ -5,8 +5,8 @@ export DESIGN_NAME ?= gep_onu
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE    = $(GEP_ROOT)/syn/constraints.sdc
 
-# Macros of the RAM wrappers
-GEP_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
+# Macros of the RAM wrappers, one for each model
+GEP_MACROS = $(basename $(notdir $(wildcard $(GEP_ROOT)/rtl/macros/*.sv)))
 export ADDITIONAL_LEFS = $(foreach m,$(GEP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(GEP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
