@@ -6,8 +6,18 @@ set apb_period 10000
 create_clock -name clk -period $core_period [get_ports clk]
 create_clock -name pclk -period $apb_period [get_ports pclk]
 
-# The register bridge is the only crossing and it uses a synchronizer wrapper
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+# Bound the register bridge crossing, the only one, to one core period. Each
+# side holds its request or response stable while the level that announces it
+# passes a two-flop synchronizer, so the far side captures the data no sooner
+# than two of its own clock cycles after that level arrives, and one core
+# period leaves at least one of those cycles against skew. Clock latency and
+# hold mean nothing between these unrelated clocks. OpenSTA spells
+# -datapath_only as -ignore_clock_latency.
+set crossing_delay $core_period
+set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] $crossing_delay
+set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] $crossing_delay
+set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
 
 set core_inputs [get_ports -quiet {xgmii_rx* s_axis_tdata s_axis_tkeep s_axis_tlast s_axis_tuser s_axis_tvalid m_axis_tready mdio_i}]
 set core_outputs [get_ports -quiet {xgmii_tx* s_axis_tready m_axis_tdata m_axis_tkeep m_axis_tlast m_axis_tuser m_axis_tvalid xoff_* burst_start laser_en mdc mdio_o mdio_oe irq}]
