@@ -159,6 +159,44 @@ proc worst_path {files internal} {
   }
   return $worst
 }
+# Find the worst ideal-clock endpoint under every instance of the top
+set unit_worst [dict create]
+foreach pin [concat [all_registers -data_pins] $macro_pins] {
+  if {[get_property $pin direction] ne "input"} continue
+  set path [split [get_full_name $pin] /]
+  set inst [expr {[llength $path] > 2 ? [lindex $path 0] : $top}]
+  set slack [get_property $pin slack_max]
+  if {![dict exists $unit_worst $inst] || $slack < [lindex [dict get $unit_worst $inst] 0]} {
+    dict set unit_worst $inst [list $slack $pin]
+  }
+}
+set handle [open $outdir/units.txt w]
+puts $handle [format "%-24s %10s  %s" instance slack_ps path]
+foreach inst [lsort [dict keys $unit_worst]] {
+  lassign [dict get $unit_worst $inst] slack pin
+  if {$slack > 1e29} {
+    puts $handle [format "%-24s %10s  %s" $inst untimed [get_full_name $pin]]
+    continue
+  }
+  report_checks -to $pin -path_count 1 -format end > $outdir/units.tmp
+  set text_handle [open $outdir/units.tmp]
+  set text [read $text_handle]
+  close $text_handle
+  file delete $outdir/units.tmp
+  if {[regexp {Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $text - to - from]} {
+    puts $handle [format "%-24s %10.1f  %s -> %s" $inst $slack $from $to]
+  } else {
+    puts $handle [format "%-24s %10.1f  %s" $inst $slack [get_full_name $pin]]
+  }
+}
+close $handle
+
+# Time the clock crossings of a build against their maximum delay
+if {$build} {
+  report_checks -from [get_clocks pclk] -to [get_clocks clk] -path_count 1 > $outdir/crossing.txt
+  report_checks -from [get_clocks clk] -to [get_clocks pclk] -path_count 1 >> $outdir/crossing.txt
+}
+
 lassign [worst_path [list $outdir/estimate.txt $outdir/endpoints.txt] 0] setup path_from path_to
 lassign [worst_path [list $outdir/estimate.txt $outdir/internal.txt] 1] internal internal_from internal_to
 
