@@ -29,8 +29,8 @@ module gep_ram_1r1w #(
 
   // Cost a tiling by the floorplan footprint of each macro with the 6 um
   // placement halo of the layout, in units of 0.01 um^2, because the halo and
-  // not the Liberty area is what a small macro costs. Each row beyond the
-  // first adds a 2:1 multiplexer (about 0.2 um^2) to every data bit.
+  // not the Liberty area is what a small macro costs. Each row or folded entry
+  // beyond the first adds a 2:1 multiplexer (about 0.2 um^2) to every data bit.
   localparam int unsigned HALO = 600;
   localparam int unsigned MUX_COST = 20;
 
