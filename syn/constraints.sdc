@@ -19,11 +19,11 @@ set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk]
 set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
 set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
 
-# Hold every net to the cells' own 320 ps slew limit and to 24 loads. The
+# Hold every net to the cells' own 320 ps slew limit and to 32 loads. The
 # fan-out limit is what makes synthesis buffer a wide net such as the write
 # mask of a folded RAM word, which it otherwise left driving 38 macro pins.
 set_max_transition 320 [current_design]
-set_max_fanout 24 [current_design]
+set_max_fanout 32 [current_design]
 
 set core_inputs [get_ports -quiet {xgmii_rx* s_axis_tdata s_axis_tkeep s_axis_tlast s_axis_tuser s_axis_tvalid m_axis_tready mdio_i}]
 set core_outputs [get_ports -quiet {xgmii_tx* s_axis_tready m_axis_tdata m_axis_tkeep m_axis_tlast m_axis_tuser m_axis_tvalid xoff_* burst_start laser_en mdc mdio_o mdio_oe irq}]

@@ -4,11 +4,11 @@ set core_period 3200
 
 create_clock -name clk -period $core_period [get_ports clk]
 
-# Hold every net to the cells' own 320 ps slew limit and to 24 loads. The
+# Hold every net to the cells' own 320 ps slew limit and to 32 loads. The
 # fan-out limit is what makes synthesis buffer a wide net such as the write
 # mask of a folded RAM word, which it otherwise left driving 38 macro pins.
 set_max_transition 320 [current_design]
-set_max_fanout 24 [current_design]
+set_max_fanout 32 [current_design]
 
 set unit_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
 set unit_outputs [all_outputs]
