@@ -159,6 +159,19 @@ proc worst_path {files internal} {
   }
   return $worst
 }
+# Time the paths asked for in PATHS, pairs of start cells and an end pin
+if {[info exists ::env(PATHS)]} {
+  set handle [open $outdir/paths.txt w]
+  close $handle
+  foreach {from_cells to_pin} $::env(PATHS) {
+    set starts [get_cells -quiet $from_cells]
+    set handle [open $outdir/paths.txt a]
+    puts $handle "From $from_cells ([llength $starts] cells) to $to_pin"
+    close $handle
+    report_checks -from $starts -to [get_pins $to_pin] -path_count 1 -format end >> $outdir/paths.txt
+  }
+}
+
 # Find the worst ideal-clock endpoint under every instance of the top
 set unit_worst [dict create]
 foreach pin [concat [all_registers -data_pins] $macro_pins] {
