@@ -34,6 +34,7 @@ module gep_ram_1r1w #(
   localparam int unsigned HALO = 600;
   localparam int unsigned MUX_COST = 20;
 
+  // Look up the shape of a kit macro
   function automatic int unsigned kit_depth(int unsigned kind);
     case (kind)
       0: return 128;
@@ -49,7 +50,7 @@ module gep_ram_1r1w #(
     endcase
   endfunction
 
-  // Footprint from the LEF size in 10 nm units
+  // Take the footprint from the LEF size in 10 nm units
   function automatic int unsigned kit_footprint(int unsigned kind);
     int unsigned size_x;
     int unsigned size_y;
@@ -70,8 +71,8 @@ module gep_ram_1r1w #(
     return (size_x + 2 * HALO) * (size_y + 2 * HALO) / 100;
   endfunction
 
-  // Full rows of one macro, each word holding FOLD entries side by side, and
-  // a last row of another macro for the rest
+  // Allow full rows of one macro, each word holding FOLD entries side by side,
+  // and a last row of another macro for the rest
   localparam int unsigned FOLDS = 7;
 
   function automatic bit tiling_valid(int unsigned full_kind, int unsigned last_kind,
@@ -83,6 +84,7 @@ module gep_ram_1r1w #(
     return kit_depth(last_kind) >= rest;
   endfunction
 
+  // Cost the macros and the read multiplexer
   function automatic int unsigned tiling_cost(int unsigned full_kind, int unsigned last_kind,
                                               int unsigned fold);
     int unsigned span = kit_depth(full_kind) * fold;
@@ -96,7 +98,8 @@ module gep_ram_1r1w #(
     return cost;
   endfunction
 
-  // Cheapest tiling, coded as (full kind * KINDS + last kind) * FOLDS + log2 of the fold
+  // Find the cheapest tiling, coded as (full kind * KINDS + last kind) * FOLDS
+  // plus log2 of the fold
   function automatic int unsigned pick_tiling();
     int unsigned best_cost = '1;
     int unsigned best = 0;

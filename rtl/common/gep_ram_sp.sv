@@ -33,6 +33,7 @@ module gep_ram_sp #(
   localparam int unsigned HALO = 600;
   localparam int unsigned MUX_COST = 20;
 
+  // Look up the shape of a kit macro
   function automatic int unsigned kit_depth(int unsigned kind);
     case (kind)
       0: return 2048;
@@ -57,7 +58,7 @@ module gep_ram_sp #(
     endcase
   endfunction
 
-  // Footprint from the LEF size in 10 nm units
+  // Take the footprint from the LEF size in 10 nm units
   function automatic int unsigned kit_footprint(int unsigned kind);
     int unsigned size_x;
     int unsigned size_y;
@@ -114,13 +115,14 @@ module gep_ram_sp #(
     return (size_x + 2 * HALO) * (size_y + 2 * HALO) / 100;
   endfunction
 
-  // Full rows of one macro and a last row of another for the rest
+  // Allow full rows of one macro and a last row of another for the rest
   function automatic bit tiling_valid(int unsigned full_kind, int unsigned last_kind);
     int unsigned rest = DEPTH % kit_depth(full_kind);
     if (rest == 0 || DEPTH < kit_depth(full_kind)) return full_kind == last_kind;
     return kit_depth(last_kind) >= rest;
   endfunction
 
+  // Cost the macros and the read multiplexer
   function automatic int unsigned tiling_cost(int unsigned full_kind, int unsigned last_kind);
     int unsigned full_rows = DEPTH / kit_depth(full_kind);
     int unsigned rows = (DEPTH + kit_depth(full_kind) - 1) / kit_depth(full_kind);
@@ -132,7 +134,7 @@ module gep_ram_sp #(
     return cost;
   endfunction
 
-  // Cheapest tiling, as full kind times KINDS plus last kind
+  // Find the cheapest tiling, coded as full kind times KINDS plus last kind
   function automatic int unsigned pick_tiling();
     int unsigned best_cost = '1;
     int unsigned best = 0;
