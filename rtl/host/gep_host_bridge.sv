@@ -76,7 +76,6 @@ module gep_host_bridge
       .q    (req_sync)
   );
 
-  assign busy       = (state != BR_IDLE);
   assign host_write = access_write;
   assign host_index = access_index;
   assign host_wdata = access_wdata;
@@ -86,9 +85,12 @@ module gep_host_bridge
   assign unit_write = access_write;
   assign unit_wdata = access_wdata;
 
+  // Keep busy in a flop, because it crosses to pclk and a decode of the
+  // state could glitch through the idle code between two other states
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state        <= BR_ARM;
+      busy         <= 1'b1;
       arm_count    <= '0;
       done         <= 1'b0;
       rsp_rdata    <= '0;
@@ -117,6 +119,7 @@ module gep_host_bridge
               state     <= BR_DONE;
             end else begin
               state <= BR_IDLE;
+              busy  <= 1'b0;
             end
           end
         end
@@ -130,6 +133,7 @@ module gep_host_bridge
             access_wdata <= req_wdata;
             access_strb  <= req_strb;
             state        <= BR_DISPATCH;
+            busy         <= 1'b1;
           end
         end
 
@@ -174,15 +178,21 @@ module gep_host_bridge
           if (!req_sync) begin
             done  <= 1'b0;
             state <= BR_IDLE;
+            busy  <= 1'b0;
           end
         end
 
-        default: state <= BR_ARM;
+        default: begin
+          state <= BR_ARM;
+          busy  <= 1'b1;
+        end
       endcase
     end
   end
 
 `ifndef SYNTHESIS
+  a_busy_follows_state :
+  assert property (@(posedge clk) disable iff (!rst_n) busy == (state != BR_IDLE));
   a_done_only_when_done :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> state == BR_DONE);
   a_host_ack_expected :
