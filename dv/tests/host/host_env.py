@@ -73,8 +73,9 @@ class ApbError(Exception):
 class CfgResponder:
     """Register and table model of the units on the configuration bus."""
 
-    def __init__(self, dut, present, delay=(1, 2)):
+    def __init__(self, dut, present, delay=(1, 2), idle_wait=False):
         self.dut = dut
+        self.idle_wait = idle_wait
         self.present = present
         self.delay = delay
         self.regs = {}
@@ -93,6 +94,9 @@ class CfgResponder:
     async def run(self):
         dut = self.dut
         while True:
+            # Sleep through idle stretches instead of sampling every cycle
+            if self.idle_wait and str(dut.cfg_valid.value) != "1":
+                await RisingEdge(dut.cfg_valid)
             await RisingEdge(dut.clk)
             await ReadOnly()
             valid = int(dut.cfg_valid.value)
@@ -145,7 +149,7 @@ class CfgResponder:
 
 
 class HostEnv:
-    def __init__(self, dut, cycles=400000, pclk_ns=PCLK_NS):
+    def __init__(self, dut, cycles=400000, pclk_ns=PCLK_NS, cfg_idle_wait=False):
         self.dut = dut
         self.pclk_ns = pclk_ns
         random.seed(seed())
@@ -178,7 +182,7 @@ class HostEnv:
         dut.pprot.value = 0
         self.apb = ApbHost(ApbBus.from_entity(dut), dut.pclk, timeout_max=100000)
         self.apb.log.setLevel(logging.WARNING)
-        self.cfg = CfgResponder(dut, self.present)
+        self.cfg = CfgResponder(dut, self.present, idle_wait=cfg_idle_wait)
 
     async def start_clocks(self):
         # Give both resets a falling edge before the first clock edge, so that
@@ -287,3 +291,18 @@ class HostEnv:
         word = (events & ((1 << EVENTS_W) - 1)) | ((nbytes & ((1 << BYTES_W) - 1)) << EVENTS_W)
         err = await self.table_write(0, 0, row * 32 + cnt_id, [word & 0xFFFFFFFF, word >> 32, 0, 0])
         assert err == 0, "counter write failed"
+
+    async def counter_word(self, index):
+        """One counter table word through TBL_DATA0 and TBL_DATA1, as (error, word)."""
+        await self.write(TBL_INDEX, index)
+        await self.write(TBL_CTRL, 1 << 31)
+        err = await self.table_wait()
+        if err:
+            return err, None
+        low = await self.read(TBL_DATA[0])
+        high = await self.read(TBL_DATA[1])
+        return 0, low | high << 32
+
+    async def counter_load(self, index, word):
+        """Write one counter table word, as error."""
+        return await self.table_write(0, 0, index, [word & 0xFFFFFFFF, word >> 32, 0, 0])
