@@ -2,6 +2,7 @@
 
 from collections import deque
 from dataclasses import dataclass
+from itertools import product
 
 EVENTS_BITS = 24
 BYTES_BITS = 40
@@ -11,6 +12,8 @@ COUNTER_IDS = 32
 GLOBAL_LLID = 0x7FFF
 EVENT_FIFO_DEPTH = 4
 OVERFLOW_DEPTH = 16
+SLOT_CYCLES = 2
+LOST_MAX = 0xFFFF
 
 
 @dataclass(frozen=True)
@@ -39,13 +42,16 @@ def unpack(word):
 class CounterTable:
     """Counter words, unit event FIFOs, the round-robin arbiter and the overflow FIFO.
 
-    One call to step() is one pipeline slot. A table access given to step() takes
-    the slot ahead of the waiting events, and otherwise the arbiter serves one event.
+    tick() is called once per clk cycle with its number, before the events
+    presented in that cycle are posted. Every cycle whose number modulo
+    SLOT_CYCLES equals phase is an issue slot, in which a table access given to
+    tick() wins over the waiting events.
     """
 
-    def __init__(self, llids, units):
+    def __init__(self, llids, units, phase=0):
         self.llids = llids
         self.units = sorted(units)
+        self.phase = phase
         self.words = {}
         self.fifos = {unit: deque() for unit in self.units}
         self.last_unit = None
@@ -53,8 +59,8 @@ class CounterTable:
         self.wrap_flag = False
         self.lost_flag = False
         self.lost_wraps = 0
-        self.fifo_overruns = 0
-        self.served = []
+        self.lost_events = 0
+        self.lost_units = set()
 
     # Addressing
     def row(self, llid):
@@ -76,8 +82,11 @@ class CounterTable:
     def post(self, unit, llid, cnt_id, amount):
         fifo = self.fifos[unit]
         if len(fifo) >= EVENT_FIFO_DEPTH:
-            self.fifo_overruns += 1
+            self.lost_events += 1
+            self.lost_units.add(unit)
+            return False
         fifo.append((unit, llid, cnt_id, amount))
+        return True
 
     def pending(self):
         return sum(len(fifo) for fifo in self.fifos.values())
@@ -93,7 +102,9 @@ class CounterTable:
         self.last_unit = waiting[0]
         return self.fifos[waiting[0]].popleft()
 
-    def step(self, access=None):
+    def tick(self, cycle, access=None):
+        if cycle % SLOT_CYCLES != self.phase:
+            return None
         if access is not None:
             return access()
         event = self.arbitrate()
@@ -103,7 +114,7 @@ class CounterTable:
 
     def drain(self):
         while self.pending():
-            self.step()
+            self.tick(self.phase)
 
     def count(self, unit, llid, cnt_id, amount):
         row = self.row(llid)
@@ -111,7 +122,6 @@ class CounterTable:
         events_wrap = events + 1 >= EVENTS_MOD
         bytes_wrap = nbytes + amount >= BYTES_MOD
         self.words[(row, cnt_id)] = ((events + 1) % EVENTS_MOD, (nbytes + amount) % BYTES_MOD)
-        self.served.append((unit, row, cnt_id, amount))
         if events_wrap or bytes_wrap:
             self.post_wrap(Wrap(self.report_llid(row), cnt_id, events_wrap, bytes_wrap))
 
@@ -137,6 +147,14 @@ class CounterTable:
         row, cnt_id = divmod(index, COUNTER_IDS)
         return pack(*self.get(row, cnt_id))
 
+    def read_lost(self):
+        word = min(self.lost_events, LOST_MAX)
+        for unit in self.lost_units:
+            word |= 1 << (16 + unit)
+        self.lost_events = 0
+        self.lost_units = set()
+        return word
+
     def pop_overflow(self):
         if not self.overflow:
             return 0
@@ -146,21 +164,24 @@ class CounterTable:
         return len(self.overflow)
 
 
-def cut_candidates(start, amounts, write=None):
+def access_outcomes(start, streams, write=None):
     """Words a counter can hold around one table access among its own events.
 
-    amounts are the counter's events in service order and start its word before
-    them. For a read, entry k is the word seen with the first k events counted.
-    For a write, entry k is the final word with the first k events before the write.
+    streams holds one list of amounts per unit, in that unit's order, so any
+    prefix of each list can have entered ahead of the access. start is the word
+    before the first of them. A read returns start plus the prefixes, and a
+    write leaves the written word plus everything after the prefixes. The
+    result maps each word to the prefix lengths that give it.
     """
-    events, nbytes = start
-    candidates = []
-    if write is None:
-        for k in range(len(amounts) + 1):
-            candidates.append(pack(events + k, nbytes + sum(amounts[:k])))
-    else:
-        write_events, write_bytes = write
-        for k in range(len(amounts) + 1):
-            rest = amounts[k:]
-            candidates.append(pack(write_events + len(rest), write_bytes + sum(rest)))
-    return candidates
+    outcomes = {}
+    for cuts in product(*(range(len(amounts) + 1) for amounts in streams)):
+        if write is None:
+            events, nbytes = start
+            taken = [amounts[:cut] for amounts, cut in zip(streams, cuts)]
+        else:
+            events, nbytes = write
+            taken = [amounts[cut:] for amounts, cut in zip(streams, cuts)]
+        count = sum(len(part) for part in taken)
+        total = sum(sum(part) for part in taken)
+        outcomes.setdefault(pack(events + count, nbytes + total), []).append(cuts)
+    return outcomes

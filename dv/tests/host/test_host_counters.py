@@ -3,50 +3,78 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 
-from host_env import (CNT_OVF, CNT_OVF_LEVEL, HOST_BUILD, IRQ_CNT_OVF_LOST, IRQ_CNT_WRAP,
+from host_env import (CLK_NS, CNT_OVF, CNT_OVF_LEVEL, HOST_BUILD, IRQ_CNT_OVF_LOST, IRQ_CNT_WRAP,
                       IRQ_STATUS, TBL_CTRL, TBL_DATA, TBL_INDEX, HostEnv)
-from model.counters import (BYTES_MOD, COUNTER_IDS, EVENTS_MOD, GLOBAL_LLID, OVERFLOW_DEPTH,
-                            CounterTable, Wrap, cut_candidates, pack, unpack)
+from model.counters import (COUNTER_IDS, EVENTS_MOD, BYTES_MOD, GLOBAL_LLID, LOST_MAX,
+                            OVERFLOW_DEPTH, SLOT_CYCLES, CounterTable, Wrap, access_outcomes, pack,
+                            unpack)
 
-SAFE_GAP = 12
-SETTLE = 64
+CNT_LOST = 0x04C
+IRQ_CNT_EVT_LOST = 15
+IRQ_ALL = 0xFFFF
+SETTLE = 128
 GO = 1 << 31
 WRITE = 1 << 16
 
-# Events posted this many cycles before a table access starts are counted before it
-ACCESS_MARGIN = 24
+# Events presented this many cycles before a table access starts have entered
+# ahead of it, which holds while a stream keeps each FIFO to two events
+ACCESS_MARGIN = 12
+
+# Line-rate events of each unit as (events, period in clk), from the event rate table
+LINE_RATE = {1: (1, 21), 2: (2, 21), 3: (1, 20), 4: (1, 21), 5: (2, 21), 6: (0, 21),
+             7: (0, 21), 8: (1, 21), 9: (2, 21), 10: (2, 21), 11: (1, 15)}
+
+# Events per clk that the specification gives for line-rate traffic of a whole build
+BUILD_RATE = {0: 0.38, 1: 0.35}
+
+# Longest wait of an event for its issue slot with every FIFO full, per build
+ENTRY_WORST = {0: 99, 1: 70}
+
+
+def clk_cycle():
+    """Number of the clk cycle in progress, counted from the first rising edge."""
+    return int((get_sim_time("ps") - 2000) // round(CLK_NS * 1000))
 
 
 class EventDriver:
-    """Drives the unit event ports cycle by cycle and mirrors every event into the model."""
+    """Drives the unit event ports cycle by cycle and mirrors every event into the models.
 
-    def __init__(self, env, model):
+    One model runs for each phase of the issue slots, because the specification
+    does not tie the phase to anything seen at the ports.
+    """
+
+    def __init__(self, env, models):
         self.env = env
         self.dut = env.dut
-        self.model = model
+        self.models = models
         self.units = [unit for unit in sorted(env.present) if unit != 0]
-        self.cycle = 0
         self.sent = 0
         self.log = []
 
-    async def run(self, schedule):
+    @property
+    def model(self):
+        return self.models[0]
+
+    async def run(self, schedule, allow_loss=False):
         dut = self.dut
         for posts in schedule:
             await RisingEdge(dut.clk)
-            self.cycle += 1
-            self.model.step()
-            self.drive(posts)
+            cycle = clk_cycle()
+            for model in self.models:
+                model.tick(cycle)
+            self.drive(posts, cycle)
         await RisingEdge(dut.clk)
-        self.cycle += 1
         dut.evt_valid.value = 0
-        self.model.drain()
-        assert self.model.fifo_overruns == 0, "stimulus broke the event rate rule"
+        for model in self.models:
+            model.drain()
+            if not allow_loss:
+                assert model.lost_events == 0, "stimulus overruns a unit FIFO in the model"
         await ClockCycles(dut.clk, SETTLE)
-        self.cycle += SETTLE
 
-    def drive(self, posts):
+    def drive(self, posts, cycle):
         valid = ids = llids = amounts = 0
         for unit, llid, cnt_id, amount in posts:
             assert not valid >> unit & 1, "two events from one unit in one cycle"
@@ -55,13 +83,22 @@ class EventDriver:
             llids |= llid << (15 * unit)
             amounts |= amount << (16 * unit)
             if unit != 0:
-                self.model.post(unit, llid, cnt_id, amount)
-                self.log.append((self.cycle, unit, self.model.row(llid), cnt_id, amount))
+                for model in self.models:
+                    model.post(unit, llid, cnt_id, amount)
+                self.log.append((cycle, unit, self.model.row(llid), cnt_id, amount))
                 self.sent += 1
         self.dut.evt_valid.value = valid
         self.dut.evt_id.value = ids
         self.dut.evt_llid.value = llids
         self.dut.evt_amount.value = amounts
+
+    def preload(self, index, word):
+        for model in self.models:
+            model.table_write(index, word)
+
+    def set_word(self, key, value):
+        for model in self.models:
+            model.words[key] = value
 
 
 def random_amount():
@@ -89,7 +126,7 @@ async def compare_words(env, model, keys, what):
         err, word = await env.counter_word(model.index(row, cnt_id))
         expected = pack(*model.get(row, cnt_id))
         assert err == 0, f"row {row} id {cnt_id}: table read failed"
-        assert word == expected, (f"row {row} id {cnt_id}: read {unpack(word)}, "
+        assert word == expected, (f"{what}: row {row} id {cnt_id} reads {unpack(word)}, "
                                   f"model {unpack(expected)}")
 
 
@@ -105,55 +142,88 @@ async def compare_all(env, model):
             mismatches.append((row, cnt_id, err, word and unpack(word), unpack(expected)))
         if index % 2048 == 2047:
             env.log(f"  {index + 1} counters read, {len(mismatches)} mismatches")
-    assert not mismatches, f"{len(mismatches)} mismatches, first (row, id, err, read, model): " \
-        f"{mismatches[:8]}"
+    assert not mismatches, (f"{len(mismatches)} mismatches, first (row, id, error, read, model): "
+                            f"{mismatches[:8]}")
 
 
-async def compare_overflow(env, model, count=None):
-    """Pop count entries (all when None) from CNT_OVF and check them in order."""
+async def compare_overflow(env, driver, count=None):
+    """Pop count entries (all when None) from CNT_OVF and check them in order.
+
+    The models whose order differs are dropped, so the slot phase found here
+    holds for the rest of the test.
+    """
     level = await env.read(CNT_OVF_LEVEL)
-    assert level == model.overflow_level(), f"CNT_OVF_LEVEL {level}, model {model.overflow_level()}"
-    pops = model.overflow_level() if count is None else count
-    for position in range(pops):
-        got = await env.read(CNT_OVF)
-        expected = model.pop_overflow()
-        assert got == expected, (f"CNT_OVF entry {position}: read {Wrap.decode(got)} "
-                                 f"({got:#x}), model {Wrap.decode(expected)} ({expected:#x})")
+    expected_level = driver.model.overflow_level()
+    assert level == expected_level, f"CNT_OVF_LEVEL {level}, model {expected_level}"
+    pops = expected_level if count is None else count
+    seen = [await env.read(CNT_OVF) for _ in range(pops)]
+    matching = []
+    for model in driver.models:
+        expected = [model.pop_overflow() for _ in range(pops)]
+        if expected == seen:
+            matching.append(model)
+    if not matching:
+        env.log("CNT_OVF read: " + ", ".join(str(Wrap.decode(word)) for word in seen))
+        raise AssertionError("CNT_OVF entries differ from the model order at both slot phases")
+    driver.models[:] = matching
     if count is None:
         assert await env.read(CNT_OVF) == 0, "CNT_OVF not zero with the FIFO empty"
         assert await env.read(CNT_OVF_LEVEL) == 0
 
 
-async def preload(env, model, row, cnt_id, events, nbytes):
+async def check_no_loss(env, driver):
+    env.log("no event was dropped")
+    lost = await env.read(CNT_LOST)
+    assert lost == 0, f"CNT_LOST reads {lost:#x}"
+    status = await env.read(IRQ_STATUS)
+    assert not status >> IRQ_CNT_EVT_LOST & 1, "CNT_EVT_LOST set"
+
+
+async def preload(env, driver, row, cnt_id, events, nbytes):
+    index = driver.model.index(row, cnt_id)
     word = pack(events, nbytes)
-    assert await env.counter_load(model.index(row, cnt_id), word) == 0
-    model.table_write(model.index(row, cnt_id), word)
+    assert await env.counter_load(index, word) == 0
+    driver.preload(index, word)
 
 
 async def start(dut, cycles):
     env = HostEnv(dut, cycles=cycles, cfg_idle_wait=True)
     await env.reset()
-    model = CounterTable(env.llids, [unit for unit in env.present if unit != 0])
-    await env.write(IRQ_STATUS, 0x7FFF)
-    return env, model, EventDriver(env, model)
+    units = [unit for unit in env.present if unit != 0]
+    models = [CounterTable(env.llids, units, phase) for phase in range(SLOT_CYCLES)]
+    await env.write(IRQ_STATUS, IRQ_ALL)
+    return env, EventDriver(env, models)
 
 
-def safe_rounds(driver, rounds, pick, jitter=0):
-    """Every unit posts once per round of SAFE_GAP cycles, all units in the same cycle."""
+def rounds(driver, count, pick, jitter=0):
+    """Every unit posts once per round, all in the same cycle, at the pipeline rate."""
+    gap = SLOT_CYCLES * len(driver.units) + 2
     next_post = {unit: 0 for unit in driver.units}
-    for cycle in range(rounds * SAFE_GAP):
+    for cycle in range(count * gap):
         posts = []
         for unit in driver.units:
             if cycle >= next_post[unit]:
                 posts.append((unit, *pick(unit)))
-                next_post[unit] = cycle + SAFE_GAP + random.randint(0, jitter)
+                next_post[unit] = cycle + gap + random.randint(0, jitter)
+        yield posts
+
+
+def line_rate(driver, cycles, pick, keep=1.0):
+    """Every unit at its line-rate figure, each period starting in the same cycle."""
+    for cycle in range(cycles):
+        posts = []
+        for unit in driver.units:
+            events, period = LINE_RATE[unit]
+            if cycle % period < events and random.random() < keep:
+                posts.append((unit, *pick(unit)))
         yield posts
 
 
 @cocotb.test()
 async def test_counters_full_rate(dut):
-    """Every unit at the safe rate in the same cycles, then the whole table read back."""
-    env, model, driver = await start(dut, cycles=6_000_000)
+    """Every unit at its line rate in the same cycles, then the whole table read back."""
+    env, driver = await start(dut, cycles=8_000_000)
+    model = driver.model
 
     env.log("preload counters close to both wraps")
     near_wrap = []
@@ -162,7 +232,7 @@ async def test_counters_full_rate(dut):
                random.randrange(COUNTER_IDS))
         if key not in near_wrap:
             near_wrap.append(key)
-            await preload(env, model, *key, EVENTS_MOD - random.randint(1, 20),
+            await preload(env, driver, *key, EVENTS_MOD - random.randint(1, 20),
                           BYTES_MOD - random.randint(1, 2_000_000))
     assert await env.read(CNT_OVF_LEVEL) == 0, "a table write posted an overflow entry"
 
@@ -172,46 +242,86 @@ async def test_counters_full_rate(dut):
             return llid_of_row(model, row), cnt_id, random_amount()
         return random_llid(env.llids), random.randrange(COUNTER_IDS), random_amount()
 
-    rounds = 4000
-    env.log(f"{len(driver.units)} units post together every {SAFE_GAP} cycles for {rounds} rounds")
-    await driver.run(safe_rounds(driver, rounds // 2, pick))
-    env.log(f"{driver.sent} events so far, now with random gaps of {SAFE_GAP} cycles or more")
-    await driver.run(safe_rounds(driver, rounds // 2, pick, jitter=3))
+    rate = sum(events / period for unit, (events, period) in LINE_RATE.items()
+               if unit in driver.units)
+    cycles = 70_000
+    env.log(f"{len(driver.units)} units at their line rates, {rate:.3f} event per clk, "
+            f"for {cycles} cycles")
+    await driver.run(line_rate(driver, cycles, pick))
     wraps = model.overflow_level()
     env.log(f"{driver.sent} events sent, {wraps} wraps expected")
     assert model.lost_wraps == 0 and wraps > 0
 
-    await compare_overflow(env, model)
+    await compare_overflow(env, driver)
+    model = driver.model
     status = await env.read(IRQ_STATUS)
     assert status >> IRQ_CNT_WRAP & 1, "CNT_WRAP not set"
     assert not status >> IRQ_CNT_OVF_LOST & 1, "CNT_OVF_LOST set with the FIFO never full"
+    await check_no_loss(env, driver)
+
+    keep = BUILD_RATE[env.variant] / rate
+    env.log(f"the build's line rate of {BUILD_RATE[env.variant]} event per clk while software "
+            "reads counters")
+    first_log = len(driver.log)
+    snapshot = dict(model.words)
+    reads = []
+    task = cocotb.start_soon(driver.run(line_rate(driver, 12_000, pick, keep)))
+    while not task.done():
+        key = (model.row(random_llid(env.llids)), random.randrange(COUNTER_IDS))
+        go_cycle = clk_cycle()
+        err, word = await env.counter_word(model.index(*key))
+        assert err == 0
+        reads.append((key, go_cycle, clk_cycle(), word))
+    await task
+    margin = ENTRY_WORST[env.variant]
+    for key, go_cycle, done_cycle, word in reads:
+        check_read(driver.log[first_log:], key, snapshot.get(key, (0, 0)), go_cycle - margin,
+                   done_cycle, word)
+    env.log(f"{len(reads)} reads during traffic agree with the model")
+    await check_no_loss(env, driver)
     await compare_all(env, model)
+
+
+def check_read(log, key, before, entered, done_cycle, word):
+    """A read during traffic returns the counter after some prefix of each unit's events.
+
+    Events presented before cycle entered have entered ahead of the read.
+    """
+    streams = {}
+    for cycle, unit, row, cnt_id, amount in log:
+        if (row, cnt_id) == key and entered <= cycle <= done_cycle:
+            streams.setdefault(unit, []).append(amount)
+    earlier = [entry for entry in log if entry[2:4] == key and entry[0] < entered]
+    start_events = before[0] + len(earlier)
+    start_bytes = before[1] + sum(entry[4] for entry in earlier)
+    outcomes = access_outcomes((start_events, start_bytes), list(streams.values()))
+    assert word in outcomes, (f"read of row {key[0]} id {key[1]} gives {unpack(word)}, "
+                              f"not the counter after any order of {streams}")
 
 
 @cocotb.test()
 async def test_counters_back_to_back(dut):
-    """Back-to-back events on one counter and on counters next to each other in the table."""
-    env, model, driver = await start(dut, cycles=2_000_000)
+    """Back-to-back events on one counter and on counters that share a store or address."""
+    env, driver = await start(dut, cycles=3_000_000)
+    model = driver.model
     units = driver.units
     llids = env.llids
-    row = random.randrange(1, llids - 3)
+    row = random.randrange(1, llids // 2)
 
-    env.log("one unit on one counter every cycle")
+    env.log("one unit on one counter in every issue slot")
     unit = random.choice(units)
-    await driver.run([[(unit, row, 9, random_amount())] for _ in range(300)])
+    await driver.run([[(unit, row, 9, random_amount())] if cycle % 2 == 0 else []
+                      for cycle in range(600)])
     await compare_words(env, model, [(row, 9)], "one unit")
 
-    env.log("two units alternate on one counter")
+    env.log("two units take turns on one counter")
     pair = random.sample(units, 2)
-    await driver.run([[(pair[cycle % 2], row, 10, random_amount())] for cycle in range(300)])
+    await driver.run([[(pair[cycle // 2 % 2], row, 10, random_amount())] if cycle % 2 == 0
+                      else [] for cycle in range(600)])
     await compare_words(env, model, [(row, 10)], "two units")
 
-    env.log("every unit on one counter in the same cycle, one event per cycle in total")
-    schedule = []
-    for _ in range(60):
-        schedule.append([(each, row, 11, random_amount()) for each in units])
-        schedule += [[] for _ in range(len(units) - 1)]
-    await driver.run(schedule)
+    env.log("every unit on one counter in the same cycle")
+    await driver.run(rounds(driver, 40, lambda unit: (row, 11, random_amount())))
     await compare_words(env, model, [(row, 11)], "every unit")
 
     env.log("every unit sends a burst of four on one counter")
@@ -219,45 +329,52 @@ async def test_counters_back_to_back(dut):
     for _ in range(8):
         for _ in range(4):
             schedule.append([(each, row, 12, random_amount()) for each in units])
-        schedule += [[] for _ in range(4 * len(units) + 8)]
+        schedule += [[] for _ in range(4 * SLOT_CYCLES * len(units) + 8)]
     await driver.run(schedule)
     await compare_words(env, model, [(row, 12)], "bursts of four")
 
+    far = row + 64 if row + 64 < llids else row
     pools = {
         "ids two apart": [(row, 0), (row, 2)],
         "neighbouring ids": [(row, 4), (row, 5)],
         "four ids in a row": [(row, 16 + i) for i in range(4)],
         "same id in neighbouring rows": [(row, 20), (row + 1, 20)],
-        "same id two rows apart": [(row, 21), (row + 2, 21)],
-        "table indexes 32 and 64 apart": [(row, 22), (row + 1, 22), (row + 2, 22)],
+        "same id 64 rows apart, one macro depth": [(row, 21), (far, 21)],
         "last row and global row": [(llids - 1, 31), (llids, 31), (llids - 1, 30), (llids, 30)],
-        "first row": [(0, 0), (0, 1), (1, 0)],
+        "global row and row 0 at the same word": [(0, 3), (llids, 3), (0, 4), (llids, 4)],
+        "first rows": [(0, 0), (0, 1), (1, 0)],
     }
     for name, pool in pools.items():
-        env.log(f"one event per cycle on {name}, from one unit and then from random units")
+        env.log(f"{name}: one unit, then random units, one event per issue slot or a pair "
+                "in a row")
         unit = random.choice(units)
         schedule = []
-        for cycle in range(200):
-            key = random.choice(pool)
-            schedule.append([(unit, llid_of_row(model, key[0]), key[1], random_amount())])
-        for cycle in range(200):
-            key = random.choice(pool)
-            schedule.append([(random.choice(units), llid_of_row(model, key[0]), key[1],
-                              random_amount())])
+        for source in ("one", "random"):
+            while len(schedule) < (600 if source == "one" else 1200):
+                pattern = random.choice([[1, 0], [1, 0], [1, 1, 0, 0], [1, 0, 0]])
+                for post in pattern:
+                    if not post:
+                        schedule.append([])
+                        continue
+                    key = random.choice(pool)
+                    sender = unit if source == "one" else random.choice(units)
+                    schedule.append([(sender, llid_of_row(model, key[0]), key[1],
+                                      random_amount())])
         await driver.run(schedule)
         await compare_words(env, model, pool, name)
 
-    env.log("all units on the pools together, one event per cycle in total")
+    env.log("random units over all the pools, one event per issue slot")
     keys = sorted({key for pool in pools.values() for key in pool})
     schedule = []
-    for cycle in range(1500):
+    for cycle in range(3000):
         key = random.choice(keys)
         schedule.append([(random.choice(units), llid_of_row(model, key[0]), key[1],
-                          random_amount())])
+                          random_amount())] if cycle % 2 == 0 else [])
     await driver.run(schedule)
     await compare_words(env, model, keys + [(row, i) for i in range(9, 13)], "all pools")
     assert model.overflow_level() == 0
     assert await env.read(CNT_OVF_LEVEL) == 0
+    await check_no_loss(env, driver)
     env.log(f"{driver.sent} events counted once each")
 
 
@@ -265,36 +382,30 @@ def stream(mode, units, target, neighbour, cycles, model):
     first, second = random.sample(units, 2)
     target_llid = llid_of_row(model, target[0])
     neighbour_llid = llid_of_row(model, neighbour[0])
+    offset = random.randrange(2)
     for cycle in range(cycles):
-        if mode == "same":
+        step = (cycle + offset) % 4
+        if mode == "same" and step % 2 == 0:
             yield [(first, target_llid, target[1], random.randint(1, 65535))]
-        elif mode == "mixed":
-            if cycle % 2:
-                yield [(second, neighbour_llid, neighbour[1], random.randint(1, 65535))]
-            else:
-                yield [(first, target_llid, target[1], random.randint(1, 65535))]
-        else:
+        elif mode == "mixed" and step == 0:
+            yield [(first, target_llid, target[1], random.randint(1, 65535))]
+        elif mode == "mixed" and step == 2:
+            yield [(second, neighbour_llid, neighbour[1], random.randint(1, 65535))]
+        elif mode == "neighbour" and step % 2 == 0:
             yield [(first, neighbour_llid, neighbour[1], random.randint(1, 65535))]
-
-
-def find_cut(candidates, word, low, high, what):
-    matches = [k for k, candidate in enumerate(candidates) if candidate == word]
-    assert matches, f"{what}: read {unpack(word)} matches no order of the access among " \
-        f"{len(candidates) - 1} events"
-    assert len(matches) == 1
-    cut = matches[0]
-    assert low <= cut <= high, f"{what}: access taken after event {cut}, outside {low} to {high}"
-    return cut
+        else:
+            yield []
 
 
 @cocotb.test()
 async def test_counters_software_meets_events(dut):
     """Table reads and writes in the middle of event streams on the same and nearby counters."""
-    env, model, driver = await start(dut, cycles=3_000_000)
+    env, driver = await start(dut, cycles=3_000_000)
+    model = driver.model
     units = driver.units
-    cuts = []
+    positions = []
     cases = [(kind, mode) for kind in ("read", "write") for mode in ("same", "mixed", "neighbour")]
-    for iteration in range(36):
+    for iteration in range(48):
         kind, mode = cases[iteration % len(cases)]
         target = (random.choice([random.randrange(env.llids), env.llids - 1, env.llids]),
                   random.randrange(COUNTER_IDS))
@@ -306,164 +417,177 @@ async def test_counters_software_meets_events(dut):
 
         start_word = pack(random.randrange(1 << 20), random.randrange(1 << 36))
         assert await env.counter_load(index, start_word) == 0
-        model.table_write(index, start_word)
+        driver.preload(index, start_word)
         start_value = model.get(*target)
         write_word = pack(random.randrange(1 << 20), random.randrange(1 << 36))
         if kind == "write":
-            for i in range(4):
-                await env.write(TBL_DATA[i], [write_word & 0xFFFFFFFF, write_word >> 32, 0, 0][i])
+            for i, data in enumerate([write_word & 0xFFFFFFFF, write_word >> 32, 0, 0]):
+                await env.write(TBL_DATA[i], data)
         await env.write(TBL_INDEX, index)
 
         lead = random.randint(4, 48)
         first_log = len(driver.log)
-        task = cocotb.start_soon(driver.run(stream(mode, units, target, neighbour, lead + 110,
+        task = cocotb.start_soon(driver.run(stream(mode, units, target, neighbour, lead + 120,
                                                    model)))
         await ClockCycles(dut.clk, lead)
-        go_cycle = driver.cycle
+        go_cycle = clk_cycle()
         await env.write(TBL_CTRL, GO | (WRITE if kind == "write" else 0))
         assert await env.table_wait() == 0
-        done_cycle = driver.cycle
+        done_cycle = clk_cycle()
+        assert not task.done(), "stream ended before the access completed"
         await task
-        assert done_cycle < driver.cycle - SETTLE, "stream ended before the access completed"
 
         target_events = [entry for entry in driver.log[first_log:] if entry[2:4] == target]
-        amounts = [entry[4] for entry in target_events]
-        low = sum(1 for entry in target_events if entry[0] < go_cycle - ACCESS_MARGIN)
-        high = sum(1 for entry in target_events if entry[0] <= done_cycle)
+        before = [entry for entry in target_events if entry[0] < go_cycle - ACCESS_MARGIN]
+        during = [entry for entry in target_events
+                  if go_cycle - ACCESS_MARGIN <= entry[0] <= done_cycle]
+        after = [entry for entry in target_events if entry[0] > done_cycle]
         what = f"{kind} of row {target[0]} id {target[1]} with {mode} stream"
+        amounts = [entry[4] for entry in during]
 
         if kind == "read":
             seen = await env.read(TBL_DATA[0]) | await env.read(TBL_DATA[1]) << 32
-            cut = find_cut(cut_candidates(start_value, amounts), seen, low, high, what)
+            base = (start_value[0] + len(before), start_value[1] + sum(e[4] for e in before))
+            outcomes = access_outcomes(base, [amounts])
+            assert seen in outcomes, (f"{what}: read {unpack(seen)} is not the counter after "
+                                      f"any of the {len(amounts)} events around the access")
+            position = outcomes[seen][0][0]
         else:
             err, final = await env.counter_word(index)
             assert err == 0
-            candidates = cut_candidates(start_value, amounts, write=unpack(write_word))
-            cut = find_cut(candidates, final, low, high, what)
-            model.words[target] = unpack(final)
-        cuts.append((kind, mode, cut - low, len(amounts)))
+            written = unpack(write_word)
+            base = (written[0] + len(after), written[1] + sum(e[4] for e in after))
+            outcomes = access_outcomes(None, [amounts], write=base)
+            assert final in outcomes, (f"{what}: final {unpack(final)} is not the written word "
+                                       f"plus the events after any position among the "
+                                       f"{len(amounts)} around the access")
+            position = outcomes[final][0][0]
+            driver.set_word(target, unpack(final))
+        positions.append(f"{kind} {mode} {position}/{len(amounts)}")
         await compare_words(env, model, [target, neighbour], what)
-    env.log("access position after the first event that may follow it, per case: " +
-            ", ".join(f"{kind} {mode} {cut}/{total}" for kind, mode, cut, total in cuts))
+    await check_no_loss(env, driver)
+    env.log("access position among the events around it: " + ", ".join(positions))
 
 
 @cocotb.test()
 async def test_counters_wraps_and_overflow_fifo(dut):
     """Wraps of both fields, CNT_OVF order, CNT_OVF_LEVEL and loss with the FIFO full."""
-    env, model, driver = await start(dut, cycles=2_000_000)
+    env, driver = await start(dut, cycles=2_000_000)
     units = driver.units
     llids = env.llids
     rows = random.sample(range(llids - 1), 8)
 
     env.log("one wrap of each kind from units in the same cycle")
-    await preload(env, model, rows[0], 3, EVENTS_MOD - 1, 100)
-    await preload(env, model, rows[1], 7, 10, BYTES_MOD - 5)
-    await preload(env, model, llids, 0, EVENTS_MOD - 1, BYTES_MOD - 1)
-    await preload(env, model, llids - 1, 31, EVENTS_MOD - 2, BYTES_MOD - 65536)
-    await preload(env, model, llids, 5, EVENTS_MOD - 1, 0)
-    await preload(env, model, rows[2], 8, EVENTS_MOD - 2, 0)
+    await preload(env, driver, rows[0], 3, EVENTS_MOD - 1, 100)
+    await preload(env, driver, rows[1], 7, 10, BYTES_MOD - 5)
+    await preload(env, driver, llids, 0, EVENTS_MOD - 1, BYTES_MOD - 1)
+    await preload(env, driver, llids - 1, 31, EVENTS_MOD - 2, BYTES_MOD - 65536)
+    await preload(env, driver, llids, 5, EVENTS_MOD - 1, 0)
+    await preload(env, driver, rows[2], 8, EVENTS_MOD - 2, 0)
     assert await env.read(CNT_OVF_LEVEL) == 0, "a table write posted an overflow entry"
     events = [
-        (rows[0], 3, 0),               # events field alone
-        (rows[1], 7, 5),               # bytes field to exactly 2^40
-        (GLOBAL_LLID, 0, 1),           # both fields in one event
-        (llids - 1, 31, 65535),        # both fields one below their wrap
-        (llids, 5, 0),                 # global row through the LLID count
-        (rows[2], 8, 0),               # events field one below its wrap
+        (rows[0], 3, 0),
+        (rows[1], 7, 5),
+        (GLOBAL_LLID, 0, 1),
+        (llids - 1, 31, 65535),
+        (llids, 5, 0),
+        (rows[2], 8, 0),
     ]
-    order = random.sample(units, len(events)) if len(units) >= len(events) else None
-    if order is None:
-        schedule = [[(units[i % len(units)], *event)] for i, event in enumerate(events)]
-    else:
-        schedule = [[(unit, *event) for unit, event in zip(order, events)]]
-    schedule += [[] for _ in range(SAFE_GAP)]
+    order = random.sample(units, len(events))
+    schedule = [[(unit, *event) for unit, event in zip(order, events)]]
+    schedule += [[] for _ in range(SLOT_CYCLES * len(events) + 4)]
     schedule.append([(units[0], llids - 1, 31, 1), (units[1], random.randint(llids, 0x7FFE), 5, 0),
-                     (units[2 % len(units)], rows[2], 8, 0)])
+                     (units[2], rows[2], 8, 0)])
     await driver.run(schedule)
-    env.log(f"{model.overflow_level()} wraps expected")
-    assert model.overflow_level() == 6
+    env.log(f"{driver.model.overflow_level()} wraps expected")
+    assert driver.model.overflow_level() == 6
     status = await env.read(IRQ_STATUS)
     assert status >> IRQ_CNT_WRAP & 1 and not status >> IRQ_CNT_OVF_LOST & 1
-    await compare_overflow(env, model)
-    await compare_words(env, model, [(rows[0], 3), (rows[1], 7), (llids, 0), (llids - 1, 31),
-                                     (llids, 5), (rows[2], 8)], "wrapped counters")
+    await compare_overflow(env, driver)
+    await compare_words(env, driver.model, [(rows[0], 3), (rows[1], 7), (llids, 0),
+                                            (llids - 1, 31), (llids, 5), (rows[2], 8)],
+                        "wrapped counters")
 
     env.log("back-to-back wraps on one counter")
-    await env.write(IRQ_STATUS, 0x7FFF)
-    await preload(env, model, rows[3], 12, EVENTS_MOD - 3, BYTES_MOD - 100000)
-    await preload(env, model, rows[4], 13, EVENTS_MOD - 2, 0)
+    await env.write(IRQ_STATUS, IRQ_ALL)
+    await preload(env, driver, rows[3], 12, EVENTS_MOD - 3, BYTES_MOD - 100000)
+    await preload(env, driver, rows[4], 13, EVENTS_MOD - 2, 0)
     unit = random.choice(units)
     schedule = [[(unit, rows[3], 12, 65535)] for _ in range(4)]
+    schedule += [[] for _ in range(8)]
     schedule += [[(unit, rows[4], 13, 0)] for _ in range(3)]
+    schedule += [[] for _ in range(8)]
     schedule += [[(unit, rows[3], 12, 65535)] for _ in range(2)]
     await driver.run(schedule)
-    assert model.overflow_level() == 3
-    await compare_overflow(env, model)
-    await compare_words(env, model, [(rows[3], 12), (rows[4], 13)], "back-to-back wraps")
+    assert driver.model.overflow_level() == 3
+    await compare_overflow(env, driver)
+    await compare_words(env, driver.model, [(rows[3], 12), (rows[4], 13)], "back-to-back wraps")
 
     env.log("fill the overflow FIFO and lose the wraps that follow")
-    await env.write(IRQ_STATUS, 0x7FFF)
+    await env.write(IRQ_STATUS, IRQ_ALL)
     filler = (rows[5], 1)
     keys = []
     while len(keys) < OVERFLOW_DEPTH + 6:
         key = (random.randrange(llids + 1), random.randrange(COUNTER_IDS))
         if key not in keys and key != filler:
             keys.append(key)
-            await preload(env, model, *key, EVENTS_MOD - 1, random.randrange(BYTES_MOD))
+            await preload(env, driver, *key, EVENTS_MOD - 1, random.randrange(BYTES_MOD))
     pending = list(keys[:OVERFLOW_DEPTH + 4])
 
     def pick(unit):
         row, cnt_id = pending.pop(0) if pending else filler
-        return llid_of_row(model, row), cnt_id, 0
+        return llid_of_row(driver.model, row), cnt_id, 0
 
-    await driver.run(safe_rounds(driver, (OVERFLOW_DEPTH + 4) // len(units) + 2, pick))
-    env.log(f"{model.lost_wraps} wraps lost in the model")
-    assert model.lost_wraps == 4 and model.overflow_level() == OVERFLOW_DEPTH
+    await driver.run(rounds(driver, (OVERFLOW_DEPTH + 4) // len(units) + 1, pick))
+    env.log(f"{driver.model.lost_wraps} wraps lost in the model")
+    assert driver.model.lost_wraps == 4 and driver.model.overflow_level() == OVERFLOW_DEPTH
     status = await env.read(IRQ_STATUS)
     assert status >> IRQ_CNT_OVF_LOST & 1, "CNT_OVF_LOST not set"
     assert status >> IRQ_CNT_WRAP & 1, "CNT_WRAP not set"
-    await compare_overflow(env, model, count=3)
+    await compare_overflow(env, driver, count=3)
 
     env.log("wraps are taken again once entries are popped")
-    await env.write(IRQ_STATUS, 0x7FFF)
+    await env.write(IRQ_STATUS, IRQ_ALL)
     remaining = keys[OVERFLOW_DEPTH + 4:]
-    await driver.run([[(units[i], llid_of_row(model, key[0]), key[1], 0)]
+    await driver.run([[(units[i], llid_of_row(driver.model, key[0]), key[1], 0)]
                       for i, key in enumerate(remaining)])
-    assert model.overflow_level() == OVERFLOW_DEPTH - 1
+    assert driver.model.overflow_level() == OVERFLOW_DEPTH - 1
     status = await env.read(IRQ_STATUS)
     assert status >> IRQ_CNT_WRAP & 1, "CNT_WRAP not set"
     assert not status >> IRQ_CNT_OVF_LOST & 1, "CNT_OVF_LOST set with room in the FIFO"
-    await compare_overflow(env, model)
-    await compare_words(env, model, keys, "counters that wrapped")
+    await compare_overflow(env, driver)
+    await compare_words(env, driver.model, keys, "counters that wrapped, lost entries included")
+    await check_no_loss(env, driver)
 
 
 @cocotb.test()
 async def test_counters_global_and_last_rows(dut):
     """The last LLID row, the global row and the table bounds."""
-    env, model, driver = await start(dut, cycles=2_000_000)
+    env, driver = await start(dut, cycles=2_000_000)
+    model = driver.model
     llids = env.llids
     build = await env.read(HOST_BUILD)
     assert build >> 16 == llids, f"HOST_BUILD gives {build >> 16} LLIDs"
 
-    env.log("events to the last row and to every LLID of the global row")
+    env.log("events to the last row and to every kind of LLID of the global row")
     global_llids = [llids, llids + 1, 0x7FFE, GLOBAL_LLID, random.randint(llids + 2, 0x7FFD)]
 
     def pick(unit):
         llid = random.choice([llids - 1] + global_llids)
         return llid, random.randrange(COUNTER_IDS), random_amount()
 
-    await driver.run(safe_rounds(driver, 120, pick))
+    await driver.run(rounds(driver, 120, pick))
     keys = [(row, cnt_id) for row in (llids - 1, llids) for cnt_id in range(COUNTER_IDS)]
     await compare_words(env, model, keys, "last and global rows")
     touched = {(row, cnt_id) for _, _, row, cnt_id, _ in driver.log}
     assert touched <= set(keys)
 
-    env.log("unit 0 events are not counted")
+    env.log("events on the unit 0 entry of cnt_evt are not counted")
     schedule = [[(0, random.choice([0, 1, llids - 1, GLOBAL_LLID]), random.randrange(COUNTER_IDS),
                   random_amount())] for _ in range(64)]
     await driver.run(schedule)
-    await compare_words(env, model, [(row, cnt_id) for row in (0, 1)
-                                     for cnt_id in range(COUNTER_IDS)], "rows 0 and 1")
+    await compare_words(env, model, [(row, cnt_id) for row in (0, 1, llids)
+                                     for cnt_id in range(COUNTER_IDS)], "rows 0, 1 and global")
 
     env.log("a counter read loads zero into TBL_DATA2 and TBL_DATA3")
     for i in (2, 3):
@@ -481,12 +605,14 @@ async def test_counters_global_and_last_rows(dut):
     assert await env.counter_word(first_bad - 1) == (0, pack(*model.get(llids, 31)))
     await compare_words(env, model, [(row, cnt_id) for row in (0, llids - 1, llids)
                                      for cnt_id in range(COUNTER_IDS)], "rows after failed writes")
+    await check_no_loss(env, driver)
 
 
 @cocotb.test()
 async def test_counters_model(dut):
     """Random events close to both wraps, twice, with the overflow FIFO read between."""
-    env, model, driver = await start(dut, cycles=2_000_000)
+    env, driver = await start(dut, cycles=2_000_000)
+    model = driver.model
     llid_pool = [0, 1, env.llids - 1, env.llids, GLOBAL_LLID, random.randint(2, env.llids - 2)]
     id_pool = [0, 7, 13, 26, 31]
 
@@ -498,16 +624,17 @@ async def test_counters_model(dut):
         env.log(f"phase {phase}: preload counters close to both wraps")
         for llid in llid_pool[:preload_llids]:
             for cnt_id in id_pool[:3]:
-                await preload(env, model, model.row(llid), cnt_id,
+                await preload(env, driver, model.row(llid), cnt_id,
                               EVENTS_MOD - random.randint(1, 3),
                               BYTES_MOD - random.randint(1, 200000))
-        await env.write(IRQ_STATUS, 0x7FFF)
+        await env.write(IRQ_STATUS, IRQ_ALL)
         lost_before = model.lost_wraps
 
         def pick(unit):
             return random.choice(llid_pool), random.choice(id_pool), random_amount()
 
-        await driver.run(safe_rounds(driver, 50, pick, jitter=6))
+        await driver.run(rounds(driver, 50, pick, jitter=6))
+        model = driver.model
         lost = model.lost_wraps - lost_before
         env.log(f"{driver.sent} events sent, {model.overflow_level()} wraps queued, {lost} lost")
         assert model.overflow_level() > 0, "the phase must produce wraps"
@@ -516,4 +643,192 @@ async def test_counters_model(dut):
         status = await env.read(IRQ_STATUS)
         assert status >> IRQ_CNT_WRAP & 1
         assert (status >> IRQ_CNT_OVF_LOST & 1) == (lost > 0)
-        await compare_overflow(env, model)
+        await compare_overflow(env, driver)
+        model = driver.model
+
+
+async def overload_counts(env, driver, keys, sent, amount):
+    """Counter words of an overload, checked for whole events, and synced into the models."""
+    total = 0
+    for key in keys:
+        err, word = await env.counter_word(driver.model.index(*key))
+        assert err == 0
+        events, nbytes = unpack(word)
+        assert events <= sent[key], f"row {key[0]} id {key[1]} counted {events} of {sent[key]}"
+        assert nbytes == events * amount, f"row {key[0]} id {key[1]}: bytes {nbytes} for " \
+            f"{events} events of {amount}"
+        driver.set_word(key, (events, nbytes))
+        total += events
+    for model in driver.models:
+        model.read_lost()
+    return total
+
+
+@cocotb.test()
+async def test_counters_lost_events(dut):
+    """Events dropped at full unit FIFOs are counted in CNT_LOST and in no counter."""
+    env, driver = await start(dut, cycles=3_000_000)
+    units = driver.units
+    llids = env.llids
+    amount = 1000
+    keys = random.sample([(row, cnt_id) for row in (0, 5, llids - 1, llids)
+                          for cnt_id in range(COUNTER_IDS)], 4)
+
+    env.log("one unit sends an event every clk")
+    unit = random.choice(units)
+    cycles = 400
+    await driver.run([[(unit, llid_of_row(driver.model, keys[0][0]), keys[0][1], amount)]
+                      for _ in range(cycles)], allow_loss=True)
+    predicted = sorted({model.lost_events for model in driver.models})
+    counted = await overload_counts(env, driver, keys[:1], {keys[0]: cycles}, amount)
+    lost = await env.read(CNT_LOST)
+    env.log(f"{counted} counted and {lost & LOST_MAX} lost of {cycles}, model loses {predicted}")
+    assert counted + (lost & LOST_MAX) == cycles, "an event was neither counted nor lost"
+    assert lost >> 16 == 1 << unit, f"CNT_LOST units {lost >> 16:#x}, expected unit {unit}"
+    assert cycles // SLOT_CYCLES + 2 <= counted <= cycles // SLOT_CYCLES + 6, \
+        "counted events do not fit one issue slot every two clk and a four-entry FIFO"
+    assert await env.read(IRQ_STATUS) >> IRQ_CNT_EVT_LOST & 1, "CNT_EVT_LOST not set"
+    assert await env.read(CNT_LOST) == 0, "CNT_LOST not cleared by its read"
+    await env.write(IRQ_STATUS, IRQ_ALL)
+    assert not await env.read(IRQ_STATUS) >> IRQ_CNT_EVT_LOST & 1
+
+    env.log("two units every clk and a third at its line rate")
+    first, second, slow = random.sample(units, 3)
+    sent = {key: 0 for key in keys[:3]}
+    for key in sent:
+        assert await env.counter_load(driver.model.index(*key), 0) == 0
+        driver.set_word(key, (0, 0))
+    schedule = []
+    for cycle in range(600):
+        posts = [(first, llid_of_row(driver.model, keys[0][0]), keys[0][1], amount),
+                 (second, llid_of_row(driver.model, keys[1][0]), keys[1][1], amount)]
+        sent[keys[0]] += 1
+        sent[keys[1]] += 1
+        if cycle % 21 == 0:
+            posts.append((slow, llid_of_row(driver.model, keys[2][0]), keys[2][1], amount))
+            sent[keys[2]] += 1
+        schedule.append(posts)
+    await driver.run(schedule, allow_loss=True)
+    counted = await overload_counts(env, driver, keys[:3], sent, amount)
+    lost = await env.read(CNT_LOST)
+    env.log(f"{counted} counted and {lost & LOST_MAX} lost of {sum(sent.values())}")
+    assert driver.model.get(*keys[2])[0] == sent[keys[2]], "the unit at line rate lost events"
+    assert counted + (lost & LOST_MAX) == sum(sent.values()), "an event was neither counted nor lost"
+    assert lost >> 16 == (1 << first) | (1 << second), f"CNT_LOST units {lost >> 16:#x}"
+
+    env.log("software reads CNT_LOST while one unit keeps dropping")
+    cycles = 4000
+    for key in keys[:1]:
+        assert await env.counter_load(driver.model.index(*key), 0) == 0
+        driver.set_word(key, (0, 0))
+    task = cocotb.start_soon(driver.run(
+        [[(unit, llid_of_row(driver.model, keys[0][0]), keys[0][1], amount)]
+         for _ in range(cycles)], allow_loss=True))
+    readings = []
+    while not task.done():
+        readings.append(await env.read(CNT_LOST))
+    await task
+    readings.append(await env.read(CNT_LOST))
+    counted = await overload_counts(env, driver, keys[:1], {keys[0]: cycles}, amount)
+    dropped = sum(reading & LOST_MAX for reading in readings)
+    env.log(f"{len(readings)} readings add up to {dropped} lost, {counted} counted")
+    assert counted + dropped == cycles, "a drop was missed or counted twice across the reads"
+    for reading in readings:
+        assert reading >> 16 in (0, 1 << unit), f"CNT_LOST units {reading >> 16:#x}"
+        assert (reading >> 16 != 0) == (reading & LOST_MAX != 0), f"CNT_LOST {reading:#x}"
+
+    env.log("every unit sends an event every clk")
+    sent = {}
+    schedule = []
+    for cycle in range(400):
+        posts = []
+        for index, each in enumerate(units):
+            key = (index % 2, each)
+            posts.append((each, key[0], key[1], amount))
+            sent[key] = sent.get(key, 0) + 1
+        schedule.append(posts)
+    for key in sent:
+        assert await env.counter_load(driver.model.index(*key), 0) == 0
+        driver.set_word(key, (0, 0))
+    await driver.run(schedule, allow_loss=True)
+    counted = await overload_counts(env, driver, list(sent), sent, amount)
+    lost = await env.read(CNT_LOST)
+    assert counted + (lost & LOST_MAX) == sum(sent.values())
+    assert lost >> 16 == sum(1 << each for each in units), f"CNT_LOST units {lost >> 16:#x}"
+
+    env.log("CNT_LOST saturates")
+    cycles = 2 * (LOST_MAX + 1000)
+    assert await env.counter_load(driver.model.index(*keys[3]), 0) == 0
+    driver.set_word(keys[3], (0, 0))
+    await driver.run([[(unit, llid_of_row(driver.model, keys[3][0]), keys[3][1], amount)]
+                      for _ in range(cycles)], allow_loss=True)
+    counted = await overload_counts(env, driver, keys[3:], {keys[3]: cycles}, amount)
+    lost = await env.read(CNT_LOST)
+    env.log(f"{counted} counted of {cycles}, CNT_LOST {lost:#x}")
+    assert lost == LOST_MAX | 1 << (16 + unit), f"CNT_LOST {lost:#x}"
+    assert cycles // SLOT_CYCLES + 2 <= counted <= cycles // SLOT_CYCLES + 6
+
+
+@cocotb.test()
+async def test_counters_core_reset(dut):
+    """A core reset in mid-traffic clears the table, and events before init_done are ignored."""
+    env, driver = await start(dut, cycles=2_000_000)
+    llids = env.llids
+    units = driver.units
+    keys = [(random.randrange(llids + 1), random.randrange(COUNTER_IDS)) for _ in range(24)]
+    keys += [(0, 0), (llids - 1, 31), (llids, 0), (llids, 31)]
+    for key in keys:
+        await preload(env, driver, *key, EVENTS_MOD - 1, BYTES_MOD - 1)
+
+    def post_random():
+        posts = []
+        for unit in units:
+            if random.random() < 0.04:
+                row, cnt_id = random.choice(keys)
+                posts.append((unit, llid_of_row(driver.model, row), cnt_id, random_amount()))
+        driver.drive(posts, clk_cycle())
+
+    env.log("core reset in mid-traffic, events continue through the initialisation")
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+        post_random()
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 20)
+    dut.rst_n.value = 1
+    released = clk_cycle()
+    ignored = driver.sent
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.init_done.value):
+            break
+        await FallingEdge(dut.clk)
+        post_random()
+    walk = clk_cycle() - released
+    await FallingEdge(dut.clk)
+    dut.evt_valid.value = 0
+    ignored = driver.sent - ignored
+    env.log(f"init_done {walk} clk after the reset, {ignored} events during initialisation")
+    assert llids * COUNTER_IDS <= walk <= llids * COUNTER_IDS + 8, \
+        f"initialisation took {walk} clk for {llids * COUNTER_IDS} words"
+    await env.wait_ready()
+
+    models = [CounterTable(llids, units, phase) for phase in range(SLOT_CYCLES)]
+    driver.models[:] = models
+    await compare_words(env, driver.model, keys, "cleared by the reset")
+    assert await env.read(CNT_OVF_LEVEL) == 0
+    assert await env.read(CNT_OVF) == 0
+    assert await env.read(CNT_LOST) == 0, "events before init_done counted as lost"
+    status = await env.read(IRQ_STATUS)
+    assert not status & (1 << IRQ_CNT_WRAP | 1 << IRQ_CNT_OVF_LOST | 1 << IRQ_CNT_EVT_LOST), \
+        f"IRQ_STATUS {status:#x} after the reset"
+
+    env.log("events after initialisation are counted")
+
+    def pick(unit):
+        row, cnt_id = random.choice(keys)
+        return llid_of_row(driver.model, row), cnt_id, random_amount()
+
+    await driver.run(rounds(driver, 40, pick))
+    await compare_words(env, driver.model, sorted(set(keys)), "after the reset")
+    await check_no_loss(env, driver)
