@@ -24,11 +24,12 @@ class Wrap:
     nbytes: bool
 
     def word(self):
-        return (1 << 31) | (self.nbytes << 25) | (self.events << 24) | (self.cnt_id << 16) | self.llid
+        flags = self.nbytes << 25 | self.events << 24
+        return 1 << 31 | flags | self.cnt_id << 16 | self.llid
 
     @staticmethod
     def decode(word):
-        return Wrap((word & 0x7FFF), (word >> 16) & 0x1F, bool(word >> 24 & 1), bool(word >> 25 & 1))
+        return Wrap(word & 0x7FFF, word >> 16 & 0x1F, bool(word >> 24 & 1), bool(word >> 25 & 1))
 
 
 def pack(events, nbytes):

@@ -35,7 +35,7 @@ ENTRY_WORST = {0: 99, 1: 70}
 
 
 def clk_cycle():
-    """Number of the clk cycle in progress, counted from the first rising edge."""
+    """Number of the clk cycle in progress, counted from the first rising edge at 2 ns."""
     return int((get_sim_time("ps") - 2000) // round(CLK_NS * 1000))
 
 
@@ -166,6 +166,8 @@ async def compare_overflow(env, driver, count=None):
         env.log("CNT_OVF read: " + ", ".join(str(Wrap.decode(word)) for word in seen))
         raise AssertionError("CNT_OVF entries differ from the model order at both slot phases")
     driver.models[:] = matching
+    env.log(f"{pops} CNT_OVF entries in model order at slot phase "
+            + " or ".join(str(model.phase) for model in matching))
     if count is None:
         assert await env.read(CNT_OVF) == 0, "CNT_OVF not zero with the FIFO empty"
         assert await env.read(CNT_OVF_LEVEL) == 0
@@ -713,7 +715,8 @@ async def test_counters_lost_events(dut):
     lost = await env.read(CNT_LOST)
     env.log(f"{counted} counted and {lost & LOST_MAX} lost of {sum(sent.values())}")
     assert driver.model.get(*keys[2])[0] == sent[keys[2]], "the unit at line rate lost events"
-    assert counted + (lost & LOST_MAX) == sum(sent.values()), "an event was neither counted nor lost"
+    assert counted + (lost & LOST_MAX) == sum(sent.values()), \
+        "an event was neither counted nor lost"
     assert lost >> 16 == (1 << first) | (1 << second), f"CNT_LOST units {lost >> 16:#x}"
 
     env.log("software reads CNT_LOST while one unit keeps dropping")
@@ -756,17 +759,21 @@ async def test_counters_lost_events(dut):
     assert counted + (lost & LOST_MAX) == sum(sent.values())
     assert lost >> 16 == sum(1 << each for each in units), f"CNT_LOST units {lost >> 16:#x}"
 
-    env.log("CNT_LOST saturates")
-    cycles = 2 * (LOST_MAX + 1000)
-    assert await env.counter_load(driver.model.index(*keys[3]), 0) == 0
-    driver.set_word(keys[3], (0, 0))
-    await driver.run([[(unit, llid_of_row(driver.model, keys[3][0]), keys[3][1], amount)]
-                      for _ in range(cycles)], allow_loss=True)
-    counted = await overload_counts(env, driver, keys[3:], {keys[3]: cycles}, amount)
+    env.log("CNT_LOST saturates while every unit drops")
+    cycles = (LOST_MAX + 5000) // (len(units) - 1) + 1
+    keys = [(llids - 1, each) for each in units]
+    for key in keys:
+        assert await env.counter_load(driver.model.index(*key), 0) == 0
+        driver.set_word(key, (0, 0))
+    await driver.run([[(each, llids - 1, each, amount) for each in units] for _ in range(cycles)],
+                     allow_loss=True)
+    counted = await overload_counts(env, driver, keys, {key: cycles for key in keys}, amount)
     lost = await env.read(CNT_LOST)
-    env.log(f"{counted} counted of {cycles}, CNT_LOST {lost:#x}")
-    assert lost == LOST_MAX | 1 << (16 + unit), f"CNT_LOST {lost:#x}"
-    assert cycles // SLOT_CYCLES + 2 <= counted <= cycles // SLOT_CYCLES + 6
+    env.log(f"{counted} counted of {cycles * len(units)}, CNT_LOST {lost:#x}")
+    assert lost == LOST_MAX | sum(1 << (16 + each) for each in units), f"CNT_LOST {lost:#x}"
+    slots = cycles // SLOT_CYCLES
+    assert slots <= counted <= slots + 4 * len(units) + 4, \
+        "counted events do not fit one issue slot every two clk"
 
 
 @cocotb.test()
