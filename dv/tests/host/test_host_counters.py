@@ -153,12 +153,14 @@ async def compare_overflow(env, driver, count=None):
     holds for the rest of the test.
     """
     level = await env.read(CNT_OVF_LEVEL)
-    expected_level = driver.model.overflow_level()
-    assert level == expected_level, f"CNT_OVF_LEVEL {level}, model {expected_level}"
-    pops = expected_level if count is None else count
+    levels = [model.overflow_level() for model in driver.models]
+    assert level in levels, f"CNT_OVF_LEVEL {level}, model {' or '.join(map(str, levels))}"
+    pops = level if count is None else count
     seen = [await env.read(CNT_OVF) for _ in range(pops)]
     matching = []
     for model in driver.models:
+        if model.overflow_level() != level:
+            continue
         expected = [model.pop_overflow() for _ in range(pops)]
         if expected == seen:
             matching.append(model)
