@@ -6,14 +6,13 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
-from host_env import (CLK_NS, CNT_OVF, CNT_OVF_LEVEL, HOST_BUILD, IRQ_CNT_OVF_LOST, IRQ_CNT_WRAP,
-                      IRQ_STATUS, TBL_CTRL, TBL_DATA, TBL_INDEX, HostEnv)
+from host_env import (CLK_NS, CNT_LOST, CNT_OVF, CNT_OVF_LEVEL, HOST_BUILD, IRQ_CNT_EVT_LOST,
+                      IRQ_CNT_OVF_LOST, IRQ_CNT_WRAP, IRQ_STATUS, TBL_CTRL, TBL_DATA, TBL_INDEX,
+                      HostEnv)
 from model.counters import (COUNTER_IDS, EVENTS_MOD, BYTES_MOD, GLOBAL_LLID, LOST_MAX,
                             OVERFLOW_DEPTH, SLOT_CYCLES, CounterTable, Wrap, access_outcomes, pack,
                             unpack)
 
-CNT_LOST = 0x04C
-IRQ_CNT_EVT_LOST = 15
 IRQ_ALL = 0xFFFF
 SETTLE = 128
 GO = 1 << 31
