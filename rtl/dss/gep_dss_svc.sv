@@ -281,6 +281,47 @@ module gep_dss_svc
   // Check that software writes only after the walk
   assert property (@(posedge clk) disable iff (!rst_n) cfg_wr |-> !init_busy);
 
+  // Check that no read of an entry is granted while a write-back to it is in flight
+  for (genvar back = 1; back <= STAGES; back++) begin : g_read_after_write
+    a_read_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start_grant || sweep_grant || cfg_rd_grant |-> !($past(
+        end_grant || sweep_grant, back
+    ) && ($past(
+        sel.idx, back
+    ) == sel.idx)));
+  end
+
+  // Check that a visit's write-back lands with the state it was given
+  a_end_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_grant |-> ##STAGES svc_we && (svc_waddr == $past(
+      end_idx, STAGES
+  )) && (svc_wdata == $past(
+      end_state, STAGES
+  )));
+
+  // Check that a sweep lands, and that nothing wrote its entry since its read
+  a_sweep_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_grant |-> ##STAGES svc_we && (svc_waddr == $past(
+      sweep_idx, STAGES
+  )));
+
+  for (genvar back = 1; back < STAGES; back++) begin : g_sweep_unbroken
+    a_sweep_unbroken :
+    assert property (@(posedge clk) disable iff (!rst_n) op[STAGES].kind == SV_SWEEP |-> !($past(
+        svc_we, back
+    ) && ($past(
+        svc_waddr, back
+    ) == op[STAGES].idx)));
+  end
+
+  // Check that only software writes shaping parameters after the walk
+  a_shaping_software_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shp_we && !init_busy |-> cfg_wr && (shp_waddr == cfg_wr_idx) && (shp_wdata == cfg_wr_data));
+
   // Check that tokens never exceed the bucket after a refill
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid && res_shaping.rate != '0 |-> res_state.tokens <= signed'(TOKENS_W'({res_shaping.bucket, 10'b0})));
