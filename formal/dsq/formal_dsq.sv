@@ -253,6 +253,26 @@ module formal_dsq
     end
   end
 
+  // Start a read through the queue pipeline, or resume the queue just read from its kept position
+  logic resumed;
+  q_t   resumed_q;
+  logic read_begins;
+  q_t   read_q;
+
+  assign resumed     = u_dsq.rd_armed && req_valid && rd_req_ready
+      && (rd_req.llid == u_dsq.rd_busy_llid);
+  assign resumed_q   = queue_of(u_dsq.rd_busy_llid);
+  assign read_begins = (s2_valid && s2.kind == OP_RSTART && base.frames != '0) || resumed;
+  assign read_q      = resumed ? resumed_q : s2_q;
+
+  // A resumed read finds a frame in its queue and never meets a pipeline start
+  always_ff @(posedge clk) begin
+    if (rst_n && resumed) begin
+      assert (shadow_frames[resumed_q] != '0);
+      assert (!(s2_valid && s2.kind == OP_RSTART));
+    end
+  end
+
   // Follow the picked frame from its admission to its read or flush
   typedef enum logic [2:0] {
     PICK_WAIT,
@@ -292,8 +312,7 @@ module formal_dsq
         end
       end
       // Reads run one at a time, so the picked frame is the read that starts at its turn
-      if (s2_valid && s2.kind == OP_RSTART && base.frames != '0 && pick_state == PICK_HELD
-          && s2_q == pick_q && pick_pos == 4'd1) begin
+      if (read_begins && pick_state == PICK_HELD && read_q == pick_q && pick_pos == 4'd1) begin
         pick_reading <= 1'b1;
         pick_read    <= reads;
       end
@@ -366,11 +385,14 @@ module formal_dsq
     if (!rst_n) begin
       writer_in <= '0;
       reader_in <= '0;
-    end else if (s2_valid) begin
-      if (u_dsq.admit_ok) writer_in[s2_q] <= 1'b1;
-      if (s2.kind == OP_WEND) writer_in[s2_q] <= 1'b0;
-      if (s2.kind == OP_RSTART && base.frames != '0) reader_in[s2_q] <= 1'b1;
-      if (s2.kind == OP_REND) reader_in[s2_q] <= 1'b0;
+    end else begin
+      if (resumed) reader_in[resumed_q] <= 1'b1;
+      if (s2_valid) begin
+        if (u_dsq.admit_ok) writer_in[s2_q] <= 1'b1;
+        if (s2.kind == OP_WEND) writer_in[s2_q] <= 1'b0;
+        if (s2.kind == OP_RSTART && base.frames != '0) reader_in[s2_q] <= 1'b1;
+        if (s2.kind == OP_REND) reader_in[s2_q] <= 1'b0;
+      end
     end
   end
 
@@ -472,6 +494,7 @@ module formal_dsq
       cover (s2_valid && s2.kind == OP_REND && pick_state == PICK_HELD && s2_q == pick_q
              && pick_pos == 4'd1);
       cover (pick_state == PICK_FLUSHED);
+      cover (resumed);
       cover (chain_flush && flush_count != '0);
     end
   end
