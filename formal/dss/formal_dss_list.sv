@@ -287,8 +287,32 @@ module formal_dss_list
     else if (s2_release && slot_valid[u_list.s2.slot]) released <= 1'b1;
   end
 
+  // Follow design review case R1: an LLID is linked alone while another is held, the held
+  // LLID's visit end appends it behind, and the linked LLID is still dequeued first
+  logic r1_linked;
+  logic r1_ended;
+  idx_t r1_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r1_linked <= 1'b0;
+      r1_ended  <= 1'b0;
+      r1_idx    <= '0;
+    end else begin
+      if (!r1_linked && s2_ne && !(member[s2_idx] || held[s2_idx]) && !s2_bypass && !ref_valid
+          && (held != '0)) begin
+        r1_linked <= 1'b1;
+        r1_idx    <= s2_idx;
+      end
+      if (r1_linked && s2_visit && (u_list.s2.visit == LIST_APPEND) && member[r1_idx]
+          && (ref_head == r1_idx))
+        r1_ended <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      cover (deq_due && deq_found && r1_ended && (deq_idx == r1_idx));
       cover (bypass_valid);
       cover (s2_ne && held[s2_idx]);
       cover (deq_due && deq_found && released);
