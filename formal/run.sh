@@ -10,7 +10,14 @@ for sby_file in */*.sby; do
   dir=$(dirname "$sby_file")
   name=$(basename "$sby_file" .sby)
   echo "[formal] start $dir/$name"
-  (cd "$dir" && exec sby -f "$name.sby" > "../../build/formal/$dir-$name.log" 2>&1) &
+  (
+    cd "$dir" || exit 1
+    start=$SECONDS
+    sby -f "$name.sby" > "../../build/formal/$dir-$name.log" 2>&1
+    status=$?
+    echo "$((SECONDS - start))" > "../../build/formal/$dir-$name.time"
+    exit "$status"
+  ) &
   pids+=($!)
   names+=("$dir/$name")
 done
@@ -22,12 +29,14 @@ passed=0
 failed=0
 for index in "${!pids[@]}"; do
   log="../build/formal/${names[$index]/\//-}.log"
+  time_file="../build/formal/${names[$index]/\//-}.time"
   if wait "${pids[$index]}"; then
     passed=$((passed + 1))
-    echo "[formal] ${names[$index]}: $(grep -h 'DONE' "$log" | tail -1)"
+    results=$(grep -ho '\[[a-z0-9_]*\] DONE ([A-Z]*' "$log" | sed 's/\[\(.*\)\] DONE (/\1 /' | paste -sd, -)
+    echo "[formal] ${names[$index]}: $results in $(cat "$time_file") s"
   else
     failed=$((failed + 1))
-    echo "[formal] ${names[$index]} did not pass, see build/formal/${names[$index]/\//-}.log"
+    echo "[formal] ${names[$index]} did not pass after $(cat "$time_file" 2>/dev/null) s, see build/formal/${names[$index]/\//-}.log"
   fi
 done
 echo "formal: $passed passed, $failed failed"
