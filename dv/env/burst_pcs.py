@@ -39,6 +39,11 @@ def frame_words(frame, llid, mode=0, with_fcs=True, gap_bytes=12):
     return [pack_word(lanes[i:i + 4]) for i in range(0, len(lanes), 4)]
 
 
+def frame_span(frame_bytes_with_fcs):
+    """Words from the Start to the Terminate of one frame."""
+    return (8 + frame_bytes_with_fcs + 1 + 3) // 4
+
+
 def frame_clocks(frame_bytes_with_fcs, gap_bytes=12):
     """Clocks one frame with its gap takes in a burst."""
     lanes = 8 + frame_bytes_with_fcs + max(1, gap_bytes)
@@ -63,6 +68,12 @@ class Burst:
         self.tag = tag
         self.collided = False
         self.lost_frame_bytes = 0
+        self.lost_cycles = set()
+
+    def frame_lost(self, arrival, frame_bytes_with_fcs):
+        """A frame starting at this clock lost a word to a collision or to the lock time."""
+        return any(cycle in self.lost_cycles
+                   for cycle in range(arrival, arrival + frame_span(frame_bytes_with_fcs)))
 
     @property
     def end(self):
@@ -102,7 +113,10 @@ class BurstPcs:
             if other[0] is not None and not burst.collided:
                 self.collision_pairs.append((other[0], burst, cycle))
             for victim in (other[0], burst):
-                if victim is not None and not victim.collided:
+                if victim is None:
+                    continue
+                victim.lost_cycles.add(cycle)
+                if not victim.collided:
                     victim.collided = True
                     self.collisions += 1
             self.slots[cycle] = (None, ERROR_WORD)
@@ -125,6 +139,7 @@ class BurstPcs:
                 self.lost_frame_bytes += 4
                 if burst is not None:
                     burst.lost_frame_bytes += 4
+                    burst.lost_cycles.add(cycle)
                     if burst not in self.lost_bursts:
                         self.lost_bursts.append(burst)
             return IDLE_WORD

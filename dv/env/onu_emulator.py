@@ -259,10 +259,10 @@ class OnuEmulator:
         self.burst(seen, seen.light_on, items, self.llid)
 
     def send_unsolicited(self, cycle, reports):
-        """A burst of REPORTs outside any grant, laser on at this clock."""
+        """A burst of REPORTs outside any grant, laser on at this clock; returns the burst."""
         seen = GrantSeen(self.index, self.llid, 0, 0xFFFF, False, cycle, cycle, cycle)
-        self.burst(seen, cycle, [("report", self.make_report()) for _ in range(reports)],
-                   self.llid)
+        return self.burst(seen, cycle, [("report", self.make_report()) for _ in range(reports)],
+                          self.llid)
 
     def make_report(self):
         sets = self.report_sets()
@@ -298,7 +298,7 @@ class OnuEmulator:
         limit = TQ_CLOCKS * (seen.length - self.laser_off)
         if len(words) > limit and kind != "register_req":
             self.say(f"burst of {len(words)} clocks overruns its grant of {seen.length} TQ")
-        self.fiber.upstream(self, light_on, words, tag=seen)
+        return self.fiber.upstream(self, light_on, words, tag=seen)
 
     def record(self, kind, llid, size, depart, tag, pdu, seen):
         self.sent.append(SentFrame(self.index, llid, kind, size,

@@ -94,7 +94,7 @@ async def test_report_after_dereg(dut):
     # Aim a train of REPORTs across the moment the deregistration lands
     reports = 24
     guard = TQ_CLOCKS * (victim.laser_on + victim.sync_time)
-    victim.send_unsolicited(bench.cycle + 100 - victim.up_clocks - guard, reports)
+    train = victim.send_unsolicited(bench.cycle + 100 - victim.up_clocks - guard, reports)
     await bench.clocks(250)
     await bench.mpcp_write(MPCP_DEREG, llid)
     dereg_cycle = bench.cycle
@@ -113,10 +113,20 @@ async def test_report_after_dereg(dut):
     bench.log.info(f"{reports} REPORTs: {rx} received by MPCP, {stale} counted stale, "
                    f"{filtered} rejected by the RS filter")
 
-    # The REPORT in flight when the link closed reaches MPCP and must count as stale
-    bench.check(stale >= 1, "no REPORT met the deregistration inside MPCP")
-    bench.check(rx + filtered == reports or rx + stale + filtered == reports,
-                f"{rx} received, {stale} stale and {filtered} filtered of {reports} REPORTs")
+    # Leave out the REPORTs that the burst-mode PCS model garbled, because the
+    # unscheduled train may overlap another ONU's window
+    lost = [sent for sent in victim.sent[-reports:] if train.frame_lost(sent.arrival, sent.size)]
+    whole = reports - len(lost)
+    bench.log.info(f"the PCS model garbled {len(lost)} REPORTs of the train"
+                   + (f", arriving at clocks {[sent.arrival for sent in lost]}" if lost else ""))
+
+    # The REPORT in flight when the link closed reaches MPCP and must count as
+    # stale. A stale REPORT was received without error, so CNT_MPCP_RX holds it too.
+    bench.check(1 <= stale <= rx, f"{stale} REPORTs counted stale of {rx} received, at least "
+                                  f"one expected to meet the deregistration inside MPCP")
+    bench.check(rx + filtered == whole,
+                f"{rx} received and {filtered} filtered of {whole} REPORTs that arrived whole "
+                f"({len(lost)} garbled)")
     late = [g for g in bench.gates if g.llid == llid and g.cycle > dereg_cycle + 2000]
     bench.check(not late, f"{len(late)} GATEs to LLID {llid:#x} after its deregistration")
     dereg = [r for _, r in bench.registers if r.flags == mpcp.REG_DEREGISTER and r.port == llid]

@@ -6,7 +6,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from env.burst_pcs import ERROR_WORD, IDLE_WORD, BurstPcs, fcs, frame_words  # noqa: E402
+from env.burst_pcs import ERROR_WORD, IDLE_WORD, Burst, BurstPcs, fcs, frame_words  # noqa: E402
 from env.fiber import EventQueue, Fiber, one_way_clocks  # noqa: E402
 from env.onu_emulator import OnuEmulator  # noqa: E402
 from model import mpcp  # noqa: E402
@@ -186,7 +186,23 @@ def test_collision_and_lock():
 
     # Data inside the lock time is lost
     pcs2 = BurstPcs(lock_clocks=140, noise=0)
-    from env.burst_pcs import Burst
     pcs2.submit(Burst(None, 100, frame_words(bytes(60), 1)))
     run_pcs(pcs2, 0, 300)
     assert pcs2.lost_frame_bytes > 0
+
+
+def test_lost_frames_of_a_train():
+    """The frames a burst loses match what a receiver parses from the pins."""
+    frame = bytes(60)
+    words = frame_words(frame, 1)
+    for lead, lock in ((60, 40), (0, 50)):
+        pcs = BurstPcs(lock_clocks=lock, noise=0)
+        train = Burst(None, 1000, [IDLE_WORD] * lead + words * 6)
+        pcs.submit(train)
+        pcs.submit(Burst(None, 1000 + lead + 2 * len(words) + 10, [IDLE_WORD] * 3))
+        starts = [1000 + lead + index * len(words) for index in range(6)]
+        whole = [start for start, _, _, errored in parse_stream(run_pcs(pcs, 0, 2000), 0)
+                 if not errored]
+        assert whole == [start for start in starts if not train.frame_lost(start, 64)]
+        assert train.frame_lost(starts[2], 64) and not train.frame_lost(starts[3], 64)
+        assert train.frame_lost(starts[0], 64) == (lock > lead)
