@@ -11,6 +11,10 @@ from model.gep_model import frames
 FEC_NUM = 32
 FEC_DEN = 223
 LATENCY_TARGET = 24
+UNICAST_LINKS = 16
+
+# Worst latency of each latency test run in this module, for the summary line
+worst_latency = {}
 
 
 async def quiet_upstream(bench):
@@ -108,6 +112,7 @@ async def test_latency(dut):
             samples.append(start - first_beat)
             await bench.clocks(300)
         worst = max(samples)
+        worst_latency["broadcast"] = worst
         bench.record("downstream_latency_clocks_worst", worst)
         bench.say(f"downstream latency in clocks: {samples}, worst {worst}, "
                   f"target {LATENCY_TARGET}")
@@ -263,3 +268,61 @@ async def test_closed_queue(dut):
                     f"frames sent: {complete}, only the broadcast one expected")
 
     await run(dut, body, watchdog_cycles=150000)
+
+
+@cocotb.test()
+async def test_latency_unicast(dut):
+    """First AXI beat to XGMII Start on an empty unicast queue of 16 links, at most 24 clocks."""
+
+    async def body(bench):
+        _, llids = await register_links(bench, UNICAST_LINKS, limit=400000)
+        bench.check(len(set(llids)) == UNICAST_LINKS, f"registered LLIDs {llids}")
+
+        # Stop the allocator and let the last GATEs leave, so that only the
+        # measured frames use the line and the broadcast queue stays idle
+        await quiet_upstream(bench)
+        await bench.clocks(2000)
+        await drain(bench)
+        scoreboard = Downstream(bench)
+        bench.xgmii_tx.clear()
+
+        samples = {}
+        sizes = [60, 200, 1514]
+        bench.say(f"measuring {len(sizes) * len(llids)} frames to empty unicast queues of "
+                  f"LLIDs {llids}, sizes {sizes}")
+        plan = [(llid, sizes[(index + turn) % len(sizes)])
+                for turn in range(len(sizes)) for index, llid in enumerate(llids)]
+        for trial, (llid, size) in enumerate(plan):
+            mark_in = len(bench.ingress_handshakes)
+            mark_out = len(bench.xgmii_tx.frames)
+            await scoreboard.send(llid, size)
+            await bench.wait_for(lambda: len(bench.xgmii_tx.frames) > mark_out, 5000,
+                                 f"unicast latency trial {trial}")
+            await bench.clocks(300)
+            line = bench.xgmii_tx.frames[mark_out]
+            tag = tag_of(line)
+            if bench.check(tag == (llid, scoreboard.sequence),
+                           f"trial {trial}: the first frame on the line carries tag {tag}, "
+                           f"the measured frame is {(llid, scoreboard.sequence)}"):
+                latency = line.start_cycle - bench.ingress_handshakes[mark_in][0]
+                samples.setdefault(size, []).append((llid, latency))
+
+        for size, values in samples.items():
+            bench.say(f"{size}-byte frames, latency in clocks by LLID: "
+                      f"{', '.join(f'{llid}: {clocks}' for llid, clocks in values)}")
+        measured = [clocks for values in samples.values() for _, clocks in values]
+        bench.check(len(measured) == len(plan), f"{len(measured)} of {len(plan)} trials measured")
+        if measured:
+            worst = max(measured)
+            worst_latency["unicast"] = worst
+            bench.record("downstream_latency_unicast_clocks_worst", worst)
+            bench.check(worst <= LATENCY_TARGET, f"unicast downstream latency {worst} clocks "
+                                                 f"exceeds the target of {LATENCY_TARGET}")
+        broadcast = worst_latency.get("broadcast")
+        bench.say(f"downstream latency, worst of each test: broadcast "
+                  f"{'not measured in this run' if broadcast is None else f'{broadcast} clocks'}"
+                  f", unicast {worst_latency.get('unicast')} clocks, target {LATENCY_TARGET}")
+        complete, _, missing = scoreboard.check()
+        bench.check(not missing, f"{len(missing)} unicast frames missing, first {missing[:3]}")
+
+    await run(dut, body, watchdog_cycles=700000)
