@@ -91,6 +91,7 @@ class Config:
         self.drift_guard = 16
         self.timeout = 3125000
         self.quarantine = 6250000
+        self.max_window = 614
         self.__dict__.update(kw)
 
     @property
@@ -99,7 +100,24 @@ class Config:
 
     @property
     def ahead_limit(self):
-        return self.lead + self.max_rtt + 614
+        return self.lead + self.max_rtt + self.max_window
+
+    @property
+    def disc_window(self):
+        """Discovery window in the timeline, guards and the largest RTT included."""
+        return self.disc_laser_on + self.sync + self.disc_len + self.disc_laser_off + self.max_rtt
+
+    def poll_gap(self, links):
+        """Longest wait in clocks between two GATEs to one link while links are polled.
+
+        The link's own window is placed at most the ahead limit away and closes
+        after its close margin. The allocator then stops while the timeline runs
+        more than the ahead limit past local time, which one discovery window
+        and one window of every other link can extend. 100 TQ cover the
+        pipelines."""
+        wait = (self.ahead_limit + self.max_window + self.close_margin + self.disc_window
+                + links * self.max_window + 100)
+        return TQ_CLOCKS * wait
 
 
 class GateRecord:

@@ -231,11 +231,25 @@ async def test_drift(dut):
     ctrl = await bench.mpcp_read(MPCP_CTRL)
     bench.check(ctrl & 1, f"MPCP CTRL {ctrl:#x}: deregister on drift not enabled at reset")
 
-    # Others keep polling
-    await bench.run_clocks(20000, "polling without the drifted ONU")
-    for other in bench.onus[:2]:
-        recent = [g for g in bench.gates if g.llid == other.llid and g.cycle > bench.cycle - 15000]
-        bench.check(recent, f"onu {other.index} no longer polled")
+    # Others keep polling, two more GATEs each, none later than the longest
+    # wait that the pacing rules allow
+    others = bench.onus[:2]
+    since = bench.cycle
+    limit = bench.cfg.poll_gap(len(bench.onus))
+
+    def gates_since(other):
+        return [g.cycle for g in bench.gates if g.llid == other.llid and g.cycle > since]
+
+    bench.log.info(f"polling without the drifted ONU, at most {limit} clocks between GATEs")
+    await bench.wait_for(lambda: all(len(gates_since(other)) >= 2 for other in others)
+                         or bench.cycle > since + 2 * limit, 3 * limit, "polling")
+    for other in others:
+        cycles = [since] + gates_since(other)[:2]
+        gaps = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
+        bench.log.info(f"onu {other.index}: GATEs at clocks {cycles[1:]}, gaps {gaps}")
+        bench.check(len(gaps) == 2 and max(gaps) <= limit,
+                    f"onu {other.index} no longer polled: GATEs at clocks {cycles[1:]} after "
+                    f"clock {since}, at most {limit} clocks apart expected")
     bench.finish()
 
 
