@@ -103,3 +103,18 @@ def test_loopback_catches_faults():
         if fault == "rtt":
             bench.check_burst_strobes()
         assert any(words in e for e in bench.errors), (fault, bench.errors[:3])
+
+
+def test_loopback_poll_gap():
+    bench, olt = build(3)
+    run(bench, olt, 300000)
+    assert all(o.state == "registered" for o in bench.onus)
+    limit = bench.cfg.poll_gap(len(bench.onus))
+    worst = 0
+    for onu in bench.onus:
+        cycles = [g.cycle for g in bench.gates if g.llid == onu.llid and not g.discovery]
+        assert len(cycles) > 10
+        worst = max(worst, max(later - earlier for earlier, later in zip(cycles, cycles[1:])))
+    log.info(f"longest wait between two GATEs to one link: {worst} clocks, bound {limit}")
+    assert worst <= limit
+    assert not bench.errors, bench.errors[:3]
