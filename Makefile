@@ -41,7 +41,7 @@ formal:
 	bash formal/run.sh
 
 mutants:
-	python3 dv/mutants/run_mutants.py
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
