@@ -2,6 +2,8 @@
 """Build and run one cocotb test module on the simulator or on Verilator."""
 
 import argparse
+import fcntl
+import hashlib
 import os
 import shutil
 import subprocess
@@ -103,11 +105,23 @@ def main():
         if args.coverage:
             build_args += ["--coverage-line", "--coverage-user"]
         params = dict(p.split("=", 1) for p in args.params)
-        runner.build(sources=sources, hdl_toplevel=args.top, build_dir=str(build),
-                     build_args=build_args, parameters=params,
-                     defines={d.split("=")[0]: (d.split("=") + ["1"])[1] for d in args.defines},
-                     always=False, waves=False)
-        runner.test(hdl_toplevel=args.top, test_module=args.module, build_dir=str(build),
+        defines = {d.split("=")[0]: (d.split("=") + ["1"])[1] for d in args.defines}
+
+        # Build each model once for every test that compiles the same sources the same way
+        key = repr((args.top, sources, build_args, sorted(params.items()), sorted(defines.items())))
+        model = ROOT / "build" / "models" / f"{args.top}-{hashlib.sha1(key.encode()).hexdigest()[:12]}"
+        model.mkdir(parents=True, exist_ok=True)
+        with open(model / "build.lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            runner.build(sources=sources, hdl_toplevel=args.top, build_dir=str(model),
+                         build_args=build_args, parameters=params, defines=defines,
+                         always=False, waves=False)
+
+        # Remove old coverage so that a run that dies leaves none behind
+        coverage = build / "coverage.dat"
+        if coverage.exists():
+            coverage.unlink()
+        runner.test(hdl_toplevel=args.top, test_module=args.module, build_dir=str(model),
                     test_dir=str(build), results_xml=str(results), seed=args.seed,
                     test_args=[], pre_cmd=None,
                     extra_env={"GEP_SEED": env["GEP_SEED"]},
