@@ -27,11 +27,13 @@ lint-%:
 	@echo "[lint] gep_$* with slang"
 	slang --quiet -F rtl/$*.f -F rtl/macros.f --top gep_$*
 
-# Same tests of both builds under Verilator for line and branch coverage
+# Both suites under Verilator, then line, branch and cover point coverage of each build
 coverage:
-	python3 dv/run_suite.py --variant olt --seed $(SEED) --sim verilator --jobs $(JOBS)
-	python3 dv/run_suite.py --variant onu --seed $(SEED) --sim verilator --jobs $(JOBS)
-	python3 dv/coverage_report.py build/suite/olt/verilator build/suite/onu/verilator
+	@status=0; \
+	python3 dv/run_suite.py --variant olt --seed $(SEED) --sim verilator --jobs $(JOBS) || status=1; \
+	python3 dv/run_suite.py --variant onu --seed $(SEED) --sim verilator --jobs $(JOBS) || status=1; \
+	python3 dv/coverage_report.py || status=1; \
+	exit $$status
 
 # Model checks of the MPCP registration protocol and link-table pipeline
 model:

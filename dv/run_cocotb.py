@@ -68,8 +68,10 @@ def main():
     # Name every file once when several lists share the common files
     sources = list(dict.fromkeys(sources))
     results = build / "results.xml"
-    if results.exists():
-        results.unlink()
+    # Remove old results, coverage and cover points so that a run that dies leaves none behind
+    for name in ("results.xml", "coverage.dat", "cover_points.json"):
+        if (build / name).exists():
+            (build / name).unlink()
 
     env = dict(os.environ)
     pythonpath = [str(Path(args.testdir).resolve()), str(ROOT / "dv")]
@@ -116,11 +118,6 @@ def main():
             runner.build(sources=sources, hdl_toplevel=args.top, build_dir=str(model),
                          build_args=build_args, parameters=params, defines=defines,
                          always=False, waves=False)
-
-        # Remove old coverage so that a run that dies leaves none behind
-        coverage = build / "coverage.dat"
-        if coverage.exists():
-            coverage.unlink()
         runner.test(hdl_toplevel=args.top, test_module=args.module, build_dir=str(model),
                     test_dir=str(build), results_xml=str(results), seed=args.seed,
                     test_args=[], pre_cmd=None,
