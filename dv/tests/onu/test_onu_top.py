@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from cocotbext.axi import AxiStreamFrame
 
 from env.bench import BROADCAST_LLID, EGRESS_ERROR
+from env.cover import cover
 from model.gep_model import frames, rs
 from onu_env import (ONU_MAC, SETS, TQ_CLOCKS, Olt, QueueModel, flush, frame_tq,
                      grant_checks, lines_in, mpcp_timestamp_checks, register, report_values,
@@ -37,6 +38,7 @@ async def test_discovery_and_registration(dut):
             kinds = [kind for _, _, _, kind, _ in lines]
             bench.check(kinds == ["report"], f"grant of {length} TQ carried {kinds}, "
                                              "expected one REPORT")
+            cover("onu_report_in_grant", kinds == ["report"])
             grant_checks(bench, olt, start, length, [item[0] for item in lines])
         checked = mpcp_timestamp_checks(bench, olt)
         bench.check(checked >= 5, f"only {checked} upstream MPCPDUs to check")
@@ -88,6 +90,7 @@ async def test_reports_and_grants(dut):
                 bench.check(len(seen) == SETS and seen == expected,
                             f"grant {grants}: REPORT {seen} (bytes 20 on: "
                             f"{reports[0][20:40].hex()}), model {expected}")
+                cover("onu_report_queued", seen == expected and any(expected))
 
             # Check order, priority and bytes of every data frame
             for line, _, frame_llid, kind, body in lines:
@@ -133,6 +136,7 @@ async def test_deregistering_register(dut):
         status = await bench.read("STATUS", unit="mpcp")
         bench.check(status & 1 and (status >> 16) & 0x7FFF == LLID,
                     f"STATUS {status:#x} after a deregistering REGISTER for another port")
+        cover("onu_dereg_other_port", status & 1 and (status >> 16) & 0x7FFF == LLID)
         mark = len(olt.upstream)
         start, length = await olt.gate(LLID, length=120)
         await bench.clocks(TQ_CLOCKS * (start + length - olt.now()) + 200)
@@ -146,6 +150,7 @@ async def test_deregistering_register(dut):
         bench.check(not status & 1 and (status >> 16) & 0x7FFF == BROADCAST_LLID,
                     f"STATUS {status:#x} after the deregistering REGISTER, expected "
                     "unregistered with LLID 0x7fff")
+        cover("onu_dereg_own_port", not status & 1)
         mark = len(olt.upstream)
         start, length = await olt.gate(LLID, length=120)
         await bench.clocks(TQ_CLOCKS * (start + length - olt.now()) + 200)
@@ -179,6 +184,7 @@ async def test_mpcp_timeout_case3(dut):
             bench.check(not dut.irq.value, "deregistered while unicast GATEs arrive")
         status = await bench.read("STATUS", unit="mpcp")
         bench.check(status & 1, f"STATUS {status:#x}: link lost under unicast GATEs")
+        cover("onu_link_kept_by_gates", status & 1)
         bench.say("link kept for three timeouts by unicast GATEs")
 
         # Only discovery GATEs from now on
@@ -198,6 +204,7 @@ async def test_mpcp_timeout_case3(dut):
                     f"({timeout} TQ after the last unicast DA at {last_unicast})")
         status = await bench.read("STATUS", unit="mpcp")
         bench.check(not status & 1, f"STATUS {status:#x} after the timeout")
+        cover("onu_timeout_dereg", fired is not None and not status & 1)
         bench.say(f"timeout deregistration {None if fired is None else fired - expected} "
                   "clocks from the model")
 
@@ -233,6 +240,9 @@ async def test_egress_delivery(dut):
             bench.check(user & 0x7FFF == llid and not user & EGRESS_ERROR,
                         f"egress frame {index}: TUSER {user:#x}, expected LLID {llid:#x}")
         bench.say(f"{len(seen)} of 30 frames delivered, model {len(expected)}")
+        for (data, user, _), (frame, llid) in zip(seen, expected):
+            cover("onu_egress_broadcast" if llid == BROADCAST_LLID else "onu_egress_own",
+                  data == frame)
 
     await run_onu(dut, body, watchdog_cycles=300000)
 
@@ -257,6 +267,8 @@ async def test_core_reset_mid_traffic(dut):
                              "the egress to be in mid-frame")
         bench.check(bench.ingress_handshakes and not bench.ingress_handshakes[-1][1],
                     "ingress not in mid-frame at the reset")
+        cut = bench.ingress_handshakes and not bench.ingress_handshakes[-1][1]
+        cover("onu_reset_mid_frame", cut)
         beats_in = len(bench.egress_beats) - egress_mark
 
         # Hold the core reset alone
@@ -306,6 +318,7 @@ async def test_core_reset_mid_traffic(dut):
                     f"{[(b.keep, b.last, hex(b.user)) for b in after[:2]]}")
         bench.check(len(after) == 1, f"{len(after) - 1} egress beats of the cut frame after "
                                      "the null beat")
+        cover("onu_reset_null_beat", after and after[0].keep == 0 and after[0].last)
 
         # New traffic both ways
         fresh = frames.data_frame(300, bench.rng, 0, 902)

@@ -2,6 +2,7 @@
 
 from cases import build_sld_line, sld_patterns
 from env.bench import BROADCAST_LLID
+from env.cover import cover
 from env.pcap import DissectorError, tshark_check
 from model.gep_model import frames
 
@@ -16,8 +17,9 @@ async def run_sld_cases(bench, label):
         line, mac_body, result = build_sld_line(tokens, 1, BROADCAST_LLID, frame)
         results.append((case, outcome, result))
         bench.say(f"{label} case {case}: {line[:8].hex(' ')} expecting {outcome}")
-        await bench.expect_upstream(line, mac_body if outcome == "accept" else None,
-                                    BROADCAST_LLID, what=f"{label} case {case}")
+        ok = await bench.expect_upstream(line, mac_body if outcome == "accept" else None,
+                                         BROADCAST_LLID, what=f"{label} case {case}")
+        cover(f"{label.split()[0].lower()}_sld_case_{case}", ok)
         discards += outcome == "discard"
     return discards, results
 

@@ -4,6 +4,7 @@ import cocotb
 from cocotbext.axi import AxiStreamFrame
 
 from env.bench import BROADCAST_LLID, run
+from env.cover import cover
 from env.downstream import Downstream
 from env.responder import register_links
 from model.gep_model import frames
@@ -87,6 +88,7 @@ async def test_random_frames(dut):
         for llid in targets:
             bench.check(any(tag[0] == llid & 0xFFFF for tag in complete),
                         f"no frame to LLID {llid:#x} (cover point)")
+            cover("olt_ds_llid_served", any(tag[0] == llid & 0xFFFF for tag in complete))
 
     await run(dut, body, watchdog_cycles=500000)
 
@@ -114,6 +116,7 @@ async def test_latency(dut):
         worst = max(samples)
         worst_latency["broadcast"] = worst
         bench.record("downstream_latency_clocks_worst", worst)
+        cover("olt_ds_latency_sampled", len(samples) >= 12)
         bench.say(f"downstream latency in clocks: {samples}, worst {worst}, "
                   f"target {LATENCY_TARGET}")
         bench.check(worst <= LATENCY_TARGET, f"downstream latency {worst} clocks exceeds "
@@ -155,6 +158,7 @@ async def test_line_rate(dut):
         lines = bench.xgmii_tx.frames
         complete, cut, missing = scoreboard.check(lines, exact_gaps=queued)
         bench.check(not missing, f"{len(missing)} frames missing at line rate, first {missing[:3]}")
+        cover("olt_ds_back_to_back", not missing and len(complete) == len(scoreboard.sent))
         if len(lines) > 1:
             used = lines[-1].end_cycle - lines[0].start_cycle + 1
             bench.record("line_rate_clocks", f"{used} for {len(lines)} frames")
@@ -187,6 +191,7 @@ async def test_underrun(dut):
         bench.check(after - before == len(cut), f"CNT_MAC_TX_UNDERRUN moved by {after - before}, "
                                                 f"{len(cut)} frames were cut on the line")
         bench.check(len(cut) > 0, "no underrun happened (cover point)")
+        cover("olt_ds_underrun", len(cut) > 0)
         bench.check(not missing, f"{len(missing)} frames never reached the line, "
                                  f"first {missing[:3]}")
 
@@ -236,7 +241,10 @@ async def test_drops_xoff(dut):
                     f"{len(complete)} sent and {drops} dropped of {count} offered")
         bench.check(len(missing) == drops, f"{len(missing)} frames missing, {drops} counted")
         bench.check(drops > 0, "no frame was dropped at the threshold (cover point)")
+        cover("olt_ds_drop_threshold", drops > 0)
         states = [state for _, llid, state in bench.xoff_events if llid == BROADCAST_LLID]
+        cover("olt_ds_xoff", 1 in states)
+        cover("olt_ds_xon", 0 in states)
         bench.check(states[:1] == [1], f"first flow-control event {states[:1]}, XOFF expected")
         bench.check(all(a != b for a, b in zip(states, states[1:])),
                     f"XOFF and XON do not alternate: {states}")
@@ -264,6 +272,7 @@ async def test_closed_queue(dut):
         after = await bench.counter("CNT_DSQ_DROP", llid)
         complete, _, missing = scoreboard.check()
         bench.check(after - before == 3, f"CNT_DSQ_DROP of LLID {llid} moved by {after - before}")
+        cover("olt_ds_closed_queue", after - before == 3)
         bench.check([tag[0] for tag in complete] == [BROADCAST_LLID],
                     f"frames sent: {complete}, only the broadcast one expected")
 

@@ -3,6 +3,7 @@
 import cocotb
 
 from env.bench import BROADCAST_LLID, build_dir, run
+from env.cover import cover
 from env.pcap import PcapWriter
 from env.responder import register_links
 from framing_checks import check_discards, check_dissector, run_sld_cases
@@ -69,6 +70,7 @@ async def test_transmit_mode_llid(dut):
             expected_llid = BROADCAST_LLID if EXPECTED_ROWS.get(kind) == "broadcast" else llid
             check_preamble(bench, line, kind, expected_llid)
             seen[kind] = seen.get(kind, 0) + 1
+            cover(f"olt_tx_{kind}", kind in EXPECTED_ROWS)
             pcap.write(line.sld_on, line.start_cycle)
             model_rows.append((result.mode, result.llid))
         pcap.close()
@@ -136,8 +138,10 @@ async def test_crc8_checking(dut):
                 continue
             bench.say(f"CRC-8 trial {trial}: preamble {bytes(line[:8]).hex(' ')}, "
                       f"{'good' if good else 'corrupted'}")
-            await bench.expect_upstream(bytes(line), frame if good else None, BROADCAST_LLID,
-                                        what=f"CRC-8 trial {trial}")
+            ok = await bench.expect_upstream(bytes(line), frame if good else None, BROADCAST_LLID,
+                                             what=f"CRC-8 trial {trial}")
+            kinds = ["good", "byte_corrupted", "covered_byte_corrupted"]
+            cover(f"olt_crc8_{kinds[trial % 3]}", ok)
             discards += not good
         await check_discards(bench, "CNT_RS_CRC8_DISCARD", discards)
 
@@ -171,5 +175,6 @@ async def test_llid_parsing(dut):
             after = await bench.counter("CNT_RS_LLID_DISCARD", llid)
             bench.check(after - before == (not accepted),
                         f"LLID case {number}: CNT_RS_LLID_DISCARD moved by {after - before}")
+            cover(f"olt_llid_case_{number}", after - before == (not accepted))
 
     await run(dut, body, watchdog_cycles=150000)

@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 from env.bench import BROADCAST_LLID, EGRESS_ERROR, run
+from env.cover import cover
 from env.downstream import Downstream
 from env.responder import register_links
 from model.gep_model import frames, rs
@@ -46,6 +47,7 @@ async def core_reset(bench, clocks=RESET_CLOCKS):
     result = await bench.apb.access(mac_register)
     bench.check(result is not None and result.error and result.waits <= QUICK_ERROR_WAITS,
                 f"unit access during core reset: {result}, PSLVERR at once expected")
+    cover("olt_reset_access_in_reset", result is not None and result.error)
     result = await bench.apb.access(bench.regs.address("HOST_READY"))
     bench.check(result is not None and not result.error and result.data is not None
                 and result.data & 1 == 0,
@@ -60,6 +62,7 @@ async def core_reset(bench, clocks=RESET_CLOCKS):
     bench.check(result is not None and result.error and result.waits <= QUICK_ERROR_WAITS,
                 f"unit access in the first cycle after the core reset: {result}, "
                 "PSLVERR at once expected while the tables initialize")
+    cover("olt_reset_access_first_cycle", result is not None and result.error)
     bench.say("core reset released")
     return reset_end
 
@@ -124,6 +127,7 @@ async def test_core_reset_mid_traffic(dut):
                   f"reset discards counted {total_discards} (was {discard_before})")
         bench.check(total_discards == 1, f"CNT_DSQ_RESET_DISCARD reads {total_discards} after "
                                          "the reset, one drop expected")
+        cover("olt_reset_ingress_remainder", total_discards == 1)
 
         # Check the null beat, then a good frame
         bench.egress.pause = False
@@ -136,6 +140,7 @@ async def test_core_reset_mid_traffic(dut):
                         and beat.user & 0x7FFF == BROADCAST_LLID,
                         f"first egress transfer after reset: keep {beat.keep:x}, last "
                         f"{beat.last}, user {beat.user:#x}; null beat expected")
+            cover("olt_reset_null_beat", beat.keep == 0 and beat.last)
         good = frames.data_frame(200, bench.rng, BROADCAST_LLID, 2)
         await bench.expect_upstream(rs.preamble(1, BROADCAST_LLID) + frames.wire_frame(good),
                                     good, BROADCAST_LLID, what="upstream frame after reset")
@@ -167,6 +172,7 @@ async def test_apb_reset_mid_access(dut):
         cocotb.start_soon(pulse())
         result = await bench.apb.access(address)
         bench.check(result is None, f"access completed ({result}) although presetn fell")
+        cover("olt_apb_reset_aborted_access", result is None)
         await ClockCycles(dut.pclk, 5)
 
         # Access in the first cycle after the APB reset ends
@@ -176,6 +182,7 @@ async def test_apb_reset_mid_access(dut):
         result = await bench.apb.access(address, write=True, data=200, on_falling_edge=True)
         bench.check(result is not None and result.error is False,
                     f"write in the first cycle after the APB reset: {result}")
+        cover("olt_apb_reset_first_access", result is not None and result.error is False)
         result = await bench.apb.access(address)
         bench.check(result is not None and result.error is False and result.data is not None
                     and result.data & 0xFFFF == 200,
@@ -217,5 +224,6 @@ async def test_xon_after_core_reset(dut):
         bench.say(f"registered again as LLID {again[0]}, events since the reset {events}")
         bench.check(any(l == again[0] and s == 0 for _, l, s in events),
                     f"no XON for LLID {again[0]} when its queue opened after the reset")
+        cover("olt_reset_xon_at_open", any(l == again[0] and s == 0 for _, l, s in events))
 
     await run(dut, body, watchdog_cycles=500000)

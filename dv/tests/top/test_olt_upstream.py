@@ -4,6 +4,7 @@ import cocotb
 from cocotbext.eth import XgmiiFrame
 
 from env.bench import BROADCAST_LLID, EGRESS_ERROR, run
+from env.cover import cover
 from model.gep_model import frames, rs
 
 STATE_REGISTERED = 2
@@ -65,6 +66,9 @@ async def test_upstream_delivery(dut):
                                                        f"moved by {moved}, "
                                                        f"{errored.get(llid, 0)} sent")
         bench.check(sum(errored.values()) > 0, "no errored frame was sent (cover point)")
+        cover("olt_us_good_frame", len(expected) > 0)
+        cover("olt_us_fcs_error", sum(errored.values()) > 0)
+        cover("olt_us_every_llid", all(any(l == t for _, l in expected) for t in targets))
         bench.say(f"{len(expected)} good frames delivered, {sum(errored.values())} errored")
 
     await run(dut, body, watchdog_cycles=200000)
@@ -92,6 +96,7 @@ async def test_upstream_backpressure(dut):
         bench.egress.pause = False
         await bench.clocks(500)
         compare_egress(bench, expected, bench.egress_frames(mark))
+        cover("olt_us_backpressure", len(bench.egress_frames(mark)) == len(expected))
 
         # Stall the egress until the buffer overflows
         drops_before = await bench.counter("CNT_USQ_DROP", llid)
@@ -113,6 +118,7 @@ async def test_upstream_backpressure(dut):
         bench.check(len(seen) + drops == len(offered),
                     f"{len(seen)} delivered and {drops} dropped of {len(offered)} offered")
         bench.check(drops > 0, "no frame was dropped with the egress stalled (cover point)")
+        cover("olt_us_buffer_full_drop", drops > 0)
         delivered = [frames.frame_tag(data) for data, _, _ in seen]
         bench.check(delivered == sorted(delivered), "frames delivered out of order")
         for data, user, _ in seen:

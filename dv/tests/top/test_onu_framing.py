@@ -3,6 +3,7 @@
 import cocotb
 
 from env.bench import BROADCAST_LLID, build_dir, run
+from env.cover import cover
 from env.olt_emulator import OltEmulator
 from env.pcap import PcapWriter
 from framing_checks import check_discards, check_dissector, run_sld_cases
@@ -74,6 +75,7 @@ async def test_onu_transmit_mode_llid(dut):
                             f"{line.start_cycle} matches no frame given to the ingress "
                             f"(starts {frame[:16].hex()})")
             seen[kind] = seen.get(kind, 0) + 1
+            cover(f"onu_tx_{kind}", kind in rows)
             pcap.write(line.sld_on, line.start_cycle)
             model_rows.append((mode, llid))
         pcap.close()
@@ -100,9 +102,10 @@ async def test_onu_llid_parsing(dut):
             frame = frames.data_frame(120, bench.rng, llid, 50 + number)
             accepted = model.accepts(mode, llid)
             bench.say(f"unregistered case {number}: mode {mode}, LLID {llid:#x}")
-            await bench.expect_upstream(rs.preamble(mode, llid) + frames.wire_frame(frame),
-                                        frame if accepted else None, llid,
-                                        what=f"unregistered case {number}")
+            ok = await bench.expect_upstream(rs.preamble(mode, llid) + frames.wire_frame(frame),
+                                             frame if accepted else None, llid,
+                                             what=f"unregistered case {number}")
+            cover(f"onu_llid_unregistered_mode_{mode}", ok)
 
         await register_onu(bench, olt)
         model = rs.RsReceiver(rs.ONU, onu_llid=ASSIGNED_LLID, onu_registered=True)
@@ -120,6 +123,7 @@ async def test_onu_llid_parsing(dut):
             after = await bench.counter("CNT_RS_LLID_DISCARD")
             bench.check(after - before == (not accepted),
                         f"ONU LLID case {number}: CNT_RS_LLID_DISCARD moved by {after - before}")
+            cover(f"onu_llid_case_{number}", after - before == (not accepted))
 
     await run(dut, body, watchdog_cycles=300000)
 
@@ -147,8 +151,9 @@ async def test_onu_crc8_checking(dut):
             good = trial % 2 == 0
             if not good:
                 line[7] ^= 1 << bench.rng.randrange(8)
-            await bench.expect_upstream(bytes(line), frame if good else None, BROADCAST_LLID,
-                                        what=f"ONU CRC-8 trial {trial}")
+            ok = await bench.expect_upstream(bytes(line), frame if good else None, BROADCAST_LLID,
+                                             what=f"ONU CRC-8 trial {trial}")
+            cover("onu_crc8_good" if good else "onu_crc8_corrupted", ok)
             discards += not good
         await check_discards(bench, "CNT_RS_CRC8_DISCARD", discards)
 

@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from env.burst_pcs import BurstPcs, fcs
+from env.cover import cover
 from env.fiber import EventQueue, Fiber, one_way_clocks
 from env.onu_emulator import OnuEmulator
 from env.regmap import counter_ids
@@ -747,6 +748,8 @@ class OltBench:
             worst = max(worst, abs(error))
             self.log.info(f"onu {onu.index} llid {onu.llid:#x}: RTT {entry['rtt']} TQ, fiber "
                           f"{fiber:.1f} TQ, error {error:+.1f} TQ, state {entry['state']}")
+            phase = (onu.down_clocks + onu.up_clocks) % TQ_CLOCKS
+            cover(f"up_rtt_phase_{phase}", abs(error) < limit)
             self.check(abs(error) < limit, f"onu {onu.index}: RTT {entry['rtt']} TQ is "
                                            f"{error:+.1f} TQ off the fiber's {fiber:.1f}")
             self.check(entry["state"] == LINK_REGISTERED,

@@ -2,6 +2,7 @@
 
 import cocotb
 
+from env.cover import cover
 from model import mpcp
 from model.mpcp import TIME_MOD, TQ_CLOCKS
 from olt_bench import (IRQ_DRIFT, IRQ_STATUS, LINK_REGISTERED, MPCP_CTRL, MPCP_DEREG,
@@ -67,6 +68,8 @@ async def test_time_wrap(dut):
     wrapped_start = any(s < 0x1000000 for s in starts) and any(s > 0xFF000000 for s in starts)
     bench.check(wrapped_ts, "no timestamp after the wrap was seen")
     bench.check(wrapped_start, "no grant start on both sides of the wrap was seen")
+    cover("up_timestamp_wrap", wrapped_ts)
+    cover("up_grant_start_wrap", wrapped_start)
     bench.check_steady()
     await bench.check_counters_zero(["USMON_EARLY", "USMON_LATE", "USMON_MISSING",
                                      "DSS_GATE_LATE"], LLIDS[:8])
@@ -124,6 +127,7 @@ async def test_report_after_dereg(dut):
     # stale. A stale REPORT was received without error, so CNT_MPCP_RX holds it too.
     bench.check(1 <= stale <= rx, f"{stale} REPORTs counted stale of {rx} received, at least "
                                   f"one expected to meet the deregistration inside MPCP")
+    cover("up_report_after_dereg", stale >= 1)
     bench.check(rx + filtered == whole,
                 f"{rx} received and {filtered} filtered of {whole} REPORTs that arrived whole "
                 f"({len(lost)} garbled)")
@@ -161,6 +165,7 @@ async def test_register_collision(dut):
     bench, first, second = await collide(dut, overlap=True)
     bench.collisions_expected = True
     bench.check(bench.pcs.collisions >= 2, "the two REGISTER_REQs did not overlap")
+    cover("up_register_collision", bench.pcs.collisions >= 2)
     bench.check(first.register_reqs >= 2 and second.register_reqs >= 2,
                 f"REGISTER_REQs sent: {first.register_reqs} and {second.register_reqs}")
     first_registers = [c for c, r in bench.registers if r.flags == mpcp.REG_ACK]
@@ -203,6 +208,8 @@ async def test_burst_outside_window(dut):
     bench.log.info(f"burst monitor counted {early} early and {late} late bursts")
     bench.check(early == 1, f"CNT_USMON_EARLY counted {early}, expected 1")
     bench.check(late == 1, f"CNT_USMON_LATE counted {late}, expected 1")
+    cover("up_early_burst", early == 1)
+    cover("up_late_burst", late == 1)
     bench.finish()
 
 
@@ -228,6 +235,7 @@ async def test_drift(dut):
     bench.check(drift >= 1, "CNT_MPCP_DRIFT did not count")
     bench.check(status & (1 << IRQ_DRIFT), "IRQ_STATUS drift bit not set")
     bench.check(entry["state"] != LINK_REGISTERED, "link still registered after drift")
+    cover("up_drift_deregistered", drift >= 1 and entry["state"] != LINK_REGISTERED)
     ctrl = await bench.mpcp_read(MPCP_CTRL)
     bench.check(ctrl & 1, f"MPCP CTRL {ctrl:#x}: deregister on drift not enabled at reset")
 
@@ -269,6 +277,7 @@ async def test_drift_kept_registered(dut):
     bench.check(drift >= 1, "CNT_MPCP_DRIFT did not count")
     bench.check(entry["state"] == LINK_REGISTERED, f"link state {entry['state']}")
     bench.check(not onu.deregistrations, "the link was deregistered")
+    cover("up_drift_kept", drift >= 1 and entry["state"] == LINK_REGISTERED)
     fiber = (onu.down_clocks + onu.up_clocks) / TQ_CLOCKS
     bench.check(abs(entry["rtt"] - fiber) < 1, f"stored RTT {entry['rtt']} changed on drift")
     bench.finish()

@@ -2,6 +2,7 @@
 
 import cocotb
 
+from env.cover import cover
 from env.fiber import one_way_clocks
 from model.mpcp import TQ_CLOCKS
 from olt_bench import Config, OltBench
@@ -45,6 +46,9 @@ async def test_rtt_distances(dut):
     await bench.run_clocks(30000, "polling")
     worst = await bench.check_rtts()
     bench.log.info(f"largest RTT error {worst:.2f} TQ over 0 to 20 km")
+    for onu in bench.registered():
+        cover("up_distance_0km", onu.down_clocks == one_way_clocks(0.0))
+        cover("up_distance_20km", onu.down_clocks == one_way_clocks(20.0))
     bench.check_steady()
     bench.finish()
 

@@ -2,6 +2,7 @@
 
 import cocotb
 
+from env.cover import cover
 from model import mpcp
 from model.mpcp import TIME_MOD, TQ_CLOCKS, tq_diff
 from olt_bench import (LINK_FREE, LINK_QUARANTINE, MPCP_CTRL, MPCP_DEREG,
@@ -161,6 +162,7 @@ async def test_case2_deep_queue(dut):
                 "a data grant below one maximum frame")
     sent = len(bench.data_sent())
     bench.check(sent > 0, "no data frame was sent")
+    cover("up_starvation_rule", len(granted) >= 3 and min(granted) >= bench.cfg.max_frame)
     bench.check_grants(512)
     bench.check_delivery(bench.cycle - 20000)
     bench.finish()
@@ -207,6 +209,7 @@ async def test_case3_dereg_quarantine(dut):
     reuse = [c for c, r in bench.registers if r.flags == mpcp.REG_ACK and r.port == llid
              and c > cycle and (freed is None or c < freed)]
     bench.check(not reuse, "the LLID was assigned during its quarantine")
+    cover("up_quarantine_expiry", freed is not None and not reuse)
     bench.finish()
 
 
