@@ -244,6 +244,115 @@ its own LLID. The stated rule decides, so the tests expect mode 0 for unicast
 data. Every ONU frame is expected with mode 0: REGISTER_REQ with 0x7FFF, and
 REGISTER_ACK, REPORT and data with the ONU's LLID.
 
+Cover points
+------------
+
+A test counts a cover point when it sees the condition, through ``cover()`` of
+``dv/env/cover.py``, and the counts go to ``cover_points.json`` in the test's
+build folder. ``make coverage`` reads them for every cover point of the three
+verification pages and fails on one that was neither hit nor listed under
+Cover points not reached with its reason. The names below and in the other
+two pages are the only list of cover points.
+
+===================================  ===============================  ======================================
+cover point                          test                             condition
+===================================  ===============================  ======================================
+``olt_tx_discovery_gate``            test_transmit_mode_llid          discovery GATE sent
+``olt_tx_register``                  test_transmit_mode_llid          REGISTER sent
+``olt_tx_gate``                      test_transmit_mode_llid          normal GATE sent
+``olt_tx_unicast_data``              test_transmit_mode_llid          unicast data frame sent
+``olt_tx_broadcast_data``            test_transmit_mode_llid          broadcast data frame sent
+``olt_sld_case_a``                   test_sld_parsing                 SLD case a gave its outcome at the
+                                                                      egress
+``olt_sld_case_b``                   test_sld_parsing                 SLD case b gave its outcome at the
+                                                                      egress
+``olt_sld_case_c``                   test_sld_parsing                 SLD case c gave its outcome at the
+                                                                      egress
+``olt_sld_case_d``                   test_sld_parsing                 SLD case d gave its outcome at the
+                                                                      egress
+``olt_sld_case_e``                   test_sld_parsing                 SLD case e gave its outcome at the
+                                                                      egress
+``olt_sld_case_f``                   test_sld_parsing                 SLD case f gave its outcome at the
+                                                                      egress
+``olt_sld_case_g``                   test_sld_parsing                 SLD case g gave its outcome at the
+                                                                      egress
+``olt_sld_case_h``                   test_sld_parsing                 SLD case h gave its outcome at the
+                                                                      egress
+``olt_crc8_good``                    test_crc8_checking               good CRC-8 accepted
+``olt_crc8_byte_corrupted``          test_crc8_checking               corrupted CRC-8 byte discarded
+``olt_crc8_covered_byte_corrupted``  test_crc8_checking               corrupted covered byte discarded
+``olt_llid_case_1``                  test_llid_parsing                LLID case 1 counted as the model says
+``olt_llid_case_2``                  test_llid_parsing                LLID case 2 counted as the model says
+``olt_llid_case_3``                  test_llid_parsing                LLID case 3 counted as the model says
+``olt_llid_case_4``                  test_llid_parsing                LLID case 4 counted as the model says
+``olt_llid_case_5``                  test_llid_parsing                LLID case 5 counted as the model says
+``olt_llid_case_6``                  test_llid_parsing                LLID case 6 counted as the model says
+``olt_llid_case_7``                  test_llid_parsing                LLID case 7 counted as the model says
+``olt_ds_llid_served``               test_random_frames               a frame to a target LLID sent
+``olt_ds_latency_sampled``           test_latency                     twelve latency samples taken
+``olt_ds_back_to_back``              test_line_rate                   back-to-back run sent with no frame
+                                                                      lost
+``olt_ds_underrun``                  test_underrun                    a frame cut by an underrun
+``olt_ds_drop_threshold``            test_drops_xoff                  a frame dropped at the threshold
+``olt_ds_xoff``                      test_drops_xoff                  XOFF event
+``olt_ds_xon``                       test_drops_xoff                  XON event
+``olt_ds_closed_queue``              test_closed_queue                frames to a closed queue dropped and
+                                                                      counted
+``olt_reset_access_in_reset``        test_core_reset_mid_traffic      unit access during the core reset
+                                                                      ended with PSLVERR
+``olt_reset_access_first_cycle``     test_core_reset_mid_traffic      unit access in the first cycle after
+                                                                      it ended with PSLVERR
+``olt_reset_ingress_remainder``      test_core_reset_mid_traffic      remainder of the cut ingress frame
+                                                                      discarded
+``olt_reset_null_beat``              test_core_reset_mid_traffic      null beat first on the egress
+``olt_apb_reset_aborted_access``     test_apb_reset_mid_access        access aborted by the APB reset
+``olt_apb_reset_first_access``       test_apb_reset_mid_access        write in the first cycle after the APB
+                                                                      reset
+``olt_reset_xon_at_open``            test_xon_after_core_reset        XON when the queue opened after the
+                                                                      reset
+``olt_us_good_frame``                test_upstream_delivery           good frame delivered
+``olt_us_fcs_error``                 test_upstream_delivery           frame with a bad FCS sent
+``olt_us_every_llid``                test_upstream_delivery           every target LLID delivered
+``olt_us_backpressure``              test_upstream_backpressure       every frame delivered under random
+                                                                      backpressure
+``olt_us_buffer_full_drop``          test_upstream_backpressure       whole frames dropped with the egress
+                                                                      stalled
+``onu_tx_register_req``              test_onu_transmit_mode_llid      REGISTER_REQ sent
+``onu_tx_register_ack``              test_onu_transmit_mode_llid      REGISTER_ACK sent
+``onu_tx_report``                    test_onu_transmit_mode_llid      REPORT sent
+``onu_tx_data``                      test_onu_transmit_mode_llid      data frame sent
+``onu_llid_unregistered_mode_0``     test_onu_llid_parsing            mode 0 rejected while unregistered
+``onu_llid_unregistered_mode_1``     test_onu_llid_parsing            mode 1 accepted while unregistered
+``onu_llid_case_1``                  test_onu_llid_parsing            ONU LLID case 1 counted as the model
+                                                                      says
+``onu_llid_case_3``                  test_onu_llid_parsing            ONU LLID case 3 counted as the model
+                                                                      says
+``onu_llid_case_4``                  test_onu_llid_parsing            ONU LLID case 4 counted as the model
+                                                                      says
+``onu_llid_case_5``                  test_onu_llid_parsing            ONU LLID case 5 counted as the model
+                                                                      says
+``onu_llid_case_6``                  test_onu_llid_parsing            ONU LLID case 6 counted as the model
+                                                                      says
+``onu_sld_case_a``                   test_onu_sld_parsing             SLD case a gave its outcome at the
+                                                                      egress
+``onu_sld_case_b``                   test_onu_sld_parsing             SLD case b gave its outcome at the
+                                                                      egress
+``onu_sld_case_c``                   test_onu_sld_parsing             SLD case c gave its outcome at the
+                                                                      egress
+``onu_sld_case_d``                   test_onu_sld_parsing             SLD case d gave its outcome at the
+                                                                      egress
+``onu_sld_case_e``                   test_onu_sld_parsing             SLD case e gave its outcome at the
+                                                                      egress
+``onu_sld_case_f``                   test_onu_sld_parsing             SLD case f gave its outcome at the
+                                                                      egress
+``onu_sld_case_g``                   test_onu_sld_parsing             SLD case g gave its outcome at the
+                                                                      egress
+``onu_sld_case_h``                   test_onu_sld_parsing             SLD case h gave its outcome at the
+                                                                      egress
+``onu_crc8_good``                    test_onu_crc8_checking           good CRC-8 accepted
+``onu_crc8_corrupted``               test_onu_crc8_checking           corrupted CRC-8 discarded
+===================================  ===============================  ======================================
+
 Results
 -------
 
@@ -275,3 +384,36 @@ XGMII Start, empty queue                    (target 24)
 line rate, 200 broadcast frames back to     21,408 clocks, every gap exactly
 back with the stretch 32/223                3 + E idle words once queued
 ==========================================  =====================================
+
+Coverage
+--------
+
+Run ``make coverage`` for line, branch and cover point coverage. It runs the
+suite of each build under Verilator with ``--coverage-line`` and
+``--coverage-user`` from random initial state, merges the runs of each build,
+and then checks each build against its own RTL: the files of ``rtl/olt.f`` for
+the OLT and of ``rtl/onu.f`` for the ONU, without the macro models. Either
+build fails under 90 % of lines or under 90 % of branches. The target also
+fails when a test case of the build lists left no coverage data, when the
+Verilator suite has a failure that ``doc/known_issues.rst`` does not list,
+and when a cover point is missed without a reason. The seed is set with
+``SEED`` (CI uses 7).
+
+The report prints the files with the most missed branches. The merged data
+of each build is kept in ``build/coverage/olt`` and ``build/coverage/onu``,
+and ``annotated`` there holds every source with its counts, where a line
+marked ``%000000`` was never reached. Each Verilator model is built once in
+``build/models`` and shared by every test that compiles the same sources with
+the same parameters.
+
+Exclusions
+~~~~~~~~~~
+
+Code is excluded only when it can never run in a correct design or in that
+build: assertion-only code, the default arm of a complete case statement, and
+code that a parameter removes but Verilator still instruments. The pragma
+``/* verilator coverage_off */`` opens an excluded region and
+``/* verilator coverage_on */`` closes it. The opening line must end with a
+comment that gives the reason, and every pragma must have its row here (file,
+what, reason), because the report compares the two and fails on a
+difference. No code is excluded at present.

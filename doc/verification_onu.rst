@@ -91,6 +91,29 @@ test_core_reset_mid_traffic          core reset inside a frame on both streams, 
                                      frame, registration lost
 ===================================  ==========================================================
 
+Cover points
+------------
+
+The cover points are counted as described in the verification page of
+framing, downstream and resets.
+
+===================================  ===============================  ======================================
+cover point                          test                             condition
+===================================  ===============================  ======================================
+``onu_report_in_grant``              test_discovery_and_registration  one REPORT in a grant after
+                                                                      registration
+``onu_report_queued``                test_reports_and_grants          REPORT with queued data equal to the
+                                                                      model
+``onu_dereg_other_port``             test_deregistering_register      REGISTER for another port ignored
+``onu_dereg_own_port``               test_deregistering_register      REGISTER for the own port obeyed
+``onu_link_kept_by_gates``           test_mpcp_timeout_case3          link kept by unicast GATEs
+``onu_timeout_dereg``                test_mpcp_timeout_case3          link lost at the MPCP timeout
+``onu_egress_own``                   test_egress_delivery             frame to the own LLID delivered
+``onu_egress_broadcast``             test_egress_delivery             broadcast frame delivered
+``onu_reset_mid_frame``              test_core_reset_mid_traffic      core reset inside an ingress frame
+``onu_reset_null_beat``              test_core_reset_mid_traffic      null beat first on the egress
+===================================  ===============================  ======================================
+
 End-to-end test
 ---------------
 

@@ -245,20 +245,39 @@ requires at least 93 % without the guard bands and a cycle within 10 % of
 Cover points
 ------------
 
-================================ ==============================================
-Cover point                      Where
-================================ ==============================================
-RTT phase, 0 to 4 clocks         test_rtt_phases, test_rtt_phases_rest
-Distance 0 and 20 km             test_rtt_distances
-Timestamp across 2^32            test_time_wrap
-Grant start across 2^32          test_time_wrap
-REPORT on a deregistered link    test_report_after_dereg
-Overlapping REGISTER_REQs        test_register_collision
-Early and late burst             test_burst_outside_window
-Drift, deregister on and off     test_drift, test_drift_kept_registered
-Starvation rule                  test_case2_deep_queue
-Quarantine expiry                test_case3_dereg_quarantine
-================================ ==============================================
+The cover points are counted as described in the verification page of
+framing, downstream and resets.
+
+===================================  ===============================  ======================================
+cover point                          test                             condition
+===================================  ===============================  ======================================
+``up_rtt_phase_0``                   test_rtt_phases,                 RTT within the limit with a fiber
+                                     test_rtt_phases_rest             delay of 0 clocks over whole TQ
+``up_rtt_phase_1``                   test_rtt_phases,                 RTT within the limit with a fiber
+                                     test_rtt_phases_rest             delay of 1 clocks over whole TQ
+``up_rtt_phase_2``                   test_rtt_phases,                 RTT within the limit with a fiber
+                                     test_rtt_phases_rest             delay of 2 clocks over whole TQ
+``up_rtt_phase_3``                   test_rtt_phases,                 RTT within the limit with a fiber
+                                     test_rtt_phases_rest             delay of 3 clocks over whole TQ
+``up_rtt_phase_4``                   test_rtt_phases,                 RTT within the limit with a fiber
+                                     test_rtt_phases_rest             delay of 4 clocks over whole TQ
+``up_distance_0km``                  test_rtt_distances               ONU at 0 km registered
+``up_distance_20km``                 test_rtt_distances               ONU at 20 km registered
+``up_timestamp_wrap``                test_time_wrap                   timestamp after the 2^32 wrap
+``up_grant_start_wrap``              test_time_wrap                   grant starts on both sides of the wrap
+``up_report_after_dereg``            test_report_after_dereg          REPORT counted stale after
+                                                                      deregistration
+``up_register_collision``            test_register_collision          two REGISTER_REQs overlapped
+``up_early_burst``                   test_burst_outside_window        early burst counted
+``up_late_burst``                    test_burst_outside_window        late burst counted
+``up_drift_deregistered``            test_drift                       drift counted and the link
+                                                                      deregistered
+``up_drift_kept``                    test_drift_kept_registered       drift counted and the link kept
+``up_starvation_rule``               test_case2_deep_queue            every data grant of the deep queue at
+                                                                      least one maximum frame
+``up_quarantine_expiry``             test_case3_dereg_quarantine      LLID freed after its quarantine and
+                                                                      not reused in it
+===================================  ===============================  ======================================
 
 Results
 -------

@@ -19,7 +19,7 @@ async def run_sld_cases(bench, label):
         bench.say(f"{label} case {case}: {line[:8].hex(' ')} expecting {outcome}")
         ok = await bench.expect_upstream(line, mac_body if outcome == "accept" else None,
                                          BROADCAST_LLID, what=f"{label} case {case}")
-        cover(f"{label.split()[0].lower()}_sld_case_{case}", ok)
+        cover(f"{'onu' if label.startswith('ONU') else 'olt'}_sld_case_{case}", ok)
         discards += outcome == "discard"
     return discards, results
 
