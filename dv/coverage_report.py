@@ -59,12 +59,15 @@ def merge(build, data, out):
     out.mkdir(parents=True, exist_ok=True)
     merged = out / "coverage.dat"
     info = out / "coverage.info"
-    for path in (merged, info):
+    for path in (merged, info, out / "coverage_by_source.dat"):
         if path.exists():
             path.unlink()
     print(f"[coverage] {build}: merging {len(data)} runs", flush=True)
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)], check=True)
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
+    # Count each point once per source line and arm, hit when any instance reached it
+    by_source = out / "coverage_by_source.dat"
+    by_source.write_bytes(re.sub(rb"\x01h\x02[^\x01']*", b"", merged.read_bytes()))
+    subprocess.run(["verilator_coverage", "--write-info", str(info), str(by_source)], check=True)
     subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"),
                     "--annotate-min", "1", str(merged)], check=True, stdout=subprocess.DEVNULL)
 
