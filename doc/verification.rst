@@ -416,4 +416,18 @@ code that a parameter removes but Verilator still instruments. The pragma
 ``/* verilator coverage_on */`` closes it. The opening line must end with a
 comment that gives the reason, and every pragma must have its row here (file,
 what, reason), because the report compares the two and fails on a
-difference. No code is excluded at present.
+difference.
+
+========================  ==========================  ===========================================
+file                      what                        reason
+========================  ==========================  ===========================================
+rtl/common/gep_pkg.sv     ``gep_clog2`` and           evaluated only at elaboration, for
+                          ``gep_cfg_make``            parameters, so no simulation reaches them
+========================  ==========================  ===========================================
+
+Verilator does not count a case arm or an ``if`` that ends in ``return``
+inside a function, although the function runs, and it counts no line of a
+package function that is called at run time. Such code (``keep_bytes`` and
+``keep_mask`` of the queue packages, ``unit_present`` and ``last_keep`` of
+``gep_host_pkg``, ``mac_byte`` of ``gep_mpcp_pkg``, ``keep_mask`` of
+``gep_usq_store``) is left in the figures as missed rather than excluded.

@@ -28,6 +28,7 @@ package gep_pkg;
     int unsigned  reg_fifo;     // pending registrations
   } gep_cfg_t;
 
+  /* verilator coverage_off */  // elaboration-time functions of parameters only
   function automatic int unsigned gep_clog2(int unsigned value);
     int unsigned width;
     width = 0;
@@ -55,6 +56,7 @@ package gep_pkg;
     cfg.reg_fifo    = 4;
     return cfg;
   endfunction
+  /* verilator coverage_on */
 
   localparam gep_cfg_t GEP_CFG_OLT = gep_cfg_make(GEP_OLT, 512);
   localparam gep_cfg_t GEP_CFG_ONU = gep_cfg_make(GEP_ONU, 64);
