@@ -418,12 +418,18 @@ comment that gives the reason, and every pragma must have its row here (file,
 what, reason), because the report compares the two and fails on a
 difference.
 
-========================  ==========================  ===========================================
-file                      what                        reason
-========================  ==========================  ===========================================
-rtl/common/gep_pkg.sv     ``gep_clog2`` and           evaluated only at elaboration, for
-                          ``gep_cfg_make``            parameters, so no simulation reaches them
-========================  ==========================  ===========================================
+===========================  ==========================  ==========================================
+file                         what                        reason
+===========================  ==========================  ==========================================
+rtl/common/gep_pkg.sv        gep_clog2 and gep_cfg_make  evaluated only at elaboration, for
+                                                         parameters, so no simulation reaches them
+rtl/dba/gep_dba.sv           default arm of the engine   every encoding of state_e has its own arm
+                             state
+rtl/host/gep_host_apb.sv     default arm of the APB      both encodings of apb_state_e have their
+                             state                       own arm
+rtl/host/gep_host_bridge.sv  default arm of the bridge   only the six named states are ever stored
+                             state
+===========================  ==========================  ==========================================
 
 Verilator does not count a case arm or an ``if`` that ends in ``return``
 inside a function, although the function runs, and it counts no line of a

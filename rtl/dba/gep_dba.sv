@@ -658,7 +658,9 @@ module gep_dba
           end
         end
 
+        /* verilator coverage_off */  // every encoding of state_e has its own arm
         default: state <= E_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

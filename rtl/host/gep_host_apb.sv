@@ -156,7 +156,9 @@ module gep_host_apb
             state   <= APB_IDLE;
           end
         end
+        /* verilator coverage_off */  // both encodings of apb_state_e have their own arm
         default: state <= APB_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -182,10 +182,12 @@ module gep_host_bridge
           end
         end
 
+        /* verilator coverage_off */  // only the six states of the bridge are ever stored
         default: begin
           state <= BR_ARM;
           busy  <= 1'b1;
         end
+        /* verilator coverage_on */
       endcase
     end
   end
