@@ -378,3 +378,56 @@ async def test_reset_mid_traffic(dut):
     assert bench.grants[-1][:2] == (5, 2), "the first registration after reset was not granted"
     dut._log.info("allocator restarted cleanly after a reset in mid-traffic")
     dog.stop()
+
+
+@cocotb.test()
+async def test_table_access(dut):
+    """Service and report tables read back the link state, bad table accesses answer err."""
+    dog, bench, model = await setup(dut, ctrl=0)
+
+    # Read the read-only tables at reset
+    for table in (TBL_SERVICE, TBL_REPORT):
+        for llid in (0, 255, 511):
+            entry, err, cycles = await cfg_access(dut, UNIT_DBA, llid, table=table)
+            assert not err and cycles <= 16, \
+                f"table {table} entry {llid}: err {err}, {cycles} cycles"
+            assert entry == 0, f"table {table} entry {llid} resets to {entry:#x}"
+    dut._log.info("service and report tables read zero at reset")
+
+    # Refuse writes to read-only tables and accesses to unknown tables
+    allowance = Allowance(crate=0x0123, prate=0x0456, gbucket=700, pbucket=900, max_grant=300)
+    _, err, _ = await cfg_access(dut, UNIT_DBA, 40, write=True, wdata=allowance.pack(),
+                                 table=TBL_ALLOWANCE)
+    assert not err, "allowance write refused"
+    for table in (TBL_SERVICE, TBL_REPORT):
+        _, err, cycles = await cfg_access(dut, UNIT_DBA, 40, write=True, wdata=(1 << 64) - 1,
+                                          table=table)
+        assert err and cycles <= 16, f"write to read-only table {table}: err {err}"
+    for table in (3, 15):
+        for write in (False, True):
+            _, err, cycles = await cfg_access(dut, UNIT_DBA, 40, write=write, wdata=1, table=table)
+            what = "write" if write else "read"
+            assert err and cycles <= 16, f"{what} of table {table}: err {err}"
+    for table in (TBL_SERVICE, TBL_REPORT):
+        entry, _, _ = await cfg_access(dut, UNIT_DBA, 40, table=table)
+        assert entry == 0, f"table {table} entry 40 changed to {entry:#x} by a refused write"
+    entry, _, _ = await cfg_access(dut, UNIT_DBA, 40, table=TBL_ALLOWANCE)
+    assert entry == allowance.pack(), f"allowance entry 40 reads {entry:#x} after refused writes"
+    dut._log.info("refused writes left every table unchanged")
+
+    # Register a link and report its queues, then read both tables
+    await bench.register(40, 3)
+    totals = [100, 200, 300, 400]
+    await bench.report(40, 3, totals)
+    await bench.cycles(50)
+    entry, err, _ = await cfg_access(dut, UNIT_DBA, 40, table=TBL_REPORT)
+    expected = sum(t << (16 * i) for i, t in enumerate(totals)) | (4 << 64) | (3 << 67)
+    assert not err and entry & ((1 << 71) - 1) == expected, \
+        f"report entry {entry:#x}, expected {expected:#x}"
+    entry, err, _ = await cfg_access(dut, UNIT_DBA, 40, table=TBL_SERVICE)
+    generation = (entry >> 97) & 0xF
+    linked = (entry >> 110) & 1
+    assert not err and generation == 3 and linked, \
+        f"service entry {entry:#x}: generation {generation}, linked {linked}"
+    dut._log.info("report and service entries of a registered link match its messages")
+    dog.stop()
