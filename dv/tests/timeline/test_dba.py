@@ -415,6 +415,14 @@ async def test_table_access(dut):
     assert entry == allowance.pack(), f"allowance entry 40 reads {entry:#x} after refused writes"
     dut._log.info("refused writes left every table unchanged")
 
+    # Write the status register and an index outside the map
+    registers = range(REG_CTRL, REG_STATUS + 1)
+    before = [await reg_read(dut, UNIT_DBA, index) for index in registers]
+    for index in (REG_STATUS, REG_STATUS + 1, 0x3FF):
+        await cfg_access(dut, UNIT_DBA, index, write=True, wdata=0xFFFFFFFF)
+    after = [await reg_read(dut, UNIT_DBA, index) for index in registers]
+    assert after == before, f"registers {before} became {after} after refused writes"
+
     # Register a link and report its queues, then read both tables
     await bench.register(40, 3)
     totals = [100, 200, 300, 400]

@@ -417,3 +417,22 @@ async def test_reset_mid_traffic(dut):
     bench.check(TimelineModel(params))
     dut._log.info("timeline restarted cleanly after a reset in mid-traffic")
     dog.stop()
+
+
+@cocotb.test()
+async def test_read_only_writes(dut):
+    """Writes to the read-only registers or outside the register map change no register."""
+    dog, bench, params = await setup(dut)
+
+    # Leave out NEXT_FREE, which follows local time while no window is placed
+    registers = [index for index in range(REG_LEAD, REG_RING + 1) if index != REG_NEXT_FREE]
+    before = [await reg_read(dut, UNIT_USCHED, index) for index in registers]
+    next_free = await reg_read(dut, UNIT_USCHED, REG_NEXT_FREE)
+    for index in (REG_NEXT_FREE, REG_RING, REG_RING + 1, 0x3FF):
+        await cfg_access(dut, UNIT_USCHED, index, write=True, wdata=0xFFFFFFFF)
+    after = [await reg_read(dut, UNIT_USCHED, index) for index in registers]
+    assert after == before, f"registers {before} became {after} after refused writes"
+    moved = (await reg_read(dut, UNIT_USCHED, REG_NEXT_FREE) - next_free) % TIME_MOD
+    assert moved < 1000, f"NEXT_FREE moved by {moved} TQ across the refused writes"
+    dut._log.info("writes outside the writable registers changed nothing")
+    dog.stop()

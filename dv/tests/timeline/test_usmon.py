@@ -339,3 +339,17 @@ async def test_reset_mid_traffic(dut):
     await fresh.finish()
     dut._log.info("monitor restarted cleanly after a reset with windows open")
     dog.stop()
+
+
+@cocotb.test()
+async def test_read_only_writes(dut):
+    """Writes to the status register or outside the register map change no register."""
+    dog, bench, model = await setup(dut)
+    before = {index: await reg_read(dut, UNIT_USMON, index)
+              for index in (REG_TOL, REG_MARGIN, REG_MISS_LIMIT, REG_STATUS)}
+    for index in (REG_STATUS, REG_STATUS + 1, 0x3FF):
+        await cfg_access(dut, UNIT_USMON, index, write=True, wdata=0xFFFFFFFF)
+    after = {index: await reg_read(dut, UNIT_USMON, index) for index in before}
+    assert after == before, f"registers {before} became {after} after refused writes"
+    dut._log.info("writes outside the writable registers changed nothing")
+    dog.stop()
