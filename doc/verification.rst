@@ -406,6 +406,24 @@ marked ``%000000`` was never reached. Each Verilator model is built once in
 ``build/models`` and shared by every test that compiles the same sources with
 the same parameters.
 
+A line or branch is counted once for its place in the source, and it is
+covered when any instance of any parameter set reached it, so a branch that
+only a unit bench takes counts as covered in the build whose suite runs that
+bench. The figures below come from ``make coverage SEED=7`` on the RTL of this
+page's revision, with the three tests of the allocator, scheduler and burst
+monitor that check refused accesses run alone at the same seed after the
+suite. All 91 cover points of the three pages were hit.
+
+=====  ========================  ========================
+build  lines                     branches
+=====  ========================  ========================
+OLT    97.2 % (4,667 of 4,802)   95.4 % (1,922 of 2,014)
+ONU    95.4 % (3,408 of 3,571)   94.1 % (1,349 of 1,434)
+=====  ========================  ========================
+
+Counted once per instance instead, as ``verilator_coverage --write-info``
+gives them, the branches are 93.6 % for the OLT and 86.0 % for the ONU.
+
 Exclusions
 ~~~~~~~~~~
 

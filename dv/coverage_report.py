@@ -64,9 +64,13 @@ def merge(build, data, out):
             path.unlink()
     print(f"[coverage] {build}: merging {len(data)} runs", flush=True)
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)], check=True)
-    # Count each point once per source line and arm, hit when any instance reached it
+    # Count each point once per source line and arm, hit when any instance of any
+    # parameter set reached it: drop the hierarchy and the page's parameter suffix
     by_source = out / "coverage_by_source.dat"
-    by_source.write_bytes(re.sub(rb"\x01h\x02[^\x01']*", b"", merged.read_bytes()))
+    text = re.sub(rb"\x01h\x02[^\x01']*", b"", merged.read_bytes())
+    text = re.sub(rb"(\x01page\x02[^/\x01']*/)([^\x01']*)",
+                  lambda m: m.group(1) + m.group(2).split(b"__")[0].rstrip(b"_"), text)
+    by_source.write_bytes(text)
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(by_source)], check=True)
     subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"),
                     "--annotate-min", "1", str(merged)], check=True, stdout=subprocess.DEVNULL)
@@ -113,6 +117,8 @@ def check_exclusions(files, problems):
         if match:
             listed[match.group(1)] = listed.get(match.group(1), 0) + 1
     pragmas = exclusions(files)
+    names = {Path(f).relative_to(ROOT).as_posix() for f in files}
+    listed = {name: count for name, count in listed.items() if name in names}
     in_rtl = {}
     for name, number, reason in pragmas:
         in_rtl[name] = in_rtl.get(name, 0) + 1
