@@ -409,10 +409,11 @@ the same parameters.
 A line or branch is counted once for its place in the source, and it is
 covered when any instance of any parameter set reached it, so a branch that
 only a unit bench takes counts as covered in the build whose suite runs that
-bench. The figures below come from ``make coverage SEED=7`` on the RTL of this
-page's revision, with the three tests of the allocator, scheduler and burst
-monitor that check refused accesses run alone at the same seed after the
-suite. All 91 cover points of the three pages were hit.
+bench. The figures below come from the suites of ``make coverage SEED=7``.
+The models of that run that were built before the four exclusions above were
+added still count those points, as missed. The three tests of the allocator,
+scheduler and burst monitor that check refused accesses were run alone at the
+same seed after the suite. All 91 cover points of the three pages were hit.
 
 =====  ========================  ========================
 build  lines                     branches
