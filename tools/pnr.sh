@@ -19,7 +19,7 @@ make -f "$flow/Makefile" \
   FLOW_VARIANT="$variant-$llids" \
   OPENROAD_EXE=/usr/local/bin/laypnr \
   SYNTH_NETLIST_FILES="$netlist" \
-  NUM_CORES="$(nproc)" \
+  NUM_CORES="${NUM_CORES:-$(nproc)}" \
   WORK_HOME="$work" \
   finish
 echo "[pnr] done, reports in $work/reports"
