@@ -9,8 +9,16 @@ export SDC_FILE    = $(GEP_ROOT)/syn/constraints.sdc
 GEP_MACROS = $(basename $(notdir $(wildcard $(GEP_ROOT)/rtl/macros/*.sv)))
 export ADDITIONAL_LEFS = $(foreach m,$(GEP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(GEP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# The macros have no layout in the kit, only their LEF views
 export GDS_ALLOW_EMPTY = fake.*
+
+# Placement halo around each macro
 export MACRO_PLACE_HALO = 6 6
+
+# Keep vias off the macro pins, whose M4 landings would reach the macro's
+# own supply rails, by blocking M5 over the pin edge after the power grid
+export POST_PDN_TCL = $(GEP_ROOT)/syn/pnr/macro_pins.tcl
 
 # Slow and fast corners
 export CORNER  = WC
@@ -18,8 +26,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Floorplan
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.50
+
+# Pad hold to 20 ps at the fast corner, for the clock skew after routing
 export HOLD_SLACK_MARGIN = 20
