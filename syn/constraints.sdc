@@ -40,5 +40,10 @@ set_input_delay -min 50 -clock pclk $apb_inputs
 set_output_delay -max [expr {0.4 * $apb_period}] -clock pclk $apb_outputs
 set_output_delay -min 50 -clock pclk $apb_outputs
 
-# Resets are asynchronous and synchronized inside the block
+# Give the reset ports delays like every other port, and leave their paths
+# untimed, because both resets are asynchronous and synchronized inside
+set_input_delay -max [expr {0.4 * $core_period}] -clock clk [get_ports rst_n]
+set_input_delay -min 50 -clock clk [get_ports rst_n]
+set_input_delay -max [expr {0.4 * $apb_period}] -clock pclk [get_ports presetn]
+set_input_delay -min 50 -clock pclk [get_ports presetn]
 set_false_path -from [get_ports {rst_n presetn}]
