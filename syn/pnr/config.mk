@@ -13,23 +13,28 @@ export ADDITIONAL_LIBS = $(foreach m,$(GEP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 # The macros have no layout in the kit, only their LEF views
 export GDS_ALLOW_EMPTY = fake.*
 
-# Placement halo around each macro
-export MACRO_PLACE_HALO = 6 6
+# Keep cells 2 um clear of each macro, room for the M4 wires that leave its
+# pins before they turn up to M5
+export MACRO_PLACE_HALO = 2 2
 
 # Keep vias off the macro pins, whose M4 landings would reach the macro's
 # own supply rails, by blocking M5 over the pin edge after the power grid
 export POST_PDN_TCL = $(GEP_ROOT)/syn/pnr/macro_pins.tcl
 
-# Slow and fast corners
+# Time the slow and fast corners, with the macros' one library in both
 export CORNER  = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-export CORE_UTILIZATION = 30
+# Size the core at twice the macro and cell area, which leaves the rows
+# between the macros about a fifth full, in a square 2 um inside the die
+export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+
+# Spread the cells to half density in those rows, for routing room at the
+# macro pins
 export PLACE_DENSITY = 0.50
 
 # Pad hold to 20 ps at the fast corner, for the clock skew after routing

@@ -1,11 +1,12 @@
 # Via keepout at the macro pins
 
-# The RAM macros have their signal pins as 0.024 um stubs on M4 at one edge,
-# with the macro's own wide M4 supply rails and obstruction only 0.024 to
-# 0.076 um further in. A via dropped onto such a pin has an M4 landing that
-# reaches past the stub into the macro, within the wide-metal, end-of-line and
-# corner spacing of those shapes. M5 is blocked over the pin edge of every
-# macro, so the router reaches each pin by an M4 wire from outside instead.
+# The register file macros have their signal pins as 0.024 um stubs on M4 at
+# one edge, with the macro's own wide M4 supply rails 0.024 um and its M4
+# obstruction 0.076 um further in. A via dropped onto such a pin has an M4
+# landing that reaches past the stub into the macro, within the wide-metal,
+# end-of-line and corner spacing of those shapes. M5 is blocked over the pin
+# edge of every macro, so the router reaches each pin by an M4 wire from
+# outside instead.
 set keepout_layer_name M5
 set keepout_depth 0.1
 
