@@ -2,7 +2,8 @@
 
 VARIANT ?= olt
 SEED    ?= 1
-LLIDS   ?= 512
+# The ONU build keeps one LLID, so its default is the smallest table size
+LLIDS   ?= $(if $(filter onu,$(VARIANT)),64,512)
 JOBS    ?= $(shell nproc)
 
 TOP      := gep_$(VARIANT)
