@@ -211,8 +211,10 @@ async def test_event_wins_over_clear(dut):
     dispatch = 2  # third state of the bridge: the cycle before host_start
     for trial in range(4):
         env.log(f"trial {trial}: unit event in the cycle that its bit is cleared")
+        # Drive the pulse between clk edges, since pclk edges can fall on clk edges
+        await FallingEdge(dut.clk)
         dut.irq_flat.value = 1 << (IRQ_W * 2)
-        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
         dut.irq_flat.value = 0
         await ClockCycles(dut.clk, 3)
         assert await env.read(IRQ_STATUS) & 1
