@@ -96,18 +96,16 @@ module gep_dss_list
 
   // Calendar wheel
 
-  logic [CAL_SLOTS-1:0]            slot_valid;
-  logic [CAL_SLOTS-1:0][IDX_W-1:0] slot_head;
-  logic [CAL_SLOTS-1:0][IDX_W-1:0] slot_tail;
-  logic [   CAL_AW-1:0]            cursor;
-  logic [         31:0]            cal_time;
-  logic [         31:0]            slot_width;
-  logic                            release_due;
-  logic                            release_take;
-  logic [         31:0]            slot_end;
-  logic [         31:0]            next_end;
-  logic [         31:0]            stay_diff;
-  logic [         31:0]            advance_diff;
+  logic [CAL_SLOTS-1:0] slot_valid;
+  logic [   CAL_AW-1:0] cursor;
+  logic [         31:0] cal_time;
+  logic [         31:0] slot_width;
+  logic                 release_due;
+  logic                 release_take;
+  logic [         31:0] slot_end;
+  logic [         31:0] next_end;
+  logic [         31:0] stay_diff;
+  logic [         31:0] advance_diff;
 
   // Judge the next release a cycle ahead, for the calendar as it stays and as it advances
   assign slot_width   = 32'(1) << cal_shift;
@@ -149,7 +147,7 @@ module gep_dss_list
       sel.visit = op_kind;
       sel.idx   = op_idx;
       sel.owes  = op_owes;
-      sel.slot  = op_offset;
+      sel.slot  = cursor + op_offset;
     end else if (release_due) begin
       sel.kind = LS_RELEASE;
       sel.slot = cursor;
@@ -241,14 +239,63 @@ module gep_dss_list
     if (w3_flag && w3_flag_idx == s2.idx) flags2 = w3_flag_data;
   end
 
+  // Calendar slot ends, read with the operation that meets them
+
+  typedef struct packed {
+    logic [IDX_W-1:0] head;
+    logic [IDX_W-1:0] tail;
+  } slot_t;
+
+  slot_t             slot_rdata;
+  slot_t             slot_rdata_q;
+  logic              slot_re;
+  slot_t             slot2;
+  logic              w3_slot;
+  logic [CAL_AW-1:0] w3_slot_idx;
+  slot_t             w3_slot_data;
+  logic              h1_slot;
+  logic [CAL_AW-1:0] h1_slot_idx;
+  slot_t             h1_slot_data;
+  logic              h2_slot;
+  logic [CAL_AW-1:0] h2_slot_idx;
+  slot_t             h2_slot_data;
+
+  assign slot_re = (sel.kind == LS_VISIT && sel.visit == LIST_CAL) || (sel.kind == LS_RELEASE);
+
+  gep_ram_1r1w #(
+      .DEPTH(CAL_SLOTS),
+      .WIDTH($bits(slot_t))
+  ) u_slots (
+      .clk  (clk),
+      .re   (slot_re),
+      .raddr(sel.slot),
+      .rdata(slot_rdata),
+      .we   (w3_slot),
+      .waddr(w3_slot_idx),
+      .wdata(w3_slot_data)
+  );
+
+  always_ff @(posedge clk) begin
+    slot_rdata_q <= slot_rdata;
+  end
+
+  // Forward the slot writes that the read missed
+  always_comb begin
+    slot2 = slot_rdata_q;
+    if (h2_slot && h2_slot_idx == s2.slot) slot2 = h2_slot_data;
+    if (h1_slot && h1_slot_idx == s2.slot) slot2 = h1_slot_data;
+    if (w3_slot && w3_slot_idx == s2.slot) slot2 = w3_slot_data;
+  end
+
   // Apply one list change
   logic              bypass_s3;
   logic              deq_fwd;
   logic [ IDX_W-1:0] deq_fwd_data;
   logic [       1:0] head_wait;
 
+  // Place a calendar visit in the slot chosen at selection
   logic [CAL_AW-1:0] cal_slot;
-  assign cal_slot = cursor + s2.slot;
+  assign cal_slot = s2.slot;
 
   // Read the head's successor, back two cycles after a dequeue
   assign next_re    = (s2.kind == LS_DEQ) && list_valid && (head != tail) || (sel.kind == LS_CFG);
@@ -266,8 +313,6 @@ module gep_dss_list
       deq_fwd       <= 1'b0;
       deq_fwd_data  <= '0;
       slot_valid    <= '0;
-      slot_head     <= '0;
-      slot_tail     <= '0;
       cursor        <= '0;
       cal_time      <= '0;
       slot_end      <= '0;
@@ -285,6 +330,15 @@ module gep_dss_list
       h2_flag       <= 1'b0;
       h2_flag_idx   <= '0;
       h2_flag_data  <= '0;
+      w3_slot       <= 1'b0;
+      w3_slot_idx   <= '0;
+      w3_slot_data  <= '0;
+      h1_slot       <= 1'b0;
+      h1_slot_idx   <= '0;
+      h1_slot_data  <= '0;
+      h2_slot       <= 1'b0;
+      h2_slot_idx   <= '0;
+      h2_slot_data  <= '0;
       bypass_valid  <= 1'b0;
       bypass_idx    <= '0;
       bypass_s3     <= 1'b0;
@@ -308,6 +362,14 @@ module gep_dss_list
       h2_flag       <= h1_flag;
       h2_flag_idx   <= h1_flag_idx;
       h2_flag_data  <= h1_flag_data;
+
+      w3_slot       <= 1'b0;
+      h1_slot       <= w3_slot;
+      h1_slot_idx   <= w3_slot_idx;
+      h1_slot_data  <= w3_slot_data;
+      h2_slot       <= h1_slot;
+      h2_slot_idx   <= h1_slot_idx;
+      h2_slot_data  <= h1_slot_data;
 
       bypass_valid  <= 1'b0;
       bypass_s3     <= 1'b0;
@@ -366,15 +428,17 @@ module gep_dss_list
               tail <= s2.idx;
             end
             LIST_CAL: begin
+              w3_slot     <= 1'b1;
+              w3_slot_idx <= cal_slot;
               if (slot_valid[cal_slot]) begin
                 w3_next      <= 1'b1;
-                w3_next_idx  <= slot_tail[cal_slot];
+                w3_next_idx  <= slot2.tail;
                 w3_next_data <= s2.idx;
+                w3_slot_data <= '{head: slot2.head, tail: s2.idx};
               end else begin
                 slot_valid[cal_slot] <= 1'b1;
-                slot_head[cal_slot]  <= s2.idx;
+                w3_slot_data         <= '{head: s2.idx, tail: s2.idx};
               end
-              slot_tail[cal_slot] <= s2.idx;
             end
             default: begin
               w3_flag      <= 1'b1;
@@ -390,12 +454,12 @@ module gep_dss_list
             if (list_valid) begin
               w3_next      <= 1'b1;
               w3_next_idx  <= tail;
-              w3_next_data <= slot_head[s2.slot];
+              w3_next_data <= slot2.head;
             end else begin
               list_valid <= 1'b1;
-              head       <= slot_head[s2.slot];
+              head       <= slot2.head;
             end
-            tail <= slot_tail[s2.slot];
+            tail <= slot2.tail;
           end
         end
 
@@ -470,7 +534,7 @@ module gep_dss_list
   assert property (@(posedge clk) disable iff (!rst_n) release_take == (sel.kind == LS_RELEASE));
 
   // Check the calendar offset range
-  assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_VISIT && s2.visit == LIST_CAL |-> s2.slot != '0 && 32'(s2.slot) <= CAL_MAX_OFFSET);
+  assert property (@(posedge clk) disable iff (!rst_n) op_grant && op_kind == LIST_CAL |-> op_offset != '0 && 32'(op_offset) <= CAL_MAX_OFFSET);
 
   // Keep reference lists beside the tables
   logic                 ref_valid;
