@@ -48,7 +48,7 @@ module gep_dss
 );
 
   localparam int unsigned LLIDS = CFG.llids;
-  localparam int unsigned ENTRIES = LLIDS + 1;
+  localparam int unsigned ENTRIES = LLIDS;
   localparam int unsigned IDX_W = CFG.llid_aw + 1;
   localparam logic [IDX_W-1:0] BCAST_IDX = IDX_W'(LLIDS);
 

@@ -4,7 +4,7 @@ module gep_dss_list
   import gep_pkg::*;
   import gep_dss_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 513,
+    parameter int unsigned ENTRIES = 512,
     parameter int unsigned IDX_W   = 10
 ) (
     input  logic        clk,
@@ -64,6 +64,16 @@ module gep_dss_list
 
   localparam int unsigned NE_DEPTH = 8;
   localparam int unsigned NE_AW = 3;
+  localparam int unsigned TABLE_AW = $clog2(ENTRIES);
+
+  // Keep the entry just past the tables, where the index reaches it, in registers
+  localparam bit BCAST_ENTRY = (ENTRIES < 2 ** IDX_W);
+  localparam int unsigned LAST_ENTRY = BCAST_ENTRY ? ENTRIES : ENTRIES - 1;
+  localparam int unsigned INDEXES = LAST_ENTRY + 1;
+
+  function automatic logic in_registers(logic [IDX_W-1:0] idx);
+    return BCAST_ENTRY && (32'(idx) == ENTRIES);
+  endfunction
 
   // Queue non-empty messages in order
 
@@ -169,10 +179,11 @@ module gep_dss_list
     end
   end
 
-  // Links tables, written only here
+  // Links tables, written only here, with the broadcast entry beside them
 
   flags_t             flag_rdata;
   flags_t             flag_rdata_q;
+  logic               flag_re;
   logic               flag_we;
   logic   [IDX_W-1:0] flag_waddr;
   flags_t             flag_wdata;
@@ -184,17 +195,22 @@ module gep_dss_list
   logic   [IDX_W-1:0] next_waddr;
   logic   [IDX_W-1:0] next_wdata;
   logic   [IDX_W-1:0] init_index;
+  flags_t             bcast_flags;
+  logic   [IDX_W-1:0] bcast_next;
+  logic               next_from_bcast;
+
+  assign flag_re = (sel.kind == LS_NONEMPTY || sel.kind == LS_CFG) && !in_registers(sel.idx);
 
   gep_ram_1r1w #(
       .DEPTH(ENTRIES),
       .WIDTH($bits(flags_t))
   ) u_flags (
       .clk  (clk),
-      .re   (sel.kind == LS_NONEMPTY || sel.kind == LS_CFG),
-      .raddr(sel.idx),
+      .re   (flag_re),
+      .raddr(sel.idx[TABLE_AW-1:0]),
       .rdata(flag_rdata),
-      .we   (flag_we),
-      .waddr(flag_waddr),
+      .we   (flag_we && !in_registers(flag_waddr)),
+      .waddr(flag_waddr[TABLE_AW-1:0]),
       .wdata(flag_wdata)
   );
 
@@ -203,17 +219,31 @@ module gep_dss_list
       .WIDTH(IDX_W)
   ) u_next (
       .clk  (clk),
-      .re   (next_re),
-      .raddr(next_raddr),
+      .re   (next_re && !in_registers(next_raddr)),
+      .raddr(next_raddr[TABLE_AW-1:0]),
       .rdata(next_rdata),
-      .we   (next_we),
-      .waddr(next_waddr),
+      .we   (next_we && !in_registers(next_waddr)),
+      .waddr(next_waddr[TABLE_AW-1:0]),
       .wdata(next_wdata)
   );
 
+  // Write the broadcast entry with the tables' write ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcast_flags     <= '0;
+      bcast_next      <= '0;
+      next_from_bcast <= 1'b0;
+    end else begin
+      if (flag_we && in_registers(flag_waddr)) bcast_flags <= flag_wdata;
+      if (next_we && in_registers(next_waddr)) bcast_next <= next_wdata;
+      next_from_bcast <= in_registers(next_raddr);
+    end
+  end
+
+  // Read the broadcast entry a cycle after its address, where the tables return theirs
   always_ff @(posedge clk) begin
-    flag_rdata_q <= flag_rdata;
-    next_rdata_q <= next_rdata;
+    flag_rdata_q <= in_registers(s1.idx) ? bcast_flags : flag_rdata;
+    next_rdata_q <= next_from_bcast ? bcast_next : next_rdata;
   end
 
   // Remember the writes of the last three cycles
@@ -380,7 +410,7 @@ module gep_dss_list
       if (init_busy) begin
         init_index <= init_index + 1'b1;
         cal_time   <= now_tq;
-        if (32'(init_index) == ENTRIES - 1) begin
+        if (32'(init_index) == LAST_ENTRY) begin
           init_busy <= 1'b0;
           init_done <= 1'b1;
         end
@@ -540,12 +570,12 @@ module gep_dss_list
   logic                 ref_valid;
   logic [    IDX_W-1:0] ref_head;
   logic [    IDX_W-1:0] ref_tail;
-  logic [    IDX_W-1:0] ref_next       [  ENTRIES];
+  logic [    IDX_W-1:0] ref_next       [  INDEXES];
   logic [CAL_SLOTS-1:0] ref_slot_valid;
   logic [    IDX_W-1:0] ref_slot_head  [CAL_SLOTS];
   logic [    IDX_W-1:0] ref_slot_tail  [CAL_SLOTS];
-  logic [  ENTRIES-1:0] ref_member;
-  logic [  ENTRIES-1:0] ref_held;
+  logic [  INDEXES-1:0] ref_member;
+  logic [  INDEXES-1:0] ref_held;
   logic                 ref_deq_found;
   logic [    IDX_W-1:0] ref_deq_idx;
   logic                 s2_bypass;

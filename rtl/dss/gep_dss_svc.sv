@@ -4,7 +4,7 @@ module gep_dss_svc
   import gep_pkg::*;
   import gep_dss_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 513,
+    parameter int unsigned ENTRIES = 512,
     parameter int unsigned IDX_W   = 10
 ) (
     input  logic        clk,
@@ -62,6 +62,15 @@ module gep_dss_svc
   } svc_op_t;
 
   localparam int unsigned STAGES = 6;
+  localparam int unsigned TABLE_AW = $clog2(ENTRIES);
+
+  // Keep the entry just past the tables, where the index reaches it, in registers
+  localparam bit BCAST_ENTRY = (ENTRIES < 2 ** IDX_W);
+  localparam int unsigned LAST_ENTRY = BCAST_ENTRY ? ENTRIES : ENTRIES - 1;
+
+  function automatic logic in_registers(logic [IDX_W-1:0] idx);
+    return BCAST_ENTRY && (32'(idx) == ENTRIES);
+  endfunction
 
   // Pick one operation a cycle
   svc_op_t sel;
@@ -113,7 +122,7 @@ module gep_dss_svc
     end
   end
 
-  // Service and shaping tables
+  // Service and shaping tables, with the broadcast entry beside them
 
   svc_t                 svc_rdata;
   shaping_t             shp_rdata;
@@ -123,17 +132,22 @@ module gep_dss_svc
   logic                 shp_we;
   logic     [IDX_W-1:0] shp_waddr;
   shaping_t             shp_wdata;
+  logic                 table_re;
+  svc_t                 bcast_svc;
+  shaping_t             bcast_shaping;
+
+  assign table_re = (sel.kind != SV_NONE) && !in_registers(sel.idx);
 
   gep_ram_1r1w #(
       .DEPTH(ENTRIES),
       .WIDTH($bits(svc_t))
   ) u_service (
       .clk  (clk),
-      .re   (sel.kind != SV_NONE),
-      .raddr(sel.idx),
+      .re   (table_re),
+      .raddr(sel.idx[TABLE_AW-1:0]),
       .rdata(svc_rdata),
-      .we   (svc_we),
-      .waddr(svc_waddr),
+      .we   (svc_we && !in_registers(svc_waddr)),
+      .waddr(svc_waddr[TABLE_AW-1:0]),
       .wdata(svc_wdata)
   );
 
@@ -142,13 +156,24 @@ module gep_dss_svc
       .WIDTH($bits(shaping_t))
   ) u_shaping (
       .clk  (clk),
-      .re   (sel.kind != SV_NONE),
-      .raddr(sel.idx),
+      .re   (table_re),
+      .raddr(sel.idx[TABLE_AW-1:0]),
       .rdata(shp_rdata),
-      .we   (shp_we),
-      .waddr(shp_waddr),
+      .we   (shp_we && !in_registers(shp_waddr)),
+      .waddr(shp_waddr[TABLE_AW-1:0]),
       .wdata(shp_wdata)
   );
+
+  // Take the same writes as the tables, so a read sees what the table would return
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcast_svc     <= '0;
+      bcast_shaping <= SHAPING_RESET;
+    end else begin
+      if (svc_we && in_registers(svc_waddr)) bcast_svc <= svc_wdata;
+      if (shp_we && in_registers(shp_waddr)) bcast_shaping <= shp_wdata;
+    end
+  end
 
   // Stage data
   svc_t                        state2;
@@ -205,8 +230,8 @@ module gep_dss_svc
 
   always_ff @(posedge clk) begin
     end_state1 <= end_state;
-    state2     <= (op[1].kind == SV_END) ? end_state1 : svc_rdata;
-    shaping2   <= shp_rdata;
+    state2     <= (op[1].kind == SV_END) ? end_state1 : in_registers(op[1].idx) ? bcast_svc : svc_rdata;
+    shaping2   <= in_registers(op[1].idx) ? bcast_shaping : shp_rdata;
 
     // Clamp the elapsed time
     state3     <= state2;
@@ -259,7 +284,7 @@ module gep_dss_svc
       init_done  <= 1'b0;
     end else if (init_busy) begin
       init_index <= init_index + 1'b1;
-      if (32'(init_index) == ENTRIES - 1) begin
+      if (32'(init_index) == LAST_ENTRY) begin
         init_busy <= 1'b0;
         init_done <= 1'b1;
       end
