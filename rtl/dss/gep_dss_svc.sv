@@ -110,6 +110,9 @@ module gep_dss_svc
     end else if (end_req) begin
       end_grant = 1'b1;
       sel       = '{kind: SV_END, idx: end_idx, owner: 1'b0, shaping: 1'b0};
+    end else if (cfg_wr) begin
+      // Leave the single shaping port to a software write for one cycle
+      sel = '0;
     end else if (start_req && !start_blocked) begin
       start_grant = 1'b1;
       sel         = '{kind: SV_START, idx: start_idx, owner: start_owner, shaping: 1'b0};
@@ -133,10 +136,16 @@ module gep_dss_svc
   logic     [IDX_W-1:0] shp_waddr;
   shaping_t             shp_wdata;
   logic                 table_re;
+  logic                 shp_table_re;
+  logic                 shp_table_we;
   svc_t                 bcast_svc;
   shaping_t             bcast_shaping;
 
   assign table_re = (sel.kind != SV_NONE) && !in_registers(sel.idx);
+
+  // Read the shaping parameters for every operation but a write-back, which needs none
+  assign shp_table_re = table_re && (sel.kind != SV_END);
+  assign shp_table_we = shp_we && !in_registers(shp_waddr);
 
   gep_ram_1r1w #(
       .DEPTH(ENTRIES),
@@ -151,17 +160,16 @@ module gep_dss_svc
       .wdata(svc_wdata)
   );
 
-  gep_ram_1r1w #(
+  gep_ram_sp #(
       .DEPTH(ENTRIES),
       .WIDTH($bits(shaping_t))
   ) u_shaping (
       .clk  (clk),
-      .re   (table_re),
-      .raddr(sel.idx[TABLE_AW-1:0]),
-      .rdata(shp_rdata),
-      .we   (shp_we && !in_registers(shp_waddr)),
-      .waddr(shp_waddr[TABLE_AW-1:0]),
-      .wdata(shp_wdata)
+      .en   (shp_table_re || shp_table_we),
+      .we   (shp_table_we),
+      .addr (shp_table_we ? shp_waddr[TABLE_AW-1:0] : sel.idx[TABLE_AW-1:0]),
+      .wdata(shp_wdata),
+      .rdata(shp_rdata)
   );
 
   // Take the same writes as the tables, so a read sees what the table would return
@@ -346,6 +354,9 @@ module gep_dss_svc
   a_shaping_software_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       shp_we && !init_busy |-> cfg_wr && (shp_waddr == cfg_wr_idx) && (shp_wdata == cfg_wr_data));
+
+  // Check that a shaping read never meets a write on the single port
+  assert property (@(posedge clk) disable iff (!rst_n) !(shp_table_re && shp_we));
 
   // Check that tokens never exceed the bucket after a refill
   assert property (@(posedge clk) disable iff (!rst_n)
