@@ -54,12 +54,13 @@ Active list and visits
 ~~~~~~~~~~~~~~~~~~~~~~
 
 LLIDs with a non-empty queue wait in an active list, a linked list in the
-links table. The broadcast queue takes the entry after the last LLID
-(index LLIDS) in every table, so it is one more participant with its own
-quantum, shaper and place in the list. The LLID in service keeps its
-deficit, tokens and shaping parameters in registers. The next LLID is taken
-from the head of the list and its state is fetched while the current frame
-is sent.
+links table. The broadcast queue is one more participant with its own
+quantum, shaper and place in the list. Its index is LLIDS, the one after
+the last LLID, and its entries of the three tables are held in registers
+beside them, so every table is exactly LLIDS deep. The LLID in service
+keeps its deficit, tokens and shaping parameters in registers. The next
+LLID is taken from the head of the list and its state is fetched while the
+current frame is sent.
 
 A visit starts by refilling the tokens (below) and setting
 
@@ -117,13 +118,16 @@ An LLID held back by its shaper waits on a calendar wheel of 32 slots of
 
     wait = (floor(-tokens / 1024) + 1) x inverse_rate / 256  (TQ)
 
-It is placed ceil(wait / slot) slots ahead of the current slot, at least 1
-and at most 30. When local time passes the end of the current slot, that
-slot's whole list is spliced onto the tail of the active list. The release
-is judged from the local time of the cycle before, so it comes at most one
-cycle after the slot ends. A visit that still finds negative tokens after
-the refill sends the LLID back to the calendar. A wait longer than 30 slots therefore costs one extra visit
-per turn of the wheel.
+It is placed ceil(wait / slot) slots ahead of the slot that is current when
+the list step takes the visit end, at least 1 and at most 30. Each slot
+holds a list of LLIDs in the order they were placed, linked through the
+same next pointers as the active list, and a 32-entry RAM keeps the head
+and tail of every slot. When local time passes the end of the current slot,
+that slot's whole list is spliced onto the tail of the active list. The
+release is judged from the local time of the cycle before, so it comes at
+most one cycle after the slot ends. A visit that still finds negative
+tokens after the refill sends the LLID back to the calendar. A wait longer
+than 30 slots therefore costs one extra visit per turn of the wheel.
 
 Tables and writers
 ~~~~~~~~~~~~~~~~~~
@@ -141,6 +145,9 @@ agent's change (design review R1):
 
 The owes flag is written when an LLID leaves the list and tells whether it
 left in debt.
+
+The broadcast entries in registers take their writes from the same writers
+as the tables. The calendar's slot RAM is written only by the list step.
 
 Refresh sweep
 ~~~~~~~~~~~~~
@@ -203,6 +210,9 @@ per byte and must be programmed as ceil(2^18 / rate). After initialization
 every entry holds quantum 2000, rate 0, inverse rate 0 and bucket 0.
 
 A table write is answered in 2 cycles, a table read in at most 16 cycles.
+The shaping table is a single-port RAM. A software write takes its port for
+one cycle, in which only a visit's write-back can enter the service
+pipeline, so a visit start, a sweep step or a table read waits one cycle.
 A write to tables 1 or 2, an unknown table or a bad index is answered with
 ``err``. Requests before ``init_done`` are answered with ``err``.
 
