@@ -157,6 +157,7 @@ module gep_dss_list
       sel.visit = op_kind;
       sel.idx   = op_idx;
       sel.owes  = op_owes;
+      // Fix the slot here, because its word is read from the slot RAM now
       sel.slot  = cursor + op_offset;
     end else if (release_due) begin
       sel.kind = LS_RELEASE;
@@ -269,26 +270,26 @@ module gep_dss_list
     if (w3_flag && w3_flag_idx == s2.idx) flags2 = w3_flag_data;
   end
 
-  // Calendar slot ends, read with the operation that meets them
+  // Calendar slot heads and tails
 
   typedef struct packed {
     logic [IDX_W-1:0] head;
     logic [IDX_W-1:0] tail;
   } slot_t;
 
-  slot_t             slot_rdata;
-  slot_t             slot_rdata_q;
-  logic              slot_re;
-  slot_t             slot2;
-  logic              w3_slot;
-  logic [CAL_AW-1:0] w3_slot_idx;
-  slot_t             w3_slot_data;
-  logic              h1_slot;
-  logic [CAL_AW-1:0] h1_slot_idx;
-  slot_t             h1_slot_data;
-  logic              h2_slot;
-  logic [CAL_AW-1:0] h2_slot_idx;
-  slot_t             h2_slot_data;
+  slot_t              slot_rdata;
+  slot_t              slot_rdata_q;
+  logic               slot_re;
+  slot_t              slot2;
+  logic               w3_slot;
+  logic  [CAL_AW-1:0] w3_slot_idx;
+  slot_t              w3_slot_data;
+  logic               h1_slot;
+  logic  [CAL_AW-1:0] h1_slot_idx;
+  slot_t              h1_slot_data;
+  logic               h2_slot;
+  logic  [CAL_AW-1:0] h2_slot_idx;
+  slot_t              h2_slot_data;
 
   assign slot_re = (sel.kind == LS_VISIT && sel.visit == LIST_CAL) || (sel.kind == LS_RELEASE);
 
@@ -650,6 +651,11 @@ module gep_dss_list
       endcase
     end
   end
+
+  // Check the slot RAM and its forwarding against the reference slots
+  assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_RELEASE || (s2.kind == LS_VISIT && s2.visit == LIST_CAL) |-> slot_valid[s2.slot] == ref_slot_valid[s2.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_RELEASE && ref_slot_valid[s2.slot] |-> slot2.head == ref_slot_head[s2.slot] && slot2.tail == ref_slot_tail[s2.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_VISIT && s2.visit == LIST_CAL && ref_slot_valid[s2.slot] |-> slot2.tail == ref_slot_tail[s2.slot]);
 
   // Check that the listed flag means listed, on the calendar or held by the scheduler
   assert property (@(posedge clk) disable iff (!rst_n) s2.kind == LS_NONEMPTY |-> flags2.listed == (ref_member[s2.idx] || ref_held[s2.idx]));
