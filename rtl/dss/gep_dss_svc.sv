@@ -172,7 +172,7 @@ module gep_dss_svc
       .rdata(shp_rdata)
   );
 
-  // Take the same writes as the tables, so a read sees what the table would return
+  // Write the broadcast entry with the tables' write ports
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bcast_svc     <= '0;
@@ -236,10 +236,17 @@ module gep_dss_svc
   assign elapsed2 = now_q - state2.last;
   assign deficit2 = ((state2.deficit > 0) ? '0 : state2.deficit) + DEFICIT_W'(shaping2.quantum);
 
+  // Read the broadcast entry a cycle after its address, where the tables return theirs
+  svc_t     state1;
+  shaping_t shaping1;
+
+  assign state1   = in_registers(op[1].idx) ? bcast_svc : svc_rdata;
+  assign shaping1 = in_registers(op[1].idx) ? bcast_shaping : shp_rdata;
+
   always_ff @(posedge clk) begin
     end_state1 <= end_state;
-    state2     <= (op[1].kind == SV_END) ? end_state1 : in_registers(op[1].idx) ? bcast_svc : svc_rdata;
-    shaping2   <= in_registers(op[1].idx) ? bcast_shaping : shp_rdata;
+    state2     <= (op[1].kind == SV_END) ? end_state1 : state1;
+    shaping2   <= shaping1;
 
     // Clamp the elapsed time
     state3     <= state2;
