@@ -26,6 +26,9 @@ module formal_dss_list
   localparam int unsigned ENTRIES = 4;
   localparam int unsigned IDX_W = 2;
 
+  // Give the list step tables of 3 LLIDs, so that index 3 is its broadcast entry in registers
+  localparam int unsigned TABLE_ENTRIES = 3;
+
   typedef logic [IDX_W-1:0] idx_t;
 
   // Reset in the first cycle only
@@ -59,7 +62,7 @@ module formal_dss_list
   logic     [127:0] cfg_rsp_data;
 
   gep_dss_list #(
-      .ENTRIES(ENTRIES),
+      .ENTRIES(TABLE_ENTRIES),
       .IDX_W  (IDX_W)
   ) u_list (
       .clk          (clk),
@@ -314,6 +317,7 @@ module formal_dss_list
     if (rst_n) begin
       cover (deq_due && deq_found && r1_ended && (deq_idx == r1_idx));
       cover (bypass_valid);
+      cover (deq_due && deq_found && (deq_idx == idx_t'(TABLE_ENTRIES)) && ref_valid);
       cover (s2_ne && held[s2_idx]);
       cover (deq_due && deq_found && released);
     end
