@@ -250,7 +250,9 @@ Every test except ``test_dss_gate_late`` fails if a GATE is discarded.
 The tests were run in the simulator at 16 LLIDs with seeds 1 and 2, in
 Verilator with assertions and random initial state with seed 3, and a
 subset at 512 LLIDs, before the one-cycle charge was added. The present
-version was run in the simulator and in Verilator with seed 1 at 16 LLIDs.
+version, with the broadcast entry in registers, the calendar slots in a RAM
+and the single-port shaping table, was run in the simulator and in Verilator
+with seed 1 at 16 LLIDs.
 
 =================================================  ===========================================
 measurement                                        result
