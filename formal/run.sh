@@ -32,8 +32,12 @@ for index in "${!pids[@]}"; do
   time_file="../build/formal/${names[$index]/\//-}.time"
   if wait "${pids[$index]}"; then
     passed=$((passed + 1))
-    results=$(grep -ho '\[[a-z0-9_]*\] DONE ([A-Z]*' "$log" | sed 's/\[\(.*\)\] DONE (/\1 /' | paste -sd, -)
-    echo "[formal] ${names[$index]}: $results in $(cat "$time_file") s"
+    results=""
+    while read -r task status; do
+      cpu=$(grep -o "\[$task\] summary: Elapsed process time .*(\([0-9]*\))" "$log" | sed 's/.*(\([0-9]*\))$/\1/')
+      results="$results${results:+, }$task $status (${cpu:-unknown} CPU s)"
+    done < <(grep -ho '\[[a-z0-9_]*\] DONE ([A-Z]*' "$log" | sed 's/\[\(.*\)\] DONE (/\1 /')
+    echo "[formal] ${names[$index]}: $results in $(cat "$time_file") s wall"
   else
     failed=$((failed + 1))
     echo "[formal] ${names[$index]} did not pass after $(cat "$time_file" 2>/dev/null) s, see build/formal/${names[$index]/\//-}.log"

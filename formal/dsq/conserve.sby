@@ -1,18 +1,41 @@
 [tasks]
-bmc
+count
+cell
+frame
+beat
 cover
+reach
 
 [options]
-bmc: mode bmc
-bmc: depth 23
+count: mode bmc
+count: depth 31
+cell: mode bmc
+cell: depth 31
+frame: mode bmc
+frame: depth 26
+beat: mode bmc
+beat: depth 22
 cover: mode cover
 cover: depth 23
+reach: mode bmc
+reach: expect fail
+reach: depth 31
 
 [engines]
-smtbmc bitwuzla
+count: abc bmc3
+cell: abc bmc3
+frame: abc bmc3
+beat: abc bmc3
+cover: smtbmc yices
+reach: abc bmc3
 
 [script]
-read_slang -D SYNTHESIS gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+count: read_slang -D SYNTHESIS -D CHECK_COUNT gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+cell: read_slang -D SYNTHESIS -D CHECK_CELL gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+frame: read_slang -D SYNTHESIS -D CHECK_FRAME gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+beat: read_slang -D SYNTHESIS -D CHECK_BEAT gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+cover: read_slang -D SYNTHESIS gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+reach: read_slang -D SYNTHESIS -D REACH gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
 prep -top formal_dsq
 
 [files]

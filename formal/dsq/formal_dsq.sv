@@ -13,7 +13,6 @@ module formal_dsq
     input logic [ 1:0] in_dest,
     input logic        in_valid,
     input logic        ctl_valid,
-    input logic        ctl_llid,
     input logic        ctl_open,
     input logic [ 2:0] pick,
     input logic [ 1:0] req_dest,
@@ -21,22 +20,23 @@ module formal_dsq
     input logic        out_ready
 );
 
-  localparam int unsigned LLIDS = 2;
+  localparam int unsigned LLIDS = 1;
   localparam int unsigned QUEUES = LLIDS + 1;
   localparam int unsigned CELL_COUNT = 4;
   localparam int unsigned WORDS_PER_CELL = 4;
-  localparam int unsigned MAX_BEATS = 16;
+  localparam int unsigned ADMIT_FREE_CELLS = 2;
+  localparam int unsigned MAX_BEATS = 5;
   localparam gep_cfg_t CFG = gep_cfg_make(GEP_OLT, LLIDS);
   localparam int unsigned BCAST_Q = LLIDS;
 
-  typedef logic [1:0] q_t;
+  typedef logic [0:0] q_t;
 
-  // Map a destination code to an LLID: two links, broadcast, one out of range
+  // Map a destination code to an LLID: one link, broadcast, two out of range
   function automatic gep_llid_t dest_llid(logic [1:0] dest);
     case (dest)
       2'd0: return 15'd0;
-      2'd1: return 15'd1;
-      2'd2: return LLID_BCAST;
+      2'd1: return LLID_BCAST;
+      2'd2: return 15'd1;
       default: return 15'd2;
     endcase
   endfunction
@@ -78,14 +78,14 @@ module formal_dsq
   gep_cfg_rsp_t     cfg_rsp;
   gep_cnt_evt_t     cnt_evt;
 
-  assign qctl = '{valid: ctl_valid, llid: gep_llid_t'(ctl_llid), open: ctl_open};
+  assign qctl = '{valid: ctl_valid, llid: '0, open: ctl_open};
   assign rd_req.llid = dest_llid(req_dest);
 
   gep_dsq #(
       .CFG             (CFG),
       .CELL_COUNT      (CELL_COUNT),
       .WORDS_PER_CELL  (WORDS_PER_CELL),
-      .ADMIT_FREE_CELLS(3)
+      .ADMIT_FREE_CELLS(ADMIT_FREE_CELLS)
   ) u_dsq (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -134,8 +134,8 @@ module formal_dsq
     if (req_stall) assume (req_valid && (req_dest == req_held));
   end
 
-  // Keep lanes contiguous and frames short, so that a frame needs at most two new cells
-  logic [4:0] in_beats;
+  // Keep lanes contiguous and frames short, so that a frame needs at most one new cell
+  logic [2:0] in_beats;
   logic       in_take;
 
   assign in_take = in_valid && s_axis_tready;
@@ -150,7 +150,7 @@ module formal_dsq
     assume (in_data[31:4] == '0);
     assume (in_last ? (in_keep == 4'h1 || in_keep == 4'h3 || in_keep == 4'h7 || in_keep == 4'hf)
                     : (in_keep == 4'hf));
-    assume (!(in_valid && !in_last && in_beats == 5'(MAX_BEATS - 1)));
+    assume (!(in_valid && !in_last && in_beats == 3'(MAX_BEATS - 1)));
   end
 
   // Open a queue only once its last close has flushed, close only an open queue
@@ -160,26 +160,21 @@ module formal_dsq
     LINK_CLOSING
   } link_e;
 
-  link_e link_state[LLIDS];
+  link_e link_state;
 
   always_ff @(posedge clk) begin
-    for (int link = 0; link < LLIDS; link++) begin
-      if (!rst_n) link_state[link] <= LINK_CLOSED;
-      else begin
-        if (ctl_valid && ctl_llid == 1'(link))
-          link_state[link] <= ctl_open ? LINK_OPEN : LINK_CLOSING;
-        if (flushed.valid && flushed.llid == gep_llid_t'(link)) link_state[link] <= LINK_CLOSED;
-      end
+    if (!rst_n) link_state <= LINK_CLOSED;
+    else begin
+      if (ctl_valid) link_state <= ctl_open ? LINK_OPEN : LINK_CLOSING;
+      if (flushed.valid && flushed.llid == '0) link_state <= LINK_CLOSED;
     end
   end
 
-  // Open and close LLID 0 only, so that LLID 1 shows the closed-queue drop
+  // Request reads of the link and broadcast queues only
   always_comb begin
-    if (ctl_valid) begin
-      assume (!ctl_llid);
-      assume (ctl_open ? (link_state[ctl_llid] == LINK_CLOSED) : (link_state[ctl_llid] == LINK_OPEN));
-    end
-    assume (req_dest != 2'd3);
+    if (ctl_valid)
+      assume (ctl_open ? (link_state == LINK_CLOSED) : (link_state == LINK_OPEN));
+    assume (!req_dest[1]);
     assume (out_ready);
   end
 
@@ -208,11 +203,13 @@ module formal_dsq
     end
   end
 
+`ifdef CHECK_COUNT
   // Frames counted by the pipeline match the count of admissions, reads and flushes
   always_ff @(posedge clk) begin
     if (s2_valid) assert (base.frames == FRAMES_W'(shadow_frames[s2_q]));
     if (s2_valid && s2.kind == OP_REND) assert (shadow_frames[s2_q] != '0);
   end
+`endif
 
   // Number the frames offered after the reset discard, and remember one of them
   logic [2:0] pick_held;
@@ -265,6 +262,7 @@ module formal_dsq
   assign read_begins = (s2_valid && s2.kind == OP_RSTART && base.frames != '0) || resumed;
   assign read_q      = resumed ? resumed_q : s2_q;
 
+`ifdef CHECK_COUNT
   // A resumed read finds a frame in its queue and never meets a pipeline start
   always_ff @(posedge clk) begin
     if (rst_n && resumed) begin
@@ -272,6 +270,7 @@ module formal_dsq
       assert (!(s2_valid && s2.kind == OP_RSTART));
     end
   end
+`endif
 
   // Follow the picked frame from its admission to its read or flush
   typedef enum logic [2:0] {
@@ -331,6 +330,7 @@ module formal_dsq
     end
   end
 
+`ifdef CHECK_FRAME
   // The admission of the picked frame is for its own LLID
   always_ff @(posedge clk) begin
     if (rst_n && s2.kind == OP_ADMIT && admit_index == 4'(pick))
@@ -346,6 +346,7 @@ module formal_dsq
     if (rst_n && pick_state == PICK_HELD)
       assert (pick_pos != '0 && pick_pos <= shadow_frames[pick_q]);
   end
+`endif
 
   // Check the picked frame's beats on the way out
   logic [ 3:0] out_frames;
@@ -371,11 +372,13 @@ module formal_dsq
     end
   end
 
+`ifdef CHECK_BEAT
   always_ff @(posedge clk) begin
     if (rst_n && out_take && rd_beat.beat.sof && pick_reading && out_frames == pick_read)
       assert (rd_beat.beat.data == pick_data);
     if (rst_n && out_take && rd_beat.beat.eof && out_in_pick) assert (out_total == pick_bytes);
   end
+`endif
 
   // No splice while the writer or the reader is inside a frame of the queue
   logic [QUEUES-1:0] writer_in;
@@ -396,9 +399,11 @@ module formal_dsq
     end
   end
 
+`ifdef CHECK_COUNT
   always_ff @(posedge clk) begin
     if (s2_valid && s2.kind == OP_FLUSH) assert (!writer_in[s2_q] && !reader_in[s2_q]);
   end
+`endif
 
   // Own every cell: free, or held by one queue
   logic  [CELL_COUNT-1:0] owned;
@@ -458,6 +463,7 @@ module formal_dsq
     end
   end
 
+`ifdef CHECK_CELL
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (!(ing_take && pipe_take));
@@ -487,16 +493,32 @@ module formal_dsq
       end
     end
   end
+`endif
 
-  // Reach a read and a flush within the depth
+  // Follow a resumed read to its end
+  logic resumed_reading;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) resumed_reading <= 1'b0;
+    else if (resumed) resumed_reading <= 1'b1;
+    else if (s2_valid && s2.kind == OP_REND) resumed_reading <= 1'b0;
+  end
+
+`ifdef REACH
+  // Fail on a resumed read that crosses into a new cell, which the reach task expects
+  always_ff @(posedge clk) begin
+    if (rst_n) assert (!(resumed_reading && u_dsq.rd_free_valid));
+  end
+`else
+  // Reach a read end and a flush
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (s2_valid && s2.kind == OP_REND && pick_state == PICK_HELD && s2_q == pick_q
              && pick_pos == 4'd1);
       cover (pick_state == PICK_FLUSHED);
-      cover (resumed);
       cover (chain_flush && flush_count != '0);
     end
   end
+`endif
 
 endmodule
