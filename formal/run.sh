@@ -5,21 +5,30 @@ cd "$(dirname "$0")"
 mkdir -p ../build/formal
 pids=()
 names=()
+logs=()
 for sby_file in */*.sby; do
   [ -e "$sby_file" ] || continue
   dir=$(dirname "$sby_file")
   name=$(basename "$sby_file" .sby)
-  echo "[formal] start $dir/$name"
-  (
-    cd "$dir" || exit 1
-    start=$SECONDS
-    sby -f "$name.sby" > "../../build/formal/$dir-$name.log" 2>&1
-    status=$?
-    echo "$((SECONDS - start))" > "../../build/formal/$dir-$name.time"
-    exit "$status"
-  ) &
-  pids+=($!)
-  names+=("$dir/$name")
+  tasks=$(cd "$dir" && sby --dumptasks "$name.sby")
+  for task in ${tasks:--}; do
+    [ "$task" = - ] && task=""
+    label="$dir/$name${task:+ $task}"
+    log="../build/formal/$dir-$name${task:+-$task}.log"
+    echo "[formal] start $label"
+    # Run each task in its own process, so that its CPU time is its own
+    (
+      cd "$dir" || exit 1
+      start=$SECONDS
+      sby -f "$name.sby" $task > "../$log" 2>&1
+      status=$?
+      echo "$((SECONDS - start))" > "../$log.time"
+      exit "$status"
+    ) &
+    pids+=($!)
+    names+=("$label")
+    logs+=("$log")
+  done
 done
 if [ "${#pids[@]}" -eq 0 ]; then
   echo "[formal] no proofs found"
@@ -28,19 +37,18 @@ fi
 passed=0
 failed=0
 for index in "${!pids[@]}"; do
-  log="../build/formal/${names[$index]/\//-}.log"
-  time_file="../build/formal/${names[$index]/\//-}.time"
+  log="${logs[$index]}"
   if wait "${pids[$index]}"; then
     passed=$((passed + 1))
-    results=""
-    while read -r task status; do
-      cpu=$(grep -o "\[$task\] summary: Elapsed process time .*(\([0-9]*\))" "$log" | sed 's/.*(\([0-9]*\))$/\1/')
-      results="$results${results:+, }$task $status (${cpu:-unknown} CPU s)"
-    done < <(grep -ho '\[[a-z0-9_]*\] DONE ([A-Z]*' "$log" | sed 's/\[\(.*\)\] DONE (/\1 /')
-    echo "[formal] ${names[$index]}: $results in $(cat "$time_file") s wall"
+    wall=$(cat "$log.time")
+    cpu=$(grep -o 'Elapsed process time .*(\([0-9]*\))' "$log" | sed 's/.*(\([0-9]*\))$/\1/')
+    status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | sed 's/DONE (//')
+    # A task that passed with FAIL carries "expect fail"
+    [ "$status" = FAIL ] && status="FAIL as expected"
+    echo "[formal] ${names[$index]}: $status in $wall s wall, ${cpu:-unknown} s CPU"
   else
     failed=$((failed + 1))
-    echo "[formal] ${names[$index]} did not pass after $(cat "$time_file" 2>/dev/null) s, see build/formal/${names[$index]/\//-}.log"
+    echo "[formal] ${names[$index]} did not pass after $(cat "$log.time" 2>/dev/null) s, see build/formal/${log#../build/formal/}"
   fi
 done
 echo "formal: $passed passed, $failed failed"

@@ -19,6 +19,7 @@ cover: mode cover
 cover: depth 23
 reach: mode bmc
 reach: expect fail
+reach: vcd_sim on
 reach: depth 31
 
 [engines]
