@@ -32,7 +32,7 @@ The four invariants of the requirements map onto the proofs as follows.
      - unbounded, k-induction of 8
    * - Every queued frame leaves once or is counted as dropped
      - ``formal/dsq/conserve.sby``
-     - bounded, depth 23
+     - bounded, depth 31 (frame and beat checks 26 and 22)
 
 Allocator and upstream timeline
 -------------------------------
@@ -55,11 +55,25 @@ is one TQ more than the lead unless local time has just moved, and
 pipeline. With them the base case of a 4-step induction passed, but neither
 yices nor bitwuzla decided the induction step within 10 minutes, ABC's PDR did
 not converge, and the extra assertions made the bounded run several times
-slower. The harness therefore leaves them out, and the placement proof is
-bounded at 10 clocks. A request takes three clocks to become a placed window
-with its GATE deadline, and grants start two clocks after reset, so 10 clocks
-cover two back-to-back placements through the whole pipeline and a move of
-local time while a window is in flight.
+slower. A second attempt ran ABC's PDR on the harness as it stands for 4
+minutes without convergence. A narrower time was not tried, because the time
+width is the package's, and the unit finds a load of local time from bits 24
+to 30 of the lead of ``next_free``. The bounded run was also tried with ABC's
+BMC and with boolector in place of yices, and both were slower (ABC finished
+step 8 after 5 minutes, and boolector was still on step 8 after 6). The
+harness therefore leaves the extra invariants out, and the placement proof is
+bounded at 10 clocks.
+
+Those 10 clocks cover a full pass of the unit's longest sequence, from a
+request to its GATE. A request at clock n is sized and given its earliest
+arrival from the sampled time in stage 1 at n + 1, placed against
+``next_free`` (which is written in the same clock) at the end of n + 1, and
+leaves with its GATE start and deadline on ``out_valid`` at n + 3. Grants
+start at clock 3, so the first GATE leaves at clock 6, and the depth (clocks 0
+to 9) holds four back-to-back requests through the whole pipeline, each
+placed against the end of the window before it. Local time moves at clock 6,
+while the windows granted at clocks 3 to 5 are in flight, and ``next_free``
+leaves its reset value for local time at the end of clock 1.
 
 .. list-table::
    :header-rows: 1
@@ -75,28 +89,28 @@ local time while a window is in flight.
      - gep_dba
      - unbounded, k-induction of 8
      - pass
-     - 11 s
+     - 1 s CPU, 5 s
    * - The same, from reset
      - gep_dba
      - bounded, depth 12
      - pass
-     - 24 s
+     - 3 s CPU, 16 s
    * - No two windows overlap at the OLT, guards included
      - gep_usched
      - bounded, depth 10
      - pass
-     - 15 min 4 s
+     - 369 s CPU, 7 min 50 s
    * - Every GATE request leaves at least the lead less the ONU allowance
        before its deadline
      - gep_usched
      - bounded, depth 10
      - pass
-     - 15 min 4 s
+     - 369 s CPU, 7 min 50 s
    * - The first data TQ follows laser-on and sync from the window start
      - gep_usched
      - bounded, depth 10
      - pass
-     - 15 min 4 s
+     - 369 s CPU, 7 min 50 s
 
 Downstream buffer and scheduler
 -------------------------------
@@ -106,19 +120,23 @@ Buffer harness
 
 You can shrink gep_dsq with three parameters: ``CELL_COUNT`` (default
 ``CFG.dsq_cells``), ``WORDS_PER_CELL`` (default 32) and ``ADMIT_FREE_CELLS``
-(default 9). The harness ``formal_dsq`` builds it with 2 LLIDs, 4 cells of 4
-words and an admission limit of 3 free cells. Its frames are at most 16 beats,
-so that a frame needs at most two new cells, which keeps the rule that a frame
-never runs out of cells midway. The host stream, the queue controls and the
-read requests are free inputs with these limits:
+(default 9). The harness ``formal_dsq`` builds it with 1 LLID and the
+broadcast queue, 4 cells of 4 words and an admission limit of 2 free cells.
+Its frames are at most 5 beats (three words), so that a frame needs at most
+one new cell, and the admission limit is that cell plus the one the free list
+keeps back, as in the full build. Cells of 2 words cannot be built, because
+the reader's bank address takes bits 1 and up of the word offset. The host
+stream, the queue controls and the read requests are free inputs with these
+limits:
 
 * stalled beats and requests hold, and ``tkeep`` is contiguous on the last
   beat;
-* only LLID 0 is opened and closed, and it is opened again only after its
-  ``flushed``, so LLID 1 shows the drop at a closed queue;
+* LLID 0 is opened again only after its ``flushed`` and closed only while
+  open, so frames to it while it is closed show the drop, and frames to
+  LLIDs 1 and 2 are out of range;
 * payload words carry 4 free bits, enough to tell frames apart;
-* read requests name LLID 0, LLID 1 or the broadcast queue, and
-  ``rd_ready`` is held high.
+* read requests name LLID 0 or the broadcast queue, and ``rd_ready`` is held
+  high.
 
 The harness counts every queue's frames from the pipeline operations alone,
 follows one frame chosen by the solver (any of the first eight after the
@@ -127,6 +145,36 @@ an owner for every cell. A read starts either through the queue pipeline or
 by resuming the queue just read from the position the reader kept. The
 harness counts both as the reader entering a frame, both can start the chosen
 frame's read, and a resumed read must find a frame in its queue.
+
+The checks fall into four groups, and each group is a task of its own, so
+that the tasks run side by side and each solver sees only its own cone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - task
+     - checks
+   * - ``count``
+     - frame counts at every queue operation, a resumed read finds a frame,
+       no flush while the writer or the reader is inside a frame of the queue
+   * - ``frame``
+     - the chosen frame's admission, its single read end with its own
+       length, and its ``rd_done``
+   * - ``beat``
+     - the chosen frame's first word and byte count at ``rd_beat``
+   * - ``cell``
+     - cell hand-out and return, flushed cells, the cell count and the free
+       list's ends and prefetch
+
+The ``reach`` task carries one assertion, that no read resumed from a kept
+position crosses into a new cell, and it expects that assertion to fail. Its
+counterexample is the unit's longest sequence: a frame is admitted, written
+and read to its end, the reader keeps the next frame's position, a new
+request resumes there without a pass through the queue pipeline, and the
+resumed read crosses a cell boundary. If the design could no longer reach
+that sequence within the depth, the task would pass its assertion and fail
+its expectation.
 
 Scheduler harnesses
 ~~~~~~~~~~~~~~~~~~~
@@ -166,20 +214,29 @@ sources that hold stalled beats and start every frame with ``sof``.
 Depths
 ~~~~~~
 
-A k-induction of the buffer and list harnesses was not attempted within the
-CI budget, because their tables are RAMs that the induction would have to
-relate to the reference models, so both are bounded. The buffer proof takes
-4 to 5 minutes at 23 clocks, most of which go to table initialization and the
-four-stage queue pipeline, and it cannot be made deeper within the budget.
-Its ``cover`` task shows that the chosen frame's read ends at step 22, but a
-read that crosses a cell boundary and a resumed read both lie past depth 23.
-Those two cases are therefore checked only by the same assertions in
-simulation, and the buffer invariant falls short of a full pass of its longest
-sequence. The list proof runs to 18 clocks, which reaches R1 at step 14. The
-service proof runs to 26 clocks, because its longest sequence is reset, the
-two-entry walk, a start through the six stages, the write-back through the
-six stages and a second start that reads it back, which the ``cover`` task
-reaches at step 24.
+A k-induction of the list harness was not attempted within the CI budget,
+because its tables are RAMs that the induction would have to relate to the
+reference model, so it is bounded. For the buffer, ABC's PDR ran on the
+``count`` and ``cell`` groups alone for 10 minutes each without converging,
+and no strengthening invariant was written, so the buffer proof is bounded
+too.
+
+The buffer's longest sequence is the one the ``reach`` task finds, and its
+counterexample ends at step 30. Reset and the free-list walk take the first 7
+clocks, and every queue operation (admission, write end, read start, read end)
+spends three clocks in the queue pipeline. The ``count`` and ``cell`` tasks
+therefore run to 31 clocks, which covers that full pass. The ``frame`` and
+``beat`` tasks check an end-to-end path from the host stream through the
+banks, and their solver time grows two- to threefold with every clock past
+step 22, so they run to 26 and 22 clocks only. Within those depths the chosen
+frame's read ends (the ``cover`` task reaches it at step 22), but neither
+depth reaches a resumed read or a cell crossing, so the frame and beat checks
+fall short of a full pass, and beyond those depths they are checked only by
+the same assertions in simulation. The list proof runs to 18 clocks, which
+reaches R1 at step 14. The service proof runs to 26 clocks, because its
+longest sequence is reset, the two-entry walk, a start through the six stages,
+the write-back through the six stages and a second start that reads it back,
+which the ``cover`` task reaches at step 24.
 
 .. list-table::
    :header-rows: 1
@@ -191,79 +248,91 @@ reaches at step 24.
      - result
      - run time
    * - The frame count read at every queue operation equals admissions less
-       reads and flushes
+       reads and flushes (``count``)
      - gep_dsq
-     - bounded, depth 23
+     - bounded, depth 31
      - pass
-     - 11 min 32 s
-   * - A chosen frame is admitted for its own LLID and leaves once with its
-       own length, or is flushed or dropped
+     - 35 s CPU, 2 min 1 s
+   * - A resumed read finds a frame in its queue (``count``)
      - gep_dsq
-     - bounded, depth 23
+     - bounded, depth 31
      - pass
-     - 11 min 32 s
+     - 35 s CPU, 2 min 1 s
    * - No flush while the writer or the reader is inside a frame of the
-       closing queue, resumed reads included
+       closing queue, resumed reads included (``count``)
      - gep_dsq
-     - bounded, depth 23
+     - bounded, depth 31
      - pass
-     - 11 min 32 s
-   * - A resumed read finds a frame in its queue
+     - 35 s CPU, 2 min 1 s
+   * - A chosen frame is admitted for its own LLID and leaves once with its
+       own length, or is flushed or dropped (``frame``)
      - gep_dsq
-     - bounded, depth 23
-     - vacuous, no resumed read within the depth
-     - 11 min 32 s
+     - bounded, depth 26, short of a full pass
+     - pass
+     - 50 s CPU, 2 min 24 s
+   * - The chosen frame's first word and byte count reach ``rd_beat``
+       (``beat``)
+     - gep_dsq
+     - bounded, depth 22, short of a full pass
+     - pass
+     - 32 s CPU, 1 min 59 s
    * - A cell is handed out only while free and returned only while owned, a
        flush returns exactly the queue's cells, and no owned cell is at either
-       end of the free list or in the prefetch
+       end of the free list or in the prefetch (``cell``)
      - gep_dsq
-     - bounded, depth 23
+     - bounded, depth 31
      - pass
-     - 11 min 32 s
-   * - Free, returning and owned cells add up to the buffer
+     - 168 s CPU, 4 min 30 s
+   * - Free, returning and owned cells add up to the buffer (``cell``)
      - gep_dsq
-     - bounded, depth 23
+     - bounded, depth 31
      - pass
-     - 11 min 32 s
+     - 168 s CPU, 4 min 30 s
+   * - A read resumed from a kept position crosses into a new cell
+       (``reach``, expected to fail)
+     - gep_dsq
+     - bounded, depth 31
+     - fails at step 30, as expected
+     - 17 s CPU, 1 min 14 s
    * - The listed flag is set exactly for an LLID that is listed, on the
        calendar or held
      - gep_dss
      - bounded, depth 18
      - pass
-     - 2 min 13 s
+     - 29 s CPU, 1 min 54 s
    * - No LLID is linked twice into the active list or the calendar
      - gep_dss
      - bounded, depth 18
      - pass
-     - 2 min 13 s
+     - 29 s CPU, 1 min 54 s
    * - Every dequeue returns the reference head, so an append behind the LLID
        in service survives its write-back (R1)
      - gep_dss
      - bounded, depth 18
      - pass
-     - 2 min 13 s
+     - 29 s CPU, 1 min 54 s
    * - A bypass passes only an empty active list
      - gep_dss
      - bounded, depth 18
      - pass
-     - 2 min 13 s
+     - 29 s CPU, 1 min 54 s
    * - A visit start and a software read return the last write-back, sweep
        and software write in grant order
      - gep_dss
      - bounded, depth 26
      - pass
-     - 1 min 47 s
+     - 21 s CPU, 1 min 27 s
    * - At a frame boundary an MPCPDU goes first (or is discarded when late),
        then a host frame, then data
      - gep_dss
      - unbounded, k-induction of 6
      - pass
-     - 4 s
+     - under 1 s CPU, 5 s
    * - Frames reach the MAC whole, from one source at a time
      - gep_dss
      - unbounded, k-induction of 6
      - pass
-     - 4 s
+     - under 1 s CPU, 5 s
 
 The ``cover`` tasks show what the depths reach:
 
@@ -280,7 +349,7 @@ a software read returns a visit's write-back                       gep_dss     2
 a closed queue is flushed with its cells                           gep_dsq     22
 the chosen frame is flushed                                        gep_dsq     22
 the chosen frame's read ends                                       gep_dsq     22
-a read resumed from a kept position                                gep_dsq     not within 23
+a read resumed from a kept position crosses a cell (``reach``)     gep_dsq     30
 =================================================================  ==========  =====
 
 Each harness fails on a one-line fault of its unit: a flush that ignores the
@@ -291,25 +360,28 @@ wait for a visit's write-back to its entry (step 18).
 Run times
 ---------
 
-``make formal`` runs every ``.sby`` file at once, and each file runs its
-tasks in parallel. ``formal/run.sh`` prints every task's result and the
-wall-clock time of each file. The run times in the tables come from one such
-run on the 8-core build machine while other jobs kept its load average
-between 18 and 25, so they are upper bounds for a quiet machine (the buffer
-proof took 4 min 27 s on a quieter one before the resume case was added). In
-that run the ``cover`` tasks took 71 s (service), 75 s (list) and 14 min 6 s
-(buffer), and the whole run took 15 min 5 s. The buffer and placement proofs
-did not fit the 8-minute CI budget in that run.
+``make formal`` runs every task of every ``.sby`` file at once, each in its
+own SymbiYosys process, and ``formal/run.sh`` prints each task's result, its
+wall-clock time and the CPU time SymbiYosys reports for it. The run times in
+the tables come from one such run on the 8-core build machine while other
+jobs kept its load average between 15 and 25. In that run the ``cover`` tasks
+took 14 s CPU in 1 min 8 s (service), 16 s CPU in 1 min 8 s (list) and 114 s
+CPU in 3 min 34 s (buffer), all 14 tasks passed, and the whole run took 7 min
+55 s.
 
-The buffer's ``cover`` task fails, and with it ``make formal``, because no
-trace of 23 clocks reaches a resumed read. The cover stays in place as the
-record that the buffer proof does not reach that case.
+No task uses more than one core, and the tasks add up to about 900 CPU
+seconds, so on a quiet 8-core machine the run takes about as long as its
+slowest task. That is the placement proof, at 369 s CPU (about 6 minutes and
+a quarter), which fits the 8-minute CI budget with little margin.
 
 Limits
 ------
 
-The bounded proofs say nothing about traces longer than their depth. Software
-access is left out of the buffer and list harnesses, so thresholds keep their
-reset values and no table read competes with the datapath. The refill
-arithmetic of the service pipeline is not in a proof, because the unit tests
-check it against the DRR model.
+The bounded proofs say nothing about traces longer than their depth. The
+buffer's ``frame`` and ``beat`` checks, at 26 and 22 clocks, do not reach a
+resumed read or a cell crossing, so for those cases the end-to-end identity
+and length of a frame rest on the simulation assertions. Software access is
+left out of the buffer and list harnesses, so thresholds keep their reset
+values and no table read competes with the datapath. The refill arithmetic of
+the service pipeline is not in a proof, because the unit tests check it
+against the DRR model.
