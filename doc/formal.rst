@@ -367,7 +367,10 @@ the tables come from one such run on the 8-core build machine while other
 jobs kept its load average between 15 and 25. In that run the ``cover`` tasks
 took 14 s CPU in 1 min 8 s (service), 16 s CPU in 1 min 8 s (list) and 114 s
 CPU in 3 min 34 s (buffer), all 14 tasks passed, and the whole run took 7 min
-55 s.
+55 s. A second run, started once the other jobs had eased off (load average
+about 10 with the run's own 14 tasks), passed too and took 7 min 2 s, with the
+placement proof at 374 s CPU in 6 min 59 s and the buffer's ``cell`` task at
+182 s CPU in 3 min 45 s.
 
 No task uses more than one core, and the tasks add up to about 900 CPU
 seconds, so on a quiet 8-core machine the run takes about as long as its
