@@ -1,9 +1,10 @@
 Known issues
 ============
 
-Each line names a missed target, a step not yet run, or a test that fails,
-with its reason. A failing test is listed by its name in double backquotes
-(module and test), and the test runner reports it without failing the run.
+Each line names a missed target, a step not yet run, a limit of a check, or
+a test that fails, with its reason. A failing test is listed by its name in
+double backquotes (module and test), and the test runner reports it without
+failing the run. No test of either build fails today.
 
 .. list-table::
    :header-rows: 1
@@ -11,58 +12,70 @@ with its reason. A failing test is listed by its name in double backquotes
 
    * - Item
      - Reason
-   * - ``test_olt_downstream.test_line_rate``
-     - Run alone (``--testcase test_line_rate``), the second of a run of
-       back-to-back broadcast frames leaves after 7 idle words where the
-       stretched minimum gap is 5, although its first beat entered 28 clocks
-       earlier, because the buffer offers its first beat only 11 clocks after
-       the first frame's end. Inside its whole module, where earlier tests
-       shift its start, the test passes, and the suite runs it that way. The
-       likely cause, not yet confirmed, is that the first frame's read ends
-       with the queue reported empty while the second frame is still being
-       admitted, so the second waits for a new scheduling decision.
-   * - Area scaling
-     - The target is under 5 % more standard-cell area from 64 to 512 LLIDs.
-       ``make synth VARIANT=olt LLIDS=64`` and ``LLIDS=512`` give 13,490 and
-       14,712 µm², which is 9.1 %. About two thirds of the growth is the read
-       multiplexers of the RAM wrappers, which tile deep tables over 128-deep
-       macros, mostly the host's counter table of (LLIDs + 1) x 32 words. It
-       has not been reworked yet.
-   * - Clock of the ONU build
-     - ``make synth VARIANT=onu LLIDS=64`` misses 3.2 ns by 239.1 ps on
-       ``u_ogate.released_count`` to ``u_ogate.list``. Two attempts on that
-       path gave -70.2 ps at best and were not kept, because the same RTL
-       varies between -14.7 and -239.1 ps with the rest of the build.
-   * - Layout
-     - ``make pnr VARIANT=onu`` routes the ONU build but leaves router DRC
-       violations near the macros and the power grid: 4,681 with a macro halo
-       of 2 um, 2,682 with 6 um and 30 % utilization (the settings now kept).
-       The flow then stops at its final report, so routed timing, the
-       equivalence check of the routed netlist, the gate-level test and the
-       start from unknown values have not been run. The OLT build has not been
-       laid out.
-   * - Counter table size
-     - The host's counter table takes 129 of the 145 macros of
-       ``gep_host`` at 512 LLIDs. A single-port table with alternate read and
-       write cycles would need far fewer macros and still keep up with the
-       event rate.
-   * - Line and branch coverage
-     - ``make coverage`` is not part of CI. Both suites under Verilator, with
-       random initial state, cover 97.8 % of RTL lines and 88.2 % of branches,
-       so the branch goal of 90 % is missed. No exclusions are made, and the
-       cover points of the test plan are not yet collected. Two OLT
-       top-level tests fail only under Verilator, so the target stops after
-       the OLT suite: ``test_corners.test_drift`` reports that an ONU is no
-       longer polled (not yet analysed), and ``test_corners.test_report_after_dereg``
-       counts a REPORT lost in a collision with the test's own unscheduled
-       burst as missing, because its tally leaves collisions out.
-   * - Formal depth
-     - The window-overlap and deadline proof of ``gep_usched`` is bounded at
-       10 cycles, because the pipelined placement made each step slower. The
-       buffer conservation proof of ``gep_dsq`` is bounded at 23 cycles, so
-       reads across a cell boundary are checked only in simulation. The
-       service pipeline of ``gep_dss`` has no proof.
+   * - Layout of the OLT build
+     - The OLT build has 90,054 cells at 512 LLIDs and 85,808 at 64
+       (``make synth VARIANT=olt``), over the 40,000 cells up to which a
+       block is laid out whole, so it is to be laid out unit by unit from
+       the one layout config and SDC. That run has not been set up, so
+       ``make pnr VARIANT=olt`` has no result. The ONU build is laid out whole
+       and routes clean (``doc/results.rst``).
+   * - Sign-off of the routed netlists
+     - The equivalence check, the gate-level test and the start from unknown
+       values run on the synthesized netlists (``tools/README.rst``). They
+       have not been run on the routed ONU netlist.
+   * - Proof depth of the downstream buffer
+     - The frame and beat proofs of ``gep_dsq`` (``formal/dsq/conserve.sby``,
+       tasks ``frame`` and ``beat``) are bounded at 26 and 22 clocks, short
+       of the unit's longest sequence, a resumed read that crosses a cell
+       (step 30 of the ``reach`` task). The frame-count and cell proofs reach
+       it at 31 clocks. No k-induction of the buffer closed, so none of its
+       proofs is unbounded. Longer traces are checked by the unit's
+       assertions in simulation only.
+   * - Proof depth of the upstream placement
+     - The window-overlap and deadline proof of ``gep_usched_place`` is
+       bounded at 10 clocks, which holds four back-to-back placements and a
+       step of local time while windows are in flight, because k-induction
+       did not close with the strengthening invariants listed in
+       ``doc/formal.rst``.
+   * - Reach of the service pipeline proof
+     - Software writes in the ``gep_dss`` service proof carry a rate of zero,
+       so the token refill arithmetic is left to the unit tests, and its
+       harness of two entries never reaches the broadcast entry, which is
+       held in registers beside the tables.
+   * - Counter events above the table rate
+     - The counter table takes one event every two clocks. Bursts faster
+       than that from several units (``gep_rs`` can send one event a clock
+       while the line carries a Start in every word) fill a unit's
+       four-entry FIFO, and the events that find it full are lost. Each loss
+       is counted in CNT_LOST and raises CNT_EVT_LOST. Line-rate traffic
+       stays below the table rate (host page).
+   * - CI time on two cores
+     - ``.ci/run`` prints the time of every step and of the whole run. It was
+       measured on 8 cores only (README). A run on 2 cores has not been made.
    * - Engines that take one request at a time
-     - ``gep_usched`` places one grant at most every 8 cycles and ``gep_dba``
-       spends 14 cycles on a granting visit. Both pages show that this is
-       faster than the shortest window, but neither engine is pipelined.
+     - ``gep_usched`` places one grant at most every 8 cycles and
+       ``gep_dba`` spends 14 cycles on a granting visit. Both pages show that
+       this is faster than the shortest window, but neither engine is
+       pipelined.
+   * - Untested corners
+     - A queue of ``gep_dsq`` that drains for a moment and refills is tested
+       in the unit benches only, and the top-level gap check relies on the
+       two unit bounds. With the FEC stretch at zero the next frame of such a
+       queue can leave one word late, which no test runs. The grant drop rule
+       of ``gep_ogate`` for a grant that sorts before a released one can only
+       fire when software changes the laser or delay registers with grants
+       listed, and no test does. ``test_orpt`` runs grants across multiples of
+       2^16 TQ but not across 2^32.
+   * - Looseness of some checks
+     - ``test_corners.test_drift`` bounds the polling gap by the pacing rules
+       (47,575 clocks), about twice the largest gap seen, so it catches a link
+       that is no longer polled but not a slower poll. ``test_host_counters``
+       checks the lost-event count by conservation and rate, not cycle by
+       cycle, because the host page does not fix the cycle at which a full
+       FIFO refuses an event.
+   * - Coverage counting
+     - Verilator counts no case arm that ends in ``return`` inside a
+       function, and no line of a package function called at run time, so
+       such code in the packages of ``gep_dsq``, ``gep_host`` and
+       ``gep_mpcp`` and in ``gep_usq_store`` is counted as missed although it
+       runs.

@@ -272,7 +272,7 @@ entry is compared exactly with the model.
 
 Non-overlap, the deadline room and the guard offset of the first data TQ are
 checked on the placement stage by a bounded proof (``formal/usched/place.sby``)
-of 16 cycles from reset, from any start time, so windows that straddle the
-wrap are included. A run of 24 cycles also passed. An induction proof has not
-closed, so the result is bounded. The same properties are concurrent
-assertions in the RTL.
+of 10 cycles from reset, from any start time, so windows that straddle the
+wrap are included. An induction proof has not closed, so the result is
+bounded, and ``doc/formal.rst`` gives the reason for the depth. The same
+properties are concurrent assertions in the RTL.
