@@ -31,3 +31,42 @@ synth:
 # Layout through the stock flow with the router
 pnr: synth
 	bash tools/pnr.sh $(VARIANT) $(LLIDS) $(BUILD)
+
+# Sign-off of a synthesized or routed netlist, outside CI
+
+SIGNOFF_DIR := $(BUILD)/signoff/$(VARIANT)-$(LLIDS)
+SIGNOFF_NETLIST := $(SIGNOFF_DIR)/synth/gep_$(VARIANT).v
+NETLIST ?= $(SIGNOFF_NETLIST)
+ifeq ($(VARIANT),olt)
+GATESIM_TEST := test_olt_framing test_transmit_mode_llid
+else
+GATESIM_TEST := test_onu_framing test_onu_llid_parsing
+endif
+
+.PHONY: signoff signoff-synth eqcheck gatesim xstart
+
+signoff: eqcheck gatesim xstart
+
+# Synthesis as make synth, with register polarity kept and the stages saved
+signoff-synth: $(SIGNOFF_NETLIST)
+
+$(SIGNOFF_NETLIST):
+	@mkdir -p $(SIGNOFF_DIR)/synth
+	gatesyn tools/signoff_synth.tcl gep_$(VARIANT) $(LLIDS) $(SIGNOFF_DIR)/synth $(JOBS)
+	@cat $(SIGNOFF_DIR)/synth/report.txt
+
+# Prove the netlist equal to the RTL, macros compared at their pins
+eqcheck: $(NETLIST)
+	bash tools/eqcheck.sh gep_$(VARIANT) $(LLIDS) $(NETLIST) $(SIGNOFF_DIR) \
+	  $(if $(wildcard $(SIGNOFF_DIR)/synth/stages),$(SIGNOFF_DIR)/synth/stages)
+
+# One top-level test against the netlist
+gatesim: $(NETLIST)
+	python3 tools/gatesim.py --top gep_$(VARIANT) --netlist $(NETLIST) \
+	  --build $(SIGNOFF_DIR)/gatesim --seed $(SEED) \
+	  --module $(word 1,$(GATESIM_TEST)) --testcase $(word 2,$(GATESIM_TEST))
+
+# Leave reset from unknown state with every control output known
+xstart: $(NETLIST)
+	python3 tools/gatesim.py --top gep_$(VARIANT) --netlist $(NETLIST) \
+	  --build $(SIGNOFF_DIR)/xstart --xstart

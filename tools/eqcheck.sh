@@ -1,0 +1,84 @@
+#!/bin/bash
+# Equivalence of a build netlist with its RTL: eqcheck.sh TOP LLIDS NETLIST WORK [HINTS]
+set -euo pipefail
+top=$1
+llids=$2
+netlist=$(realpath "$3")
+root=$(realpath "$(dirname "$0")/..")
+mkdir -p "$4"
+work=$(realpath "$4")
+hints=${5:-}
+budget=${EQCHECK_BUDGET_S:-3000}
+lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
+variant=${top#gep_}
+
+# List the slow-corner cells and the macros, as synthesis reads them
+libs=()
+for group in AO INVBUF OA SEQ SIMPLE; do
+  libs+=("$(ls "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*)")
+done
+for macro in fakeram7_256x32 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64; do
+  libs+=("$lib_dir/$macro.lib")
+done
+lib_args=()
+lib_list=""
+for lib in "${libs[@]}"; do
+  lib_args+=(--lib "$lib")
+  lib_list+="${lib_list:+, }'$lib'"
+done
+
+# Write the reference with the macros left as library cells
+echo "[eqcheck] reference of $top with $llids LLIDs"
+rm -rf "$work/ref" "$work/net"
+mkdir -p "$work/ref" "$work/net"
+(cd "$root/rtl" && gatesyn ref --top "$top" "${lib_args[@]}" -D GEP_MACROS=1 -G LLIDS="$llids" \
+  -F "$variant.f" -o "$work/ref/ref.v" --findings "$work/ref/findings.txt") > "$work/ref.log" 2>&1 \
+  || { cat "$work/ref.log"; echo "[eqcheck] FAIL: no reference written"; exit 1; }
+echo "[eqcheck] reference findings other than names:"
+grep -v -E '^(wire|memory|module|file|box) ' "$work/ref/findings.txt" || echo "  none"
+
+# Copy the netlist below the working folder, which the checker requires
+cp "$netlist" "$work/net/$(basename "$netlist")"
+hint_line=""
+if [ -n "$hints" ]; then
+  hints=$(realpath "$hints")
+  case $hints in
+    "$work"/*) hint_line="hints: ['${hints#"$work"/}']" ;;
+    *) echo "[eqcheck] FAIL: hints $hints must lie below $work"; exit 1 ;;
+  esac
+fi
+
+# Write the job: both clocks, so the pulse and crossing guards are off
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['ref/ref.v', 'ref/ref.v.boxes']
+  - ['net/$(basename "$netlist")', 'ref/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: ${EQCHECK_GOLDEN_X:-free}
+coarse_cells: true
+clock: ['clk', 'pclk']
+control_rule: off
+budget_wall_s: $budget
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+$hint_line
+JOB
+
+# Run in the real folder; only exit 0 is a pass
+echo "[eqcheck] proving $netlist against the RTL, budget ${budget} s"
+start=$(date +%s)
+set +e
+(cd "$work" && eqcheck --config job.yaml) > "$work/eqcheck.out" 2>&1
+code=$?
+set -e
+seconds=$(( $(date +%s) - start ))
+grep -E 'Verdict|PASS|pass line|let off' "$work/eqcheck.out" | tail -5 || true
+if [ "$code" -eq 0 ]; then
+  echo "[eqcheck] PASS $top in $seconds s"
+else
+  echo "[eqcheck] FAIL $top: exit $code after $seconds s, see $work/eqcheck.out"
+fi
+exit "$code"
