@@ -8,7 +8,7 @@ module tb_xstart;
   localparam real PclkNs = 10.0;
   localparam int ResetCycles = 20;
   localparam int CheckCycle = 64;
-  localparam int HoldCycles = 4096;
+  localparam int HoldCycles = 20000;
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
@@ -211,7 +211,7 @@ module tb_xstart;
       if (failures > 40) break;
       @(posedge clk);
       cycle++;
-      if (cycle % 1024 == 0) $display("[xstart] cycle %0d, %0d failures", cycle, failures);
+      if (cycle % 4096 == 0) $display("[xstart] cycle %0d, %0d failures", cycle, failures);
     end
 
     if (failures == 0) begin
