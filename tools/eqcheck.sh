@@ -1,5 +1,5 @@
 #!/bin/bash
-# Equivalence of a build netlist with its RTL: eqcheck.sh TOP LLIDS NETLIST WORK [HINTS]
+# Equivalence of a netlist with its RTL: eqcheck.sh TOP LLIDS NETLIST WORK
 set -euo pipefail
 top=$1
 llids=$2
@@ -7,10 +7,19 @@ netlist=$(realpath "$3")
 root=$(realpath "$(dirname "$0")/..")
 mkdir -p "$4"
 work=$(realpath "$4")
-hints=${5:-}
 budget=${EQCHECK_BUDGET_S:-3000}
 lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
-variant=${top#gep_}
+
+# Read a build with its LLID count, or a unit with its defaults from the build that holds it
+unit=${top#gep_}
+if [ "$unit" = olt ] || [ "$unit" = onu ]; then
+  filelist=$unit.f
+  params=(-G LLIDS="$llids")
+else
+  filelist=olt.f
+  grep -q "/$top.sv" "$root/rtl/olt.f" || filelist=onu.f
+  params=()
+fi
 
 # List the slow-corner cells and the macros, as synthesis reads them
 libs=()
@@ -28,11 +37,11 @@ for lib in "${libs[@]}"; do
 done
 
 # Write the reference with the macros left as library cells
-echo "[eqcheck] reference of $top with $llids LLIDs"
+echo "[eqcheck] reference of $top"
 rm -rf "$work/ref" "$work/net"
 mkdir -p "$work/ref" "$work/net"
-(cd "$root/rtl" && gatesyn ref --top "$top" "${lib_args[@]}" -D GEP_MACROS=1 -G LLIDS="$llids" \
-  -F "$variant.f" -o "$work/ref/ref.v" --findings "$work/ref/findings.txt") > "$work/ref.log" 2>&1 \
+(cd "$root/rtl" && gatesyn ref --top "$top" "${lib_args[@]}" -D GEP_MACROS=1 "${params[@]}" \
+  -F "$filelist" -o "$work/ref/ref.v" --findings "$work/ref/findings.txt") > "$work/ref.log" 2>&1 \
   || { cat "$work/ref.log"; echo "[eqcheck] FAIL: no reference written"; exit 1; }
 echo "[eqcheck] reference findings other than names:"
 grep -v -E '^(wire|memory|module|file|box) ' "$work/ref/findings.txt" || echo "  none"
@@ -40,15 +49,18 @@ grep -v -E '^(wire|memory|module|file|box) ' "$work/ref/findings.txt" || echo " 
 # Copy the netlist below the working folder, which the checker requires
 cp "$netlist" "$work/net/$(basename "$netlist")"
 hint_line=""
-if [ -n "$hints" ]; then
-  hints=$(realpath "$hints")
-  case $hints in
-    "$work"/*) hint_line="hints: ['${hints#"$work"/}']" ;;
-    *) echo "[eqcheck] FAIL: hints $hints must lie below $work"; exit 1 ;;
-  esac
+if [ -d "$work/synth/stages" ]; then
+  hint_line="hints: ['synth/stages']"
 fi
 
-# Write the job: both clocks, so the pulse and crossing guards are off
+# List every clock; with two the pulse and crossing guards must be off
+clock_line="clock: ['clk']"
+if grep -q -E '^ *input pclk;' "$work/ref/ref.v"; then
+  clock_line="clock: ['clk', 'pclk']
+control_rule: off"
+fi
+
+# Write the job
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['ref/ref.v', 'ref/ref.v.boxes']
@@ -59,8 +71,7 @@ liberty_files: [$lib_list]
 mode: replace
 golden_x: ${EQCHECK_GOLDEN_X:-free}
 coarse_cells: true
-clock: ['clk', 'pclk']
-control_rule: off
+$clock_line
 budget_wall_s: $budget
 report_json: 'report.json'
 log_file: 'eqcheck.log'

@@ -32,10 +32,10 @@ synth:
 pnr: synth
 	bash tools/pnr.sh $(VARIANT) $(LLIDS) $(BUILD)
 
-# Sign-off of a synthesized or routed netlist, outside CI
+# Sign-off of a synthesized or routed netlist, outside CI; eqcheck also takes UNIT=dss
 
-SIGNOFF_DIR := $(BUILD)/signoff/$(VARIANT)-$(LLIDS)
-SIGNOFF_NETLIST := $(SIGNOFF_DIR)/synth/gep_$(VARIANT).v
+SIGNOFF_DIR := $(BUILD)/signoff/$(SYNTH_NAME)
+SIGNOFF_NETLIST := $(SIGNOFF_DIR)/synth/$(SYNTH_TOP).v
 NETLIST ?= $(SIGNOFF_NETLIST)
 ifeq ($(VARIANT),olt)
 GATESIM_TEST := test_olt_framing test_transmit_mode_llid
@@ -52,13 +52,12 @@ signoff-synth: $(SIGNOFF_NETLIST)
 
 $(SIGNOFF_NETLIST):
 	@mkdir -p $(SIGNOFF_DIR)/synth
-	gatesyn tools/signoff_synth.tcl gep_$(VARIANT) $(LLIDS) $(SIGNOFF_DIR)/synth $(JOBS)
+	gatesyn tools/signoff_synth.tcl $(SYNTH_TOP) $(LLIDS) $(SIGNOFF_DIR)/synth $(JOBS)
 	@cat $(SIGNOFF_DIR)/synth/report.txt
 
 # Prove the netlist equal to the RTL, macros compared at their pins
 eqcheck: $(NETLIST)
-	bash tools/eqcheck.sh gep_$(VARIANT) $(LLIDS) $(NETLIST) $(SIGNOFF_DIR) \
-	  $(if $(wildcard $(SIGNOFF_DIR)/synth/stages),$(SIGNOFF_DIR)/synth/stages)
+	bash tools/eqcheck.sh $(SYNTH_TOP) $(LLIDS) $(NETLIST) $(SIGNOFF_DIR)
 
 # One top-level test against the netlist
 gatesim: $(NETLIST)
