@@ -1,10 +1,9 @@
 # Synthesis for sign-off
 
-# Keep each register in its own polarity and save the stages for the equivalence check
+# Save the stages of the run as hints for the equivalence check
 lassign $argv top llids outdir threads
 set stages_dir [file normalize $outdir/stages]
 file mkdir $stages_dir
-set_design_rules -same_polarity
 rename synthesize synthesize_plain
 proc synthesize {args} {
   synthesize_plain {*}$args -stages $::stages_dir
