@@ -48,6 +48,13 @@ grep -v -E '^(wire|memory|module|file|box) ' "$work/ref/findings.txt" || echo " 
 
 # Copy the netlist below the working folder, which the checker requires
 cp "$netlist" "$work/net/$(basename "$netlist")"
+# Drop the tap, filler and decap cells of a routed netlist, which have no function
+physical=$(grep -o -E '\b(TAPCELL|FILLER|DECAP)[A-Za-z0-9]*_ASAP7_75t_R\b' "$netlist" | sort -u \
+  | sed "s/.*/'&'/" | paste -sd, | sed 's/,/, /g' || true)
+ignore_line=""
+if [ -n "$physical" ]; then
+  ignore_line="ignored_cells: [$physical]"
+fi
 hint_line=""
 if [ -d "$work/synth/stages" ]; then
   hint_line="hints: ['synth/stages']"
@@ -76,6 +83,7 @@ budget_wall_s: $budget
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 $hint_line
+$ignore_line
 JOB
 
 # Run in the real folder; only exit 0 is a pass
