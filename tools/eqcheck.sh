@@ -46,6 +46,13 @@ mkdir -p "$work/ref" "$work/net"
 echo "[eqcheck] reference findings other than names:"
 grep -v -E '^(wire|memory|module|file|box) ' "$work/ref/findings.txt" || echo "  none"
 
+# Let an x of the RTL take any value where synthesis may pick one (parallel or full case)
+golden_x=${EQCHECK_GOLDEN_X:-free}
+if [ -z "${EQCHECK_GOLDEN_X:-}" ] && grep -q -E '^(parallel_case|full_case|undriven) ' "$work/ref/findings.txt"; then
+  golden_x=dont_care
+fi
+echo "[eqcheck] golden_x: $golden_x"
+
 # Copy the netlist below the working folder, which the checker requires
 cp "$netlist" "$work/net/$(basename "$netlist")"
 # Drop the tap, filler and decap cells of a routed netlist, which have no function
@@ -76,7 +83,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: ${EQCHECK_GOLDEN_X:-free}
+golden_x: $golden_x
 coarse_cells: true
 $clock_line
 budget_wall_s: $budget
