@@ -215,8 +215,7 @@ module tb_xstart;
     end
 
     if (failures == 0) begin
-      $display("[xstart] PASS every control output known from cycle %0d to %0d", CheckCycle,
-               cycle);
+      $display("[xstart] PASS every control output known from cycle %0d to %0d", CheckCycle, cycle);
     end else begin
       $error("[xstart] %0d unknown control output samples", failures);
     end
