@@ -101,7 +101,7 @@ set +e
 code=$?
 set -e
 seconds=$(( $(date +%s) - start ))
-grep -E 'Verdict|PASS|pass line|let off' "$work/eqcheck.out" | tail -5 || true
+grep -E 'Verdict|Found difference' "$work/eqcheck.out" | tail -5 || true
 if [ "$code" -eq 0 ]; then
   echo "[eqcheck] PASS $top in $seconds s"
 else
