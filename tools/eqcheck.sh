@@ -26,8 +26,8 @@ libs=()
 for group in AO INVBUF OA SEQ SIMPLE; do
   libs+=("$(ls "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*)")
 done
-for macro in fakeram7_256x32 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64; do
-  libs+=("$lib_dir/$macro.lib")
+for model in "$root"/rtl/macros/*.sv; do
+  libs+=("$lib_dir/$(basename "$model" .sv).lib")
 done
 lib_args=()
 lib_list=""
