@@ -47,7 +47,7 @@ endif
 
 signoff: eqcheck gatesim xstart
 
-# Synthesis as make synth, with register polarity kept and the stages saved
+# Synthesis as make synth, with the stages saved
 signoff-synth: $(SIGNOFF_NETLIST)
 
 $(SIGNOFF_NETLIST):
