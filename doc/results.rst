@@ -135,7 +135,7 @@ VARIANT=olt LLIDS=64``.
 ============ ========================== ========== ============= ==============
 Unit         Path                       Alone (ps) OLT, 64 (ps)  OLT, 512 (ps)
 ============ ========================== ========== ============= ==============
-``gep_dba``  ``now`` to ``ahead_stop``  -50.4      694.1         @P512@
+``gep_dba``  ``now`` to ``ahead_stop``  -50.4      694.1         709.0
 ============ ========================== ========== ============= ==============
 
 Clock crossing
