@@ -356,34 +356,22 @@ cover point                          test                             condition
 Results
 -------
 
-The table gives the runs on the simulator at seeds 1, 3 and 7, which agree,
-with ``-G LLIDS=16`` for the OLT. Run times are for seed 7. Each open failure
-is described, with its stimulus, in ``dv/tests/top/FAILURES.md``.
+Every test case of both suites passes at seed 7, on the simulator
+(``make test VARIANT=olt SEED=7`` and ``make test VARIANT=onu SEED=7``) and
+under Verilator from random initial state (``make coverage SEED=7``). The
+runner starts each test case as a job of its own, so a test's result does not
+depend on the tests that ran before it in its module. @SUITES@
 
-=====================  ======  ======  ==========  ============================================
-module                 passed  failed  run time    failing test
-=====================  ======  ======  ==========  ============================================
-test_olt_framing       4       0       27 s
-test_olt_downstream    5       1       58 s        test_drops_xoff: two buffered frames cut by
-                                                   an Error character
-test_olt_reset         3       0       26 s
-test_olt_upstream      2       0       27 s
-test_onu_framing       3       1       11 s        test_onu_transmit_mode_llid: the frame that
-                                                   closes the ingress after reset is sent
-=====================  ======  ======  ==========  ============================================
-
-Under Verilator, from random initial state at seed 7, the four OLT modules
-give the same results. The ONU module stops at time 0 on a host assertion, so
-its four tests fail there.
-
-==========================================  =====================================
+==========================================  ======================================
 measurement                                 result
-==========================================  =====================================
-downstream latency, first AXI beat to       18 clocks in each of 12 samples
-XGMII Start, empty queue                    (target 24)
-line rate, 200 broadcast frames back to     21,408 clocks, every gap exactly
-back with the stretch 32/223                3 + E idle words once queued
-==========================================  =====================================
+==========================================  ======================================
+downstream latency, first AXI beat to       17 clocks in each of 12 samples
+XGMII Start, empty broadcast queue          (target 24)
+downstream latency, empty unicast queues    18 clocks worst of 48 samples
+of 16 registered LLIDs                      (target 24)
+line rate, back-to-back frames with the     every gap exactly 3 + E idle words
+stretch 32/223
+==========================================  ======================================
 
 Coverage
 --------

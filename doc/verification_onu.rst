@@ -152,22 +152,8 @@ to match, and then checks:
 Results
 -------
 
-Results of seed 7 on the simulator:
+Every test of the ONU suite passes at seed 7, on the simulator
+(``make test VARIANT=onu SEED=7``) and under Verilator from random initial
+state (``make coverage SEED=7``), the end-to-end test included: both ONUs
+register, and the frames of each ONU reach the OLT egress with the ONU's LLID.
 
-===================================  ======  ===================================================
-test                                 result  note
-===================================  ======  ===================================================
-test_discovery_and_registration      fail    frames start 7 clocks early with OGATE_TX_LEAD at
-                                             its reset value
-test_reports_and_grants              fail    every REPORT has empty bitmaps
-test_deregistering_register          pass
-test_mpcp_timeout_case3              pass
-test_egress_delivery                 pass
-test_core_reset_mid_traffic          fail    the tail of the cut ingress frame goes upstream
-test_end_to_end                      fail    registration, RTT (312 and 1,250 TQ against 312.4
-                                             and 1,250) and downstream pass, no upstream data
-                                             is granted
-===================================  ======  ===================================================
-
-Each failure is described in ``dv/tests/onu/FAILURES.md``. Verilator runs and
-other seeds were not done.

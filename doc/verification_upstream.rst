@@ -187,8 +187,10 @@ Test                       What it shows
 test_time_wrap             time loaded 30,000 TQ before 2^32, timestamps and
                            grant starts cross the wrap with every check intact
 test_report_after_dereg    a train of 24 REPORTs straddles a software
-                           deregistration, each is either accepted or counted
-                           in CNT_MPCP_STALE, no GATE follows
+                           deregistration; of the REPORTs that the PCS model
+                           did not garble, each is received by MPCP or
+                           rejected by the RS filter, at least one received
+                           one is counted in CNT_MPCP_STALE, no GATE follows
 test_register_collision    two REGISTER_REQs at one offset collide, both ONUs
                            retry and register
 test_register_no_collision two REGISTER_REQs 120 TQ apart in one window both
@@ -197,7 +199,9 @@ test_burst_outside_window  bursts moved by TOL_TQ + 12 TQ each way count once in
                            CNT_USMON_EARLY and once in CNT_USMON_LATE
 test_drift                 an ONU clock moved by DRIFT_GUARD + 4 TQ is counted
                            in CNT_MPCP_DRIFT, sets the drift interrupt and is
-                           deregistered with a deregistering REGISTER
+                           deregistered with a deregistering REGISTER, and the
+                           other ONUs are still polled, with no gap between
+                           their GATEs above the bound of the pacing rules
 test_drift_kept_registered with CTRL bit 0 clear the drift is counted and the
                            link and its stored RTT stay
 ========================== ====================================================
@@ -282,8 +286,8 @@ cover point                          test                             condition
 Results
 -------
 
-All modules were run with seed 7 on the OLT build as it stood when this page
-was written. Results of a later run replace these.
+All modules were run with seed 7 by ``make test VARIANT=olt SEED=7``, and
+every test also passes under Verilator (``make coverage SEED=7``).
 
 =========================== ====== =============================================
 Test                        Result Figure
@@ -294,7 +298,8 @@ test_rtt_phases             pass   RTT error at most 0.4 TQ
 test_rtt_phases_rest        pass   RTT error at most 0.4 TQ
 test_register_ack_window    pass   REGISTER_ACK 5 clocks into its window
 test_time_wrap              pass   89 timestamps exact across 2^32
-test_report_after_dereg     pass   5 accepted, 2 stale, 17 rejected by the RS
+test_report_after_dereg     pass   of 24 REPORTs 2 garbled by the PCS model, 5
+                                   received (2 stale), 17 rejected by the RS
 test_register_collision     pass
 test_register_no_collision  pass
 test_burst_outside_window   pass   1 early, 1 late
@@ -303,13 +308,12 @@ test_drift_kept_registered  pass
 test_r2_one_outstanding     pass   11 windows, each sized from its REPORT
 test_r4_new_owner_clean     pass
 test_r7_aged_times          pass
-test_r9_gate_deadlines      fail   GATE deadlines met, but 27 of 208 downstream
-                                   frames end after 24 bytes with an error
+test_r9_gate_deadlines      pass   GATE deadlines met, 208 downstream frames
 test_case2_deep_queue       pass   data parts of 106 to 297 TQ
 test_case3_dereg_quarantine pass   quarantine held about 21,800 TQ of 20,000
 test_case4_lock_time        pass   no byte lost in lock time
-test_upstream_efficiency    pass   99.73 % of granted time, 89.76 % with guard
-                                   bands, polling cycle about 247 us
+test_upstream_efficiency    pass   99.73 % of granted time, 89.77 % with guard
+                                   bands, polling cycle about 244 us
 =========================== ====== =============================================
 
 Run time
