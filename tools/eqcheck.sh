@@ -74,6 +74,15 @@ if grep -q -E '^ *input pclk;' "$work/ref/ref.v"; then
 control_rule: off"
 fi
 
+# Name the resets, since a routed netlist may hold registers in another
+# code that only a start from reset relates to the RTL
+resets=$(grep -o -E '^ *input (rst_n|presetn);' "$work/ref/ref.v" | sed -E 's/.*input ([a-z_]+);/\1: 0/' | paste -sd, | sed 's/,/, /g' || true)
+reset_line=""
+if [ -n "$resets" ]; then
+  reset_line="reset: {$resets}
+reset_cycles: 4"
+fi
+
 # Write the job
 cat > "$work/job.yaml" <<JOB
 input_paths:
@@ -86,6 +95,7 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 $clock_line
+$reset_line
 budget_wall_s: $budget
 report_json: 'report.json'
 log_file: 'eqcheck.log'

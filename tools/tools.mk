@@ -38,9 +38,9 @@ SIGNOFF_DIR := $(BUILD)/signoff/$(SYNTH_NAME)
 SIGNOFF_NETLIST := $(SIGNOFF_DIR)/synth/$(SYNTH_TOP).v
 NETLIST ?= $(SIGNOFF_NETLIST)
 ifeq ($(VARIANT),olt)
-GATESIM_TEST := test_olt_framing test_transmit_mode_llid
+GATESIM_TEST ?= test_olt_downstream test_latency
 else
-GATESIM_TEST := test_onu_framing test_onu_llid_parsing
+GATESIM_TEST ?= test_onu_framing test_onu_llid_parsing
 endif
 
 .PHONY: signoff signoff-synth eqcheck gatesim xstart
