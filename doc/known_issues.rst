@@ -17,12 +17,10 @@ failing the run. No test of either build fails today.
        (``make synth VARIANT=olt``), over the 40,000 cells up to which a
        block is laid out whole, so it is to be laid out unit by unit from
        the one layout config and SDC. That run has not been set up, so
-       ``make pnr VARIANT=olt`` has no result. The ONU build is laid out whole
-       and routes clean (``doc/results.rst``).
-   * - Sign-off of the routed netlists
-     - The equivalence check, the gate-level test and the start from unknown
-       values run on the synthesized netlists (``tools/README.rst``). They
-       have not been run on the routed ONU netlist.
+       ``make pnr VARIANT=olt`` has no result, and the equivalence check of a
+       routed OLT netlist has not been run. The ONU build is laid out whole,
+       routes clean, and its routed netlist is proved equal to the RTL
+       (``doc/results.rst``, ``tools/README.rst``).
    * - Proof depth of the downstream buffer
      - The frame and beat proofs of ``gep_dsq`` (``formal/dsq/conserve.sby``,
        tasks ``frame`` and ``beat``) are bounded at 26 and 22 clocks, short
