@@ -27,7 +27,8 @@ First review
      - Hang of one LLID
      - The scheduler keeps links, service state and shaping parameters in
        three tables, each with one writer.
-     - ``test_dss.test_dss_r1_append_during_service``
+     - ``test_dss.test_dss_r1_append_during_service``, and the list and
+       service pipeline proofs of ``formal/dss`` (``make formal``)
    * - R2
      - With one registered ONU, visits tens of cycles apart grant the same
        report again and again until the window ring fills. The ONU's grant
