@@ -360,7 +360,7 @@ Every test case of both suites passes at seed 7, on the simulator
 (``make test VARIANT=olt SEED=7`` and ``make test VARIANT=onu SEED=7``) and
 under Verilator from random initial state (``make coverage SEED=7``). The
 runner starts each test case as a job of its own, so a test's result does not
-depend on the tests that ran before it in its module. @SUITES@
+depend on the tests that ran before it in its module. The OLT suite has 147 test cases and the ONU suite 76.
 
 ==========================================  ======================================
 measurement                                 result
@@ -397,21 +397,20 @@ the same parameters.
 A line or branch is counted once for its place in the source, and it is
 covered when any instance of any parameter set reached it, so a branch that
 only a unit bench takes counts as covered in the build whose suite runs that
-bench. The figures below come from the suites of ``make coverage SEED=7``.
-The models of that run that were built before the four exclusions above were
-added still count those points, as missed. The three tests of the allocator,
-scheduler and burst monitor that check refused accesses were run alone at the
-same seed after the suite. All 91 cover points of the three pages were hit.
+bench. The figures below come from one clean run of ``make coverage SEED=7``
+in CI order, in which every test case of both suites passed. All 91 cover
+points of the three pages were hit.
 
 =====  ========================  ========================
 build  lines                     branches
 =====  ========================  ========================
-OLT    97.2 % (4,667 of 4,802)   95.4 % (1,922 of 2,014)
-ONU    95.4 % (3,408 of 3,571)   94.1 % (1,349 of 1,434)
+OLT    95.3 % (4,701 of 4,935)   95.0 % (1,811 of 1,906)
+ONU    92.1 % (3,413 of 3,707)   92.8 % (1,353 of 1,458)
 =====  ========================  ========================
 
-Counted once per instance instead, as ``verilator_coverage --write-info``
-gives them, the branches are 93.6 % for the OLT and 86.0 % for the ONU.
+An earlier run counted the branches once per instance, as
+``verilator_coverage --write-info`` gives them, and found 93.6 % for the OLT
+and 86.0 % for the ONU, so the ONU build would miss the goal counted that way.
 
 Exclusions
 ~~~~~~~~~~

@@ -1,55 +1,67 @@
 #!/bin/bash
-# Run every SymbiYosys task side by side; any result but PASS fails
+# Run every SymbiYosys file side by side, each with its tasks in parallel; any result but PASS fails
 set -uo pipefail
 cd "$(dirname "$0")"
 mkdir -p ../build/formal
 pids=()
-names=()
-logs=()
+files=()
+# One process per file, because the tasks of a file share one status database
 for sby_file in */*.sby; do
   [ -e "$sby_file" ] || continue
   dir=$(dirname "$sby_file")
   name=$(basename "$sby_file" .sby)
-  tasks=$(cd "$dir" && sby --dumptasks "$name.sby")
-  for task in ${tasks:--}; do
-    [ "$task" = - ] && task=""
-    label="$dir/$name${task:+ $task}"
-    log="../build/formal/$dir-$name${task:+-$task}.log"
-    echo "[formal] start $label"
-    # Run each task in its own process, so that its CPU time is its own
-    (
-      cd "$dir" || exit 1
-      start=$SECONDS
-      sby -f "$name.sby" $task > "../$log" 2>&1
-      status=$?
-      echo "$((SECONDS - start))" > "../$log.time"
-      exit "$status"
-    ) &
-    pids+=($!)
-    names+=("$label")
-    logs+=("$log")
-  done
+  log="../build/formal/$dir-$name.log"
+  echo "[formal] start $dir/$name"
+  (
+    cd "$dir" || exit 1
+    start=$SECONDS
+    sby -f "$name.sby" > "../$log" 2>&1
+    status=$?
+    echo "$((SECONDS - start))" > "../$log.time"
+    exit "$status"
+  ) &
+  pids+=($!)
+  files+=("$sby_file")
 done
 if [ "${#pids[@]}" -eq 0 ]; then
   echo "[formal] no proofs found"
   exit 1
 fi
+
+# Report every task of every file
 passed=0
 failed=0
 for index in "${!pids[@]}"; do
-  log="${logs[$index]}"
-  if wait "${pids[$index]}"; then
-    passed=$((passed + 1))
-    wall=$(cat "$log.time")
-    cpu=$(grep -o 'Elapsed process time .*(\([0-9]*\))' "$log" | sed 's/.*(\([0-9]*\))$/\1/')
-    status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | sed 's/DONE (//')
-    # A task that passed with FAIL carries "expect fail"
-    [ "$status" = FAIL ] && status="FAIL as expected"
-    echo "[formal] ${names[$index]}: $status in $wall s wall, ${cpu:-unknown} s CPU"
-  else
+  sby_file=${files[$index]}
+  dir=$(dirname "$sby_file")
+  name=$(basename "$sby_file" .sby)
+  log="../build/formal/$dir-$name.log"
+  wait "${pids[$index]}"
+  file_status=$?
+  before=$failed
+  tasks=$(cd "$dir" && sby --dumptasks "$name.sby")
+  for task in ${tasks:--}; do
+    [ "$task" = - ] && task=""
+    workdir="$dir/$name${task:+_$task}"
+    label="$dir/$name${task:+ $task}"
+    result=$(cut -d' ' -f1 "$workdir/status" 2>/dev/null || echo MISSING)
+    cpu=$(grep -o 'Elapsed process time .*(\([0-9]*\))' "$workdir/logfile.txt" 2>/dev/null \
+      | sed 's/.*(\([0-9]*\))$/\1/' | tail -n 1)
+    expect=$(grep -E "^${task:+$task: }expect +fail" "$sby_file" > /dev/null && echo FAIL || echo PASS)
+    if [ "$result" = "$expect" ]; then
+      passed=$((passed + 1))
+      [ "$expect" = FAIL ] && result="FAIL as expected"
+      echo "[formal] $label: $result, ${cpu:-unknown} s CPU"
+    else
+      failed=$((failed + 1))
+      echo "[formal] $label did not pass ($result), see $workdir/logfile.txt"
+    fi
+  done
+  if [ "$file_status" -ne 0 ] && [ "$failed" -eq "$before" ]; then
     failed=$((failed + 1))
-    echo "[formal] ${names[$index]} did not pass after $(cat "$log.time" 2>/dev/null) s, see build/formal/${log#../build/formal/}"
+    echo "[formal] $dir/$name exited $file_status, see build/formal/${log#../build/formal/}"
   fi
+  echo "[formal] $dir/$name took $(cat "$log.time" 2>/dev/null) s wall"
 done
 echo "formal: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
