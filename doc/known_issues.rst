@@ -48,8 +48,9 @@ failing the run. No test of either build fails today.
        is counted in CNT_LOST and raises CNT_EVT_LOST. Line-rate traffic
        stays below the table rate (host page).
    * - CI time on two cores
-     - ``.ci/run`` prints the time of every step and of the whole run. It was
-       measured on 8 cores only (README). A run on 2 cores has not been made.
+     - ``.ci/run`` prints the time of every step and of the whole run. One
+       clean run on 8 cores took 1,781 s (README). A run on 2 cores, on which
+       CI must finish well inside 120 minutes, has not been made.
    * - Engines that take one request at a time
      - ``gep_usched`` places one grant at most every 8 cycles and
        ``gep_dba`` spends 14 cycles on a granting visit. Both pages show that
