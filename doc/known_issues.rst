@@ -66,7 +66,7 @@ failing the run. No test of either build fails today.
        listed, and no test does. ``test_orpt`` runs grants across multiples of
        2^16 TQ but not across 2^32.
    * - Looseness of some checks
-     - ``test_corners.test_drift`` bounds the polling gap by the pacing rules
+     - The drift test of ``test_corners`` bounds the polling gap by the pacing rules
        (47,575 clocks), about twice the largest gap seen, so it catches a link
        that is no longer polled but not a slower poll. ``test_host_counters``
        checks the lost-event count by conservation and rate, not cycle by
