@@ -127,6 +127,7 @@ package gep_pkg;
     logic       has_deadline;  // GATE with a deadline
     gep_time_t  deadline;
     logic [7:0] slot;          // window ring slot of the GATE
+    logic       data;          // downstream data frame, announced to gep_crypt
   } gep_tx_beat_t;
 
   // Receive beat with the frame's arrival, valid on sof.
@@ -137,6 +138,20 @@ package gep_pkg;
     gep_phase_t phase;
   } gep_rx_beat_t;
 
+  // Preamble bytes 4 and 5: byte 5 in bits 15:8, byte 4 in bits 7:0. An
+  // encrypted frame carries its key code in bits 15:14 and the low 14 bits of
+  // its IV time in bits 13:0.
+  typedef logic [15:0] gep_pre45_t;
+
+  typedef enum logic [1:0] {
+    CRYPT_CODE_RESERVED = 2'b00,
+    CRYPT_CODE_CLEAR    = 2'b01,
+    CRYPT_CODE_KEY0     = 2'b10,
+    CRYPT_CODE_KEY1     = 2'b11
+  } gep_crypt_code_e;
+
+  localparam gep_pre45_t PRE45_CLEAR = {PREAMBLE_BYTE, PREAMBLE_BYTE};
+
   // Receive sideband from gep_rs to gep_mac, valid with the XGMII Start word.
   typedef struct packed {
     gep_llid_t llid;
@@ -144,7 +159,15 @@ package gep_pkg;
     logic      burst_first;  // idle run before it exceeded the burst gap
     logic      rejected;     // failed the LLID filter, to be counted and dropped
     logic      realigned;    // SLD found in byte 2, so the DA reached the pins a clock early
+    gep_pre45_t pre45;       // preamble bytes 4 and 5 as received
   } gep_rs_rx_meta_t;
+
+  // Transmit sideband with the XGMII Start word, gep_mac to gep_crypt to gep_rs
+  typedef struct packed {
+    gep_llid_t  llid;
+    logic       data;   // data frame of a downstream queue
+    gep_pre45_t pre45;  // preamble bytes 4 and 5 to send
+  } gep_tx_meta_t;
 
   // Local time
 
@@ -173,7 +196,8 @@ package gep_pkg;
     GEP_U_USMON  = 4'd8,
     GEP_U_USQ    = 4'd9,
     GEP_U_OGATE  = 4'd10,
-    GEP_U_ORPT   = 4'd11
+    GEP_U_ORPT   = 4'd11,
+    GEP_U_CRYPT  = 4'd12
   } gep_unit_e;
 
   localparam int unsigned CFG_DATA_W = 128;
@@ -237,6 +261,11 @@ package gep_pkg;
 
   localparam int unsigned CNT_IDS = 32;
 
+  // The encryption counters share ids with counters of units that the same
+  // build does not contain, so the counter table keeps 32 ids per row.
+  localparam gep_cnt_e CNT_CRYPT_BLANKED = CNT_ORPT_DROP;      // OLT only
+  localparam gep_cnt_e CNT_CRYPT_DISCARD = CNT_DSS_GATE_LATE;  // ONU only
+
   // One counting event. The event lands in the row of its LLID when that
   // LLID is below the build's LLID count, and in the global row otherwise.
   typedef struct packed {
@@ -263,6 +292,13 @@ package gep_pkg;
 
   localparam int unsigned IRQ_W = 12;
   typedef logic [IRQ_W-1:0] gep_irq_t;
+
+  // Encryption
+
+  // Fixed latency of gep_crypt on the OLT transmit path and on the ONU
+  // receive path, in clocks.
+  localparam int unsigned CRYPT_TX_LATENCY = 4;
+  localparam int unsigned CRYPT_RX_DELAY = 12;
 
   // Link and registration messages
 
