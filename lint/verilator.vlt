@@ -9,6 +9,9 @@ lint_off -rule PINCONNECTEMPTY -file "*onu/gep_onu.sv"
 lint_off -rule UNUSEDPARAM -file "*common/gep_ram_sp.sv" -match "*MACRO*"
 lint_off -rule UNUSEDPARAM -file "*common/gep_ram_1r1w.sv" -match "*MACRO*"
 
+// The package holds constants of both builds, and each build uses only some.
+lint_off -rule UNUSEDPARAM -file "*common/gep_pkg.sv"
+
 // Assertions disable on the reset that also clears flops asynchronously; the
 // disable is not a synchronous use of the reset in the logic.
 lint_off -rule SYNCASYNCNET

@@ -371,7 +371,7 @@ module gep_mac_rx
 
   logic unused_inputs;
 
-  assign unused_inputs = meta_q.mode;
+  assign unused_inputs = ^{meta_q.mode, meta_q.pre45};
 
 `ifndef SYNTHESIS
   // Check from the first reset on, because flops start random

@@ -391,7 +391,7 @@ module gep_mac_tx
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{delay_scaled[13:0], tx_beat.has_deadline, tx_beat.deadline, tx_beat.slot};
+  assign unused_inputs = ^{delay_scaled[13:0], tx_beat.has_deadline, tx_beat.deadline, tx_beat.slot, tx_beat.data};
 
 `ifndef SYNTHESIS
   // Check from the first reset on, because flops start random

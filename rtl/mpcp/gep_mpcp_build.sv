@@ -157,6 +157,7 @@ module gep_mpcp_build
       tx_beat.has_deadline <= (head.kind != FRAME_REGISTER);
       tx_beat.deadline <= head.deadline;
       tx_beat.slot <= head.slot;
+      tx_beat.data <= 1'b0;
       count_llid <= head.llid;
     end
   end

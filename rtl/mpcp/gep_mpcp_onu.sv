@@ -445,6 +445,7 @@ module gep_mpcp_onu
       tx_beat.has_deadline <= 1'b0;
       tx_beat.deadline     <= '0;
       tx_beat.slot         <= '0;
+      tx_beat.data         <= 1'b0;
     end
   end
 

@@ -385,6 +385,7 @@ module gep_orpt_tx
         mac_beat.llid         = onu_llid;
         mac_beat.mpcpdu       = 1'b0;
         mac_beat.has_deadline = 1'b0;
+        mac_beat.data         = 1'b0;
         mac_valid             = host_valid;
         host_ready            = mac_ready;
       end
