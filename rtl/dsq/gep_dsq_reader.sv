@@ -417,14 +417,14 @@ module gep_dsq_reader
   end
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 
   // Check FIFO bounds
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(out_push && !out_pop && out_count == (OUT_AW + 1)'(OUT_DEPTH)));

@@ -552,14 +552,14 @@ module gep_dss_list
   assign next_wdata = init_busy ? '0 : w3_next_data;
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 
   // Check the FIFO bound
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(ne_push && !ne_pop && ne_count == (NE_AW + 1)'(NE_DEPTH)));

@@ -314,14 +314,14 @@ module gep_dss_svc
   assign shp_wdata = init_busy ? SHAPING_RESET : cfg_wr_data;
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 
   // Check that reads never pass a write to the same entry
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) start_grant |-> !start_blocked);

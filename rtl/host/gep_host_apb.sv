@@ -165,13 +165,14 @@ module gep_host_apb
 
 `ifndef SYNTHESIS
   // Check from the first reset on, because flops may start from random values
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge pclk) begin
-    if (!presetn) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (pclk),
+      .rst_n(presetn),
+      .on   (checks_on)
+  );
 
   // Request is raised only towards an idle core side and held until done
   a_req_rise_idle :

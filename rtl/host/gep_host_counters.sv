@@ -98,14 +98,14 @@ module gep_host_counters
   logic   [CFG_UNITS-1:0] drop;
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 `endif
 
   for (genvar unit = 0; unit < CFG_UNITS; unit++) begin : g_unit

@@ -374,14 +374,14 @@ module gep_mac_rx
   assign unused_inputs = ^{meta_q.mode, meta_q.pre45};
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 
   logic rx_any_valid;
   logic rx_in_frame;

@@ -394,14 +394,14 @@ module gep_mac_tx
   assign unused_inputs = ^{delay_scaled[13:0], tx_beat.has_deadline, tx_beat.deadline, tx_beat.slot, tx_beat.data};
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 
   // Ready stays high from sof to eof
   a_ready_in_frame :

@@ -177,14 +177,14 @@ module gep_mpcp_build
                            cfgv.scan_interval, cfgv.req_len, gate_req.gen};
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 
   a_tx_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) tx_valid && !tx_ready |=> tx_valid

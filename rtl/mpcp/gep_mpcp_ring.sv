@@ -108,14 +108,14 @@ module gep_mpcp_ring
   assign free_count = 16'(count) + 16'(prefetched) + 16'(fetching);
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) push |-> count < (AW + 1)'(LLIDS));

@@ -143,14 +143,14 @@ module gep_mpcp_src
   };
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 `endif
 
   for (genvar source = 0; source < 4; source++) begin : g_llid_fifo

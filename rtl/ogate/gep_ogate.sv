@@ -661,14 +661,14 @@ module gep_ogate
   end
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 
   // Track grants listed under different release registers, which the page lets
   // leave out of start order, until the list empties and the last write has settled

@@ -391,14 +391,14 @@ module gep_rs
   assign unused_inputs = ^cfg_req.table_id;
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 
   localparam gep_xgmii_t IdleWord = XGMII_IDLE_WORD;
 

@@ -658,14 +658,14 @@ module gep_usmon
                            regq_full, missq_full, burstq_full, regq_data};
 
 `ifndef SYNTHESIS
-  // Check from the first reset on, because flops start random
+  // Check from the first reset on
   bit checks_on;
 
-  initial checks_on = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) checks_on <= 1'b1;
-  end
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
 
   a_ring_read_in_use :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
