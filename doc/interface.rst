@@ -120,7 +120,7 @@ Byte    Transmitted                    Restored on receive
 1       Start (0xFB, control)          Start
 2       0x55                           0x55
 3       SLD (0xD5)                     0x55
-4, 5    0x55                           0x55
+4, 5    0x55, or key code and IV time  as received, or 0x55
 6       mode and LLID bits 14:8        0x55
 7       LLID bits 7:0                  0x55
 8       CRC-8                          SFD (0xD5)
@@ -132,6 +132,11 @@ the row for unicast data in the Clause 65 test suite (Mode and logical_link_id
 transmission, observable result d) lists mode 1, which contradicts the rule
 stated in the same test and the suite's own ONU accept rule. The stated rule is
 implemented.
+
+Bytes 4 and 5 of an encrypted frame carry its key code and IV time, and an
+ONU with decryption enabled restores 0x55 in them (gep_crypt page). While no
+queue is encrypted and decryption is off, both are 0x55 on transmit and pass
+up unaltered on receive.
 
 On receive, the SLD is taken from byte 3, or from byte 2 when one preamble byte
 was lost, in which case the data are realigned by one byte. A frame with
@@ -179,6 +184,7 @@ Unit  Base      Block
 9     0x9000    Upstream buffer or ONU egress (``gep_usq``)
 10    0xA000    Grant execution (``gep_ogate``), ONU
 11    0xB000    Priority queues (``gep_orpt``), ONU
+12    0xC000    Encryption (``gep_crypt``)
 ===== ========= =========================================
 
 Unit pages

@@ -1,0 +1,401 @@
+Downstream encryption (gep_crypt)
+=================================
+
+gep_crypt encrypts downstream data frames per queue with AES-128 in counter
+mode (FIPS-197, NIST SP 800-38A) and decrypts them at the ONU. No byte is
+added to a frame, and the cipher gives confidentiality only. The same RTL
+serves both builds. In the OLT build gep_crypt sits between gep_mac's
+transmit output and gep_rs's transmit input. In the ONU build it sits between
+gep_rs's receive output and gep_mac's receive input. Counter mode makes
+encryption and decryption the same keystream XOR, and lets the keystream be
+computed before the frame arrives.
+
+What is encrypted
+-----------------
+
+Only data frames read from gep_dsq for a queue (one of the LLIDs or the
+broadcast queue) whose encryption is enabled are encrypted. MPCPDUs and host
+transmit frames always leave in clear, because an ONU needs its GATEs and the
+key exchange before it can decrypt anything.
+
+Frame bytes are counted from the DA as byte 0. The encrypted span runs from
+byte 12 (the first byte after the SA) through the last byte of the FCS, so
+the EtherType, the payload, the padding and the FCS are encrypted. The FCS is
+computed over the plaintext, so a frame decrypted with the wrong key fails
+the ONU's FCS check and is discarded and counted as CNT_MAC_RX_FCS_ERR.
+
+Preamble code
+-------------
+
+Bytes 4 and 5 of the preamble (lane 3 of the Start word and lane 0 of the
+next word) carry a key code and the low bits of the frame's IV time. This is
+the block's own extension of the preamble of the EFM Clause 65 Test Suite
+(Preamble transmission and SLD parsing), where both bytes are 0x55 and are
+passed up unaltered.
+
+============== ============================================
+bits           field
+============== ============================================
+byte 5, 7:6    code
+byte 5, 5:0    IV time bits 13:8
+byte 4, 7:0    IV time bits 7:0
+============== ============================================
+
+==== =========================================
+code meaning
+==== =========================================
+00   reserved
+01   clear (0x55 in byte 5 carries this code)
+10   encrypted under key 0
+11   encrypted under key 1
+==== =========================================
+
+A clear frame is sent with 0x55 in both bytes, exactly as without
+encryption, so every preamble rule of the test suite still holds at the OLT
+transmitter while no queue is encrypted. The CRC-8 covers both bytes as sent,
+so a corrupted code is caught with the frame.
+
+Counter block
+-------------
+
+Keystream block j (j = 0, 1, ...) of a frame is the AES-128 encryption, under
+the frame's key, of this 16-byte counter block, byte 0 first in the byte
+order of FIPS-197:
+
+======== ==================================================
+bytes    contents
+======== ==================================================
+0 to 3   IV time, 32 bits, most significant byte first
+4 to 5   0 and the LLID (bit 15 zero, bits 14:0 the LLID,
+         0x7FFF for broadcast), most significant byte first
+6        key index in bit 0, bits 7:1 zero
+7 to 13  zero
+14 to 15 block index j, most significant byte first
+======== ==================================================
+
+Byte i of the encrypted span (frame byte 12 + i) is XORed with byte i mod 16
+of keystream block i div 16. Because byte 12 is lane 0 of the sixth word
+after the Start word, every keystream block covers exactly four XGMII words.
+A key is written as 16 bytes, byte 0 first, in the order FIPS-197 uses for
+the cipher key.
+
+OLT operation
+-------------
+
+Announcements and IV time
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gep_dss announces every data frame on ``ann`` in the cycle it sends the
+frame's first read request to gep_dsq, with the frame's LLID (0x7FFF for the
+broadcast queue). Frames reach gep_crypt in announcement order. gep_crypt
+takes at most one announcement per TQ and holds a second one to the next TQ.
+The IV time of a frame is the local TQ (``now.tq``) of the clock in which
+gep_crypt takes its announcement, so no two frames of a port share an IV
+time.
+
+At the announcement gep_crypt reads the queue's key state and its keys. If
+the queue is enabled and its active key has not expired, the frame is
+encrypted under the active key and its index. gep_crypt copies the key into
+the engine at that point, so a key written or a command executed later never
+changes a frame already announced.
+
+The ONU rebuilds the IV time from the 14 carried bits, which is exact while
+the OLT's delay from the announcement to the frame's DA leaving the pins is
+below 2^14 - 1,024 TQ (15,360 TQ). The longest delay in the OLT is a maximum
+data frame behind a maximum host frame and a full MPCP FIFO, about 1,300
+clocks (260 TQ). gep_crypt asserts that every announcement leaves within
+2,048 TQ.
+
+Datapath and latency
+~~~~~~~~~~~~~~~~~~~~
+
+Every XGMII word, of a clear or an encrypted frame or idle, leaves gep_crypt
+exactly CRYPT_TX_LATENCY = 4 clocks after it entered, so gep_crypt never
+delays a frame by a variable amount. gep_mac's timestamps include these 4
+clocks (gep_mac page), so MPCPDU timestamps stay exact. gep_mac marks every
+data frame in the sideband that comes with its Start word (``tx_meta.data``),
+and every such frame must match the head of the announcement FIFO.
+
+The keystream is computed by three interleaved AES-128 engines of one round a
+clock, each expanding its key beside its rounds, into a keystream FIFO ahead
+of the frame. Line rate needs one block every four clocks, and the three
+engines give three blocks every 11 clocks.
+
+The budget of the 24-cycle downstream latency on an empty queue, counted from
+the cycle in which the first AXI beat is accepted, is then as follows.
+
+=====  ============================================================
+cycle  step
+=====  ============================================================
+7      ``rd_req`` and announcement from gep_dss
+8      announcement taken, key state and keys read
+11     key and state registered, first block enters an engine
+16     gep_mac takes sof
+17     Start word enters gep_crypt
+21     Start word leaves gep_crypt
+22     XGMII Start at the pins (unicast, 21 for broadcast)
+22     first keystream block in the keystream FIFO, frame byte 12
+       enters gep_crypt
+25     frame byte 12 XORed in the last stage of gep_crypt
+=====  ============================================================
+
+So encryption adds 4 cycles to the latency, which was measured at 18 cycles
+for unicast and 17 for broadcast before encryption. gep_crypt asserts that
+the keystream block is in the FIFO when the word that needs it reaches the
+XOR stage.
+
+Expired keys
+~~~~~~~~~~~~
+
+The age of the active key is the unsigned 32-bit difference of the local
+time and its activation time. The key expires once its age reaches
+CRYPT_LIFETIME, which is at most 2^31 TQ. Expiry is found in two places:
+
+* when a frame of the queue is announced;
+* by the key-state sweep, which visits one queue every 64 clocks and so
+  every queue within (LLID count + 1) x 64 clocks (32,832 clocks, 6,567 TQ,
+  at 512 LLIDs), well within 2^16 TQ.
+
+On finding an enabled queue's active key expired, gep_crypt sets its expired
+flag, pushes the queue index into the expiry FIFO (8 entries) and raises the
+CRYPT interrupt. A full FIFO drops the event and counts it in
+CRYPT_EXP_LOST. The flag stays set until a switch to a loaded key.
+
+A frame whose key has expired is sent with its encrypted span replaced by
+zeros and its Terminate replaced by an Error character (0xFE), with 0x55 in
+preamble bytes 4 and 5, and counted as CNT_CRYPT_BLANKED in the queue's LLID
+row (the global row for broadcast). Neither plaintext nor a keystream that
+could repeat reaches the fiber.
+
+Key slots and commands
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each queue has two key slots, an enable, an active index, an activation time
+and an expired flag, and each slot has a loaded bit. A key write sets the
+slot's loaded bit, and activating a slot clears it, so every key written is
+used in at most one activation. After a core reset every key is zero and
+every loaded bit clear.
+
+You install and switch keys as follows:
+
+#. Write the key into a slot (table 0). The slot is loaded.
+#. Enable the queue with that slot (CRYPT_CMD). The slot becomes active with
+   activation time ``now.tq``.
+#. To switch, write the new key into the other slot, then switch to it. The
+   old slot can then be rewritten.
+
+Every command and key write is executed by gep_crypt's own pipeline, in order
+with the announcements. A frame announced before the access is answered
+uses the old state, and a frame announced after it the new state. Frames
+leave in announcement order, so once an ONU has seen a frame under the new
+index, no frame under the old one follows. The time base is never loaded
+while any queue is enabled (see Errors), and after a core reset the time
+restarts at 0, so you must never install a key again that was used before a
+core reset.
+
+Retirement
+~~~~~~~~~~
+
+gep_crypt is one step of LLID retirement. gep_mpcp sends ``retire`` with the
+LLID, and gep_crypt disables the queue, zeroes both keys, clears both loaded
+bits and the expired flag, and answers with ``retire_ack``, at most 16 clocks
+after the request. gep_mpcp frees the LLID only after this answer and those
+of the other units, so a reused LLID starts in clear and never inherits the
+previous owner's key.
+
+Errors
+~~~~~~
+
+A refused access has no effect and is answered with the configuration bus
+error, so the APB access ends with PSLVERR, and a table access sets the error
+bit of TBL_STATUS.
+
+===================================================  ===============================================
+case                                                 outcome
+===================================================  ===============================================
+key write to the active slot of an enabled queue     refused
+key write to a queue index above the LLID count      refused
+enable of a queue with a slot that is not loaded     refused
+enable of a queue that is already enabled            refused (use switch)
+switch of a queue that is not enabled                refused
+switch to a slot that is not loaded                  refused, including the active slot
+disable of a queue that is not enabled               accepted, no effect
+command with a queue above the LLID count            refused
+CRYPT_LIFETIME write of 0 or above 2^31              refused
+write to table 1                                     refused
+load of the local time while any queue is enabled    refused by gep_mpcp (gep_mpcp page)
+expired key                                          frames blanked and counted, see Expired keys
+key switch with frames in flight                     announced frames keep the old key
+disable in mid-traffic                               frames announced before it stay encrypted,
+                                                     later frames leave in clear
+core reset in mid-frame                              every key zeroed, every queue disabled,
+                                                     every access refused until CRYPT_STATUS
+                                                     init_done
+===================================================  ===============================================
+
+A core reset cuts the frame in flight. gep_crypt sends idle from the reset
+until the first Start word that enters it after the reset, then writes both
+tables to zero, which takes LLID count + 1 clocks. Until init_done is set
+every configuration access is answered with an error.
+
+OLT registers
+~~~~~~~~~~~~~
+
+Offsets are byte offsets in unit window 12 (0xC000).
+
+======  ===============  ====  ==========  ==============================================================
+offset  name             type  reset       fields
+======  ===============  ====  ==========  ==============================================================
+0x000   CRYPT_STATUS     RO    0           [0] init_done, [25:16] number of enabled queues
+0x004   CRYPT_LIFETIME   RW    0x80000000  [31:0] key lifetime in TQ, 1 to 2^31
+0x008   CRYPT_CMD        WO    0           [9:0] queue (LLID, or the LLID count for broadcast),
+                                           [17:16] operation (0 disable, 1 enable, 2 switch, 3 refused),
+                                           [20] slot
+0x00C   CRYPT_EXPIRED    RC    0           [31] valid, [9:0] queue, pops the expiry FIFO
+0x010   CRYPT_EXP_LOST   RC    0           [7:0] expiry events lost at a full FIFO, saturating,
+                                           cleared by the read
+======  ===============  ====  ==========  ==============================================================
+
+The queue index of the broadcast queue is the LLID count (HOST_BUILD bits
+31:16).
+
+OLT tables
+~~~~~~~~~~
+
+=====  =============  ==============  ===================================================
+table  name           index           entry
+=====  =============  ==============  ===================================================
+0      key            2 x queue +     bits 127:0 the key, byte 0 in bits 127:120,
+                      slot            write only (reads return zero)
+1      key state      queue           [31:0] activation time, [32] enable, [33] active
+                                      index, [34] expired, [35] slot 0 loaded,
+                                      [36] slot 1 loaded, read only
+=====  =============  ==============  ===================================================
+
+The key table holds both keys of a queue in one 256-bit row of a one-port
+macro, and the key-state table one row per queue in another. Announcement
+reads take priority, and every register or table access is answered within
+24 clocks of its request.
+
+ONU operation
+-------------
+
+The ONU decrypts only while CRYPT_ONU_CTRL decrypt enable is set, which is
+clear after reset. While it is clear, gep_rs passes preamble bytes 4 and 5
+up unaltered as the reference documents state, no frame is decrypted or
+discarded by gep_crypt, and the test suite's receive cases run that way.
+
+While decrypt enable is set, gep_rs hands the two bytes to gep_crypt with the
+frame's Start word, and gep_crypt decodes the code of every frame that gep_rs
+accepted:
+
+=====  =====================================================================
+code   action
+=====  =====================================================================
+01     clear, bytes 4 and 5 kept as received
+10, 11 decrypted with key 0 or 1 of the frame's class, if that key is
+       enabled. gep_rs restores 0x55 in both bytes.
+10, 11 key not enabled: discarded and counted as CNT_CRYPT_DISCARD
+00     reserved: discarded and counted as CNT_CRYPT_DISCARD
+=====  =====================================================================
+
+A frame with mode 1 belongs to the broadcast class and uses the broadcast
+keys. A frame with mode 0 uses the unicast keys. A discarded frame is turned
+into idle from its Start through its Terminate, so gep_mac never sees it.
+CNT_CRYPT_DISCARD is counted in the row of the frame's LLID (the global row
+for LLIDs at or above the counter table's row count).
+
+gep_crypt delays every received word by CRYPT_RX_DELAY = 12 clocks, enough
+for the key selection and the engines to produce the first block before byte
+12. gep_rs marks the DA arrival before that delay, and gep_mac adds the delay
+to the arrival time of every received frame, so the time adoption and the
+receive timestamps stay exact.
+
+The IV time is rebuilt from the 14 carried bits c and the ONU's local TQ t in
+the clock in which the DA's first byte was at the receive pins, as the value
+with low bits c in the window from t - 2^14 + 1,025 to t + 1,024:
+
+  IV = (t + 1,024) - ((t + 1,024 - c) mod 2^14)
+
+This is exact while the OLT's delay stays below 15,360 TQ and the ONU's time
+error below 1,024 TQ.
+
+After decrypting a frame, gep_crypt records its key index as the last index
+of the frame's class. When the index differs from the one recorded before, or
+is the first since reset, it raises the CRYPT interrupt, which tells you the
+OLT has switched and the old slot may be rewritten. When gep_mpcp
+deregisters, both unicast key enables are cleared.
+
+ONU registers
+~~~~~~~~~~~~~
+
+Offsets are byte offsets in unit window 12 (0xC000). A key register k of a
+key holds bytes 4k to 4k + 3, byte 4k in bits 31:24. Key registers are write
+only and read zero. A frame is decrypted with the keys and enables as they
+are when its Start word reaches gep_crypt.
+
+==============  ================  ====  =====  ==============================================
+offset          name              type  reset  fields
+==============  ================  ====  =====  ==============================================
+0x000           CRYPT_STATUS      RO    1      [0] init_done
+0x004           CRYPT_ONU_CTRL    RW    0      [0] decrypt enable, [1] unicast key 0 enable,
+                                               [2] unicast key 1 enable, [3] broadcast key 0
+                                               enable, [4] broadcast key 1 enable
+0x008           CRYPT_ONU_LAST    RO    0      [0] last unicast index, [1] a unicast frame
+                                               was decrypted, [8] last broadcast index,
+                                               [9] a broadcast frame was decrypted
+0x010 to 0x01C  CRYPT_UKEY0_0..3  WO    0      unicast key 0
+0x020 to 0x02C  CRYPT_UKEY1_0..3  WO    0      unicast key 1
+0x030 to 0x03C  CRYPT_BKEY0_0..3  WO    0      broadcast key 0
+0x040 to 0x04C  CRYPT_BKEY1_0..3  WO    0      broadcast key 1
+==============  ================  ====  =====  ==============================================
+
+A core reset clears every ONU key and register.
+
+Interrupt and counters
+----------------------
+
+gep_crypt raises IRQ_STATUS bit 16 (CRYPT): at the OLT when an expiry event
+is pushed, at the ONU when the last index of a class changes. Its counter
+ids share numbers with counters of units that the same build does not
+contain, so the counter table keeps 32 counters per row.
+
+=================  ====  =====  ==================================================
+counter            id    build  event
+=================  ====  =====  ==================================================
+CNT_CRYPT_BLANKED  27    OLT    a frame blanked for an expired key
+CNT_CRYPT_DISCARD  21    ONU    a frame discarded for a disabled key or the
+                                reserved code
+=================  ====  =====  ==================================================
+
+Ports
+-----
+
+============== ===== ================== =========================================================
+port           dir   type               function
+============== ===== ================== =========================================================
+clk, rst_n     in                       core clock and reset
+now            in    ``gep_now_t``      local time
+init_done      out   1                  tables initialised
+cfg_req        in    ``cfg_req_t``      configuration bus request
+cfg_rsp        out   ``cfg_rsp_t``      configuration bus response
+cnt_evt        out   ``gep_cnt_evt_t``  counter events
+irq_crypt      out   1                  CRYPT interrupt event, one-cycle pulse
+ann            in    ``gep_llid_msg_t`` OLT: frame announcement from gep_dss
+tx_in          in    ``gep_xgmii_t``    OLT: word from gep_mac
+tx_in_meta     in    ``gep_tx_meta_t``  OLT: sideband of gep_mac, valid with the Start word
+tx_out         out   ``gep_xgmii_t``    OLT: word to gep_rs
+tx_out_meta    out   ``gep_tx_meta_t``  OLT: sideband with preamble bytes 4 and 5,
+                                        valid with the Start word
+any_enabled    out   1                  OLT: some queue has encryption enabled
+retire         in    ``gep_llid_msg_t`` OLT: retirement request from gep_mpcp
+retire_ack     out   ``gep_llid_msg_t`` OLT: retirement done
+rx_in          in    ``gep_xgmii_t``    ONU: word from gep_rs
+rx_in_meta     in    ``gep_rs_rx_meta_t`` ONU: sideband of gep_rs, valid with the Start word
+rx_out         out   ``gep_xgmii_t``    ONU: word to gep_mac
+rx_out_meta    out   ``gep_rs_rx_meta_t`` ONU: sideband, delayed with the Start word
+decrypt_en     out   1                  ONU: CRYPT_ONU_CTRL decrypt enable, to gep_rs
+registered     in    1                  ONU: the ONU is registered (from gep_mpcp)
+============== ===== ================== =========================================================
+
+Ports of the other build are tied off at the top level.
