@@ -67,14 +67,21 @@ Grant list
 Grants from ``onu_grant`` enter a four-entry input FIFO and are inserted one
 at a time into a list of CFG.onu_grants (4) entries ordered by start time.
 Grants that arrive with equal start times keep their arrival order, and the
-later of the two is released one clock after the earlier. A grant that finds
-the input FIFO full is dropped.
+later of the two is released one clock after the earlier.
 
 Each grant is decided at one instant, its decision time, which is four
 clocks after ``onu_grant`` presents it. The FIFO passes on one grant every
 three clocks, so a grant that waits behind another is decided three clocks
-after the grant ahead of it if that is later. The grant is dropped if, at
-its decision time,
+after the grant ahead of it if that is later. A grant leaves the FIFO three
+clocks before its decision time, and its slot can be taken by a grant
+presented from the next clock on. A grant presented while the FIFO holds
+four grants is dropped, even in the clock in which one of them leaves. For
+example, grants presented in six consecutive clocks from clock 0 are decided
+at clocks 4, 7, 10, 13, 16 and 19. The third leaves the FIFO in clock 7, so
+a grant presented in clock 6 or 7 is dropped and one presented in clock 8 is
+taken.
+
+A grant that has passed the FIFO is dropped if, at its decision time,
 
 - the list holds CFG.onu_grants grants,
 - its laser-on time or its release time (below) has been reached, or
@@ -133,10 +140,17 @@ Delay line and laser
 
 The delay line delays ``rs_tx`` by exactly OGATE_DELAY clocks (0 to 160,
 512 ns) on its way to ``xgmii_tx``, and ``tx_delay_clocks`` carries the same
-value. Lengths of 3 and more use a 256-word RAM, shorter ones use flops. For
-as many clocks as the line is long after reset, or after OGATE_DELAY
-changes, the pins carry idle. Change OGATE_DELAY only while nothing is
-being sent.
+value. Lengths of 3 and more use a 256-word RAM, shorter ones use flops.
+
+The line restarts after a reset and after a write that changes OGATE_DELAY.
+Take clock 0 to be the clock that ends with the first rising edge after the
+reset ends, or the clock in which the write is answered, which is the first
+in which ``tx_delay_clocks`` shows the new value D. The pins carry idle in
+clocks 0 to D - 1, and from clock D on they carry the word that ``rs_tx``
+carried D clocks earlier, so the word of clock 0 is the first to leave. Words
+that entered before clock 0 never reach the pins, so change OGATE_DELAY only
+while nothing is being sent. A write of the value that OGATE_DELAY already
+holds changes nothing. The pins carry idle while the reset is asserted.
 
 ``laser_en`` is high during every grant's laser window (above). When
 DETECT_EN is set it is also high from the cycle after a non-idle word enters
@@ -211,7 +225,17 @@ equal_starts               two grants with one start, presented 1 and 5 clocks
 full_list                  six grants presented on consecutive clocks, four listed
                            and two dropped, then one listed after the first retires,
                            and OGATE_STATUS reading 4
+input_fifo_full            six grants with past starts on consecutive clocks, then
+                           grants that would be listed in the next three clocks, of
+                           which the first two find the FIFO full and the third is
+                           listed, and 12 random bursts of past and future starts
+delay_line_restart         idle for 80 clocks after a reset with data in the line and
+                           on ``rs_tx``, then exact delay, and the same at changes
+                           through 0, 1, 2, 3, 5, 7, 80 and 160 clocks, a write
+                           above 160 and a write of the current value, with a new
+                           data word on ``rs_tx`` every clock
 =========================  ==========================================================
 
-The last five tests compare every release, the laser clock by clock and the
-drop count with the decision rule above.
+The six tests from insert_meets_release compare every release, the laser
+clock by clock and the CNT_OGATE_GRANT_DROP count with the FIFO and decision
+rules above.

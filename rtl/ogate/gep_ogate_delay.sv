@@ -70,7 +70,7 @@ module gep_ogate_delay
     end
   end
 
-  // Hold idle until the line has been filled at its current length
+  // Pass only words that entered at the current length
 
   logic [7:0] delay_q;
   logic [7:0] filled;
@@ -82,12 +82,12 @@ module gep_ogate_delay
       filled  <= '0;
     end else begin
       delay_q <= delay;
-      if (delay != delay_q) filled <= '0;
+      if (delay != delay_q) filled <= 8'd1;
       else if (filled != 8'hff) filled <= filled + 1'b1;
     end
   end
 
-  assign line_valid = (filled >= delay) && (delay == delay_q);
+  assign line_valid = (delay != delay_q) ? (delay == 8'd0) : (filled >= delay);
 
   always_comb begin
     if (!line_valid) xgmii_tx = XGMII_IDLE_WORD;

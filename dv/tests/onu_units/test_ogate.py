@@ -52,6 +52,8 @@ class Trace:
                 "pins": (val(dut.xgmii_txd), val(dut.xgmii_txc)),
                 "grant": (val(dut.grant_start), val(dut.grant_length))
                 if val(dut.grant_valid) else None,
+                "rst": val(dut.rst_n),
+                "delay": val(dut.tx_delay_clocks),
             })
 
 
@@ -570,6 +572,130 @@ async def full_list(dut):
         await send_grant(dut, now // 5 + 100 + 5 * i, 3)
     await ClockCycles(dut.clk, 30)
     assert (await cfg_read(dut, REG_STATUS)) & 0x7 == LIST_DEPTH
+    dog.stop()
+
+
+@cocotb.test()
+async def input_fifo_full(dut):
+    """A grant that finds the input FIFO full is dropped, up to the clock after a slot frees."""
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    regs = HAZARD_REGS
+    await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    counters = CounterMonitor(dut)
+    await set_time(dut, 50_000)
+
+    # Fill the FIFO with grants whose start has passed, so none of them takes a list entry
+    def late_burst(base, count):
+        first = clocks(base + 2, 0)
+        return first, [(first + i, base - 100 + i, 5) for i in range(count)]
+
+    # Six late grants back to back, then grants that would be listed, one a clock
+    def plan_edge(base):
+        first, burst = late_burst(base, 6)
+        return burst + [(first + 6, base + 60, 5), (first + 7, base + 70, 5),
+                        (first + 8, base + 80, 5)]
+
+    _, reasons, _ = list_model([(t, s, n, regs) for t, s, n in plan_edge(100)])
+    assert sorted(reasons) == ["input FIFO full"] * 2 + ["own time reached"] * 6, \
+        f"plan does not reach the full FIFO: {reasons}"
+    accepted = await run_hazard(dut, counters, "slot frees", regs, plan_edge)
+    assert len(accepted) == 1, f"{len(accepted)} listed, expected the last one only"
+
+    # Random bursts of late and future grants, each outcome from the rule
+    rng = seed_rng(dut)
+    fifo_drops = listed = 0
+    for trial in range(12):
+        gaps = [rng.choice([1, 1, 1, 2, 3]) for _ in range(rng.randint(6, 10))]
+        kinds = [rng.random() < 0.7 for _ in gaps]
+
+        def plan_random(base, gaps=gaps, kinds=kinds):
+            time, grants, future = clocks(base + 2, 0), [], 0
+            for late, gap in zip(kinds, gaps):
+                if late:
+                    grants.append((time, base - 100, 5))
+                else:
+                    grants.append((time, base + 80 + 12 * future, 5))
+                    future += 1
+                time += gap
+            return grants
+
+        _, reasons, _ = list_model([(t, s, n, regs) for t, s, n in plan_random(100)])
+        accepted = await run_hazard(dut, counters, f"trial {trial}", regs, plan_random)
+        fifo_drops += reasons.count("input FIFO full")
+        listed += len(accepted)
+    assert fifo_drops >= 4 and listed >= 4, \
+        f"random trials gave {fifo_drops} FIFO drops and {listed} listed grants"
+    dut._log.info(f"random trials: {fifo_drops} grants dropped at the FIFO, {listed} listed")
+    dog.stop()
+
+
+async def drive_words(dut, rng):
+    """Put a new random data word on rs_tx every clock."""
+    while True:
+        dut.rs_txd.value = rng.getrandbits(32)
+        dut.rs_txc.value = 0
+        await RisingEdge(dut.clk)
+
+
+def check_line(rows, first, last, delay, since, what):
+    """Pins from row first to row last carry idle before since + delay, then rs_tx delay rows back."""
+    for t in range(first, last):
+        if t < since + delay:
+            expect = IDLE_WORD
+        else:
+            expect = rows[t - delay]["rs"]
+        assert rows[t]["pins"] == expect, \
+            f"{what}: clock {t - since} after it carries {rows[t]['pins']}, expected {expect}"
+
+
+@cocotb.test()
+async def delay_line_restart(dut):
+    """The pins carry idle for OGATE_DELAY clocks after a reset and after OGATE_DELAY changes."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS)
+    dut.onu_registered.value = 0
+    driver = cocotb.start_soon(drive_words(dut, rng))
+    trace = Trace(dut)
+
+    # Reset with data in the line and on rs_tx
+    await ClockCycles(dut.clk, 300)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 5)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 200)
+    rows = trace.rows
+    since = next(t for t in range(1, len(rows)) if rows[t]["rst"] and not rows[t - 1]["rst"])
+    held = [t for t in range(len(rows)) if not rows[t]["rst"]]
+    assert all(rows[t]["pins"] == IDLE_WORD for t in held), "pins not idle in reset"
+    assert rows[since]["delay"] == 80, f"OGATE_DELAY {rows[since]['delay']} after reset"
+    check_line(rows, since, len(rows), 80, since, "reset")
+    dut._log.info("after reset: idle for 80 clocks, then the word of the first clock")
+
+    # Change the length under traffic, including a write of the same value and one above 160
+    current = 80
+    for value in [0, 3, 1, 2, 160, 7, 7, 250, 5, 80]:
+        trace = Trace(dut)
+        await ClockCycles(dut.clk, current + 20)
+        await cfg_write(dut, REG_DELAY, value)
+        target = min(value, 160)
+        await ClockCycles(dut.clk, target + 40)
+        rows = trace.rows
+        if target == current:
+            check_line(rows, current, len(rows), current, -current, f"rewrite of {value}")
+            dut._log.info(f"rewrite of {value}: no gap at the pins")
+            continue
+        since = next(t for t, row in enumerate(rows) if row["delay"] == target)
+        assert since > current, f"change to {value} seen at row {since}"
+        check_line(rows, current, since, current, -current, f"before the change to {value}")
+        check_line(rows, since, len(rows), target, since, f"change to {value}")
+        dut._log.info(f"change from {current} to {value}: idle for {target} clocks, then the "
+                      f"word of the first clock")
+        current = target
+    driver.cancel()
+    trace.task.cancel()
     dog.stop()
 
 
