@@ -123,7 +123,7 @@ module gep_orpt_tx
       room_high       <= '0;
       room_from_grant <= 1'b0;
     end else begin
-      if (grant_exec.valid) room_grant <= grant_span - 1'sb1;
+      if (grant_exec.valid) room_grant <= grant_span;
       room_low <= {1'b0, margin_end_tq[HALF_W-1:0]} - {1'b0, now.tq[HALF_W-1:0]} -
                   (HALF_W + 1)'(room_round);
       room_high <= margin_end_tq[TIME_W-1:HALF_W] - now.tq[TIME_W-1:HALF_W];

@@ -659,6 +659,7 @@ async def mpcp_wait_and_charges(dut):
     mpcp = bytes([0x01, 0x80, 0xC2, 0, 0, 1]) + bytes(rng.getrandbits(8) for _ in range(54))
     host = bytes(rng.getrandbits(8) for _ in range(100))
     cases = [("mpcp", 89, charge(89) - 3, charge(89) + 12),
+             ("mpcp", 89, charge(89) - 1, charge(89)),
              ("mpcp", 400, charge(400) - 3, charge(400) + 12),
              ("host", 1514, charge(1514) - 10, charge(1514) + 20),
              ("host", 100, charge(100) - 3, charge(100) + 12)]
