@@ -65,17 +65,14 @@ failing the run. The two refill tests below are the only failing tests.
      - The same with the stretch 32/223, up to 5 idle words late, at seeds
        1, 2 and 3. At seed 7 every frame left at its gap, so the runner
        reports the test as passing there.
-   * - Untested corners
-     - The rule of ``gep_ogate`` that drops a grant finding its input FIFO
-       full is never reached, because the ogate page does not fix the cycle
-       at which a slot frees, so no exact test was written. That the delay
-       line carries idle for OGATE_DELAY clocks after a reset or a change of
-       OGATE_DELAY is not tested.
-   * - REPORT after a grant no longer than its guard times
-     - Such a grant has no room for a REPORT. In one run of a draft test the
-       ONU then sent the REPORT built for it in its next grant, and that
-       grant's own REPORT did not appear. Neither the gep_mpcp page nor the gep_orpt page says what the
-       ONU must do here, and no test checks it.
+   * - REPORT at a grant released while the previous one is under way
+     - The gep_mpcp page says that a grant released while gep_orpt is still
+       taking the previous REPORT has its values sampled once that REPORT's
+       last beat is presented. No test reaches this, because with matching
+       guard and charge settings a REPORT ends long before the next grant is
+       released. The REPORT after a grant without room is tested at the ONU
+       top level, and the input FIFO drop and the restart of the delay line
+       of ``gep_ogate`` by its unit tests.
    * - Looseness of some checks
      - The drift test of ``test_corners`` bounds the polling gap by the pacing rules
        (47,575 clocks), about twice the largest gap seen, so it catches a link

@@ -367,7 +367,8 @@ time) is presented, followed by the REPORT.
 
 While registered, every GATE with the ONU's LLID gives one ``onu_grant`` per
 grant, in order, one per cycle, with its force-report bit. At every normal
-``grant_exec`` the REPORT is presented within 16 cycles. It carries
+``grant_exec`` a REPORT is made ready and presented within 16 cycles, behind
+the REGISTER_ACK when one is due. It carries
 ``ONU_SETS`` (4) queue sets with the values ``qlen[set][queue]`` of
 ``onu_report`` sampled at ``grant_exec``. Every set has the bitmap 0xFF and
 a value for each of the eight queues, queue 0 first, so the REPORT is
@@ -376,6 +377,39 @@ total at the OLT is the sum of all eight values. A queue with nothing to
 report in a set is sent as 0 rather than left out, because an OLT that keeps
 per-queue state would otherwise hold on to that queue's previous value.
 ``onu_report.busy`` is not used.
+
+gep_orpt starts an MPCPDU only where its charge fits the grant (gep_orpt
+page, Packing). A grant no longer than its guard times, or one whose
+``grant_exec.length`` is below the charge plus ORPT_TAIL (9 TQ at reset),
+therefore carries no REPORT, and the REPORT waits. At most one REPORT ever
+waits. Until gep_orpt takes its first beat, every later normal
+``grant_exec`` samples ``onu_report`` into it again, so the REPORT built for
+a grant without room is never sent, and the next grant with room carries
+exactly one REPORT with its own values. A REGISTER_ACK that finds no room
+waits in the same way and opens the next grant with room, followed by the
+REPORT. If a grant is released while gep_orpt is still taking a REPORT, that
+REPORT keeps its values, and the new values are sampled as soon as its last
+beat is presented, so the new grant's REPORT follows it. With the reset
+ORPT_MPCP_WAIT a grant without room for the REPORT carries no data frame
+either, because data may start only 16 cycles after ``grant_exec`` and the
+shortest frame with the tail then needs 11 TQ. The ONU top-level test
+``test_onu_top.test_report_after_grant_without_room`` checks this rule for
+grants of 44, 64, 69 and 72 TQ with 64 TQ of guards, alone and two in a row,
+and for a REGISTER_ACK grant without room. No test reaches a grant released
+while a REPORT is still being taken.
+
+The OLT build grants no such window while its settings match the ONU's,
+because gep_dba adds REPORT_TQ (10 TQ at reset) to every grant and gep_usched
+places the link's laser-on and laser-off times and SYNC_TQ around it. A
+grant without room reaches the ONU only when REPORT_TQ is programmed below
+what the ONU needs, 0 included, with a data part of 0, or when OGATE_LASER_ON,
+OGATE_SYNC and OGATE_LASER_OFF at the ONU add up to more than the laser
+times and SYNC_TQ of the OLT. The OLT then receives no frame in the window.
+gep_usmon closes it as missing, counts CNT_USMON_MISSING and adds one to the
+link's miss count, which deregisters the link at MISS_LIMIT. Its
+window-closed message lets gep_dba grant the link again, and that grant is
+sized from the report table, which still holds the last REPORT received,
+because only an arriving REPORT writes it.
 
 The link is deregistered by a REGISTER with flags 2 (or 1) whose DA is the
 ONU's address and whose port is its current LLID, by ``onu_dereg``, by a

@@ -89,10 +89,12 @@ of length T (TQ) is started only when
 
   E - now >= T + ORPT_TAIL
 
-with the local time rounded up to whole TQ and taken one clock before the
-decision. ORPT_TAIL covers the end of the previous frame still inside
-gep_mac. At every frame boundary the unit takes the first of these that is
-waiting and fits:
+where now is the local time one clock before the decision. Both times are
+counted in clocks, and E keeps the phase of the pulse, so at the first
+decision after the pulse E - now equals ``grant_exec.length`` exactly.
+ORPT_TAIL covers the end of the previous frame still inside gep_mac. At
+every frame boundary the unit takes the first of these that is waiting and
+fits:
 
 1. an MPCPDU from ``mpcp_beat``, charged as ORPT_MPCP_BYTES;
 2. a host transmit frame from ``host_beat``, charged as ORPT_HOST_BYTES;
@@ -105,6 +107,12 @@ grant. A queue whose head frame does not fit is passed over for a lower
 queue whose head frame does, and frames of one queue always leave in order.
 Host and MPCP frames longer than their charged length may overrun the
 grant, so software must keep host frames within ORPT_HOST_BYTES.
+
+An MPCPDU or host frame that does not fit stays waiting for a later grant. A
+grant no longer than its guard times arrives with a ``grant_exec.length`` of
+0 and carries nothing. gep_mpcp refreshes the values of a REPORT that waits
+(MPCP engine, ONU operation), so the next grant with room carries that
+grant's own REPORT.
 
 On ``mac_beat`` the unit puts ``onu_llid`` on data and host frames and
 passes the header of an MPCPDU from gep_mpcp unchanged. A data frame is
@@ -175,5 +183,13 @@ reset_discard          after reset, beats up to the first TLAST dropped with one
                        CNT_DSQ_RESET_DISCARD and no CNT_ORPT_DROP, a one-beat frame
                        right behind them queued and sent
 ingress_commit_gap     ``s_axis_tready`` low for 5 to 9 cycles after each last beat
+grant_over_wrap        grants across the 2^32 TQ wrap of local time checked
+                       against the model, no head frame that still fitted left
+                       behind, REPORT values after each grant
+mpcp_wait_and_charges  data held for ORPT_MPCP_WAIT cycles after the pulse,
+                       MPCPDUs and host frames held in grants shorter than their
+                       charge with the tail and sent alone in longer ones, an
+                       89-byte charge held one TQ short and sent at exactly its
+                       length
 registers              reset values, read back, busy bits settle, errors
 =====================  ==============================================================

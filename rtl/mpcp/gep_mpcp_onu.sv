@@ -62,6 +62,7 @@ module gep_mpcp_onu
   logic              ack_sent;
   logic              sending;
   tx_kind_e          kind;
+  logic       [ 4:0] beat_idx;
 
   assign onu_llid       = llid;
   assign onu_registered = (state == ONU_ACK_PENDING) || (state == ONU_REGISTERED);
@@ -257,13 +258,28 @@ module gep_mpcp_onu
   localparam logic [6:0] REPORT_LEN = SET_START3 + SET_BYTES;
 
   // Snapshot the REPORT values
+  // A REPORT that gep_orpt has not taken yet is refreshed by every later grant, so a grant with
+  // no room for it leaves no stale REPORT behind. Beat 0 carries no value, so this is safe while
+  // it is presented. A grant released while a REPORT is under way samples after its last beat.
   logic [ONU_SETS-1:0][ONU_QUEUES-1:0][LEN_W-1:0] qlen;
   logic                                           snapshot;
+  logic                                           snapshot_due;
+  logic                                           report_presented;
+  logic                                           report_frozen;
 
-  assign snapshot = normal_exec && !(sending && (kind == TX_REPORT));
+  assign report_presented = sending && (kind == TX_REPORT);
+  assign report_frozen = report_presented && (beat_idx > 5'd1);
+  assign snapshot = (normal_exec || (snapshot_due && onu_registered && !deregister && enable))
+                 && !report_frozen;
 
   always_ff @(posedge clk) begin
     if (snapshot) qlen <= onu_report.qlen;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snapshot_due <= 1'b0;
+    else if (snapshot || deregister) snapshot_due <= 1'b0;
+    else if (normal_exec) snapshot_due <= 1'b1;
   end
 
   // Pending frames
@@ -302,7 +318,7 @@ module gep_mpcp_onu
       if (normal_exec && state == ONU_ACK_PENDING) pend_ack <= 1'b1;
       else if (ack_sent || deregister) pend_ack <= 1'b0;
 
-      if (snapshot) pend_report <= 1'b1;
+      if (snapshot && !report_presented) pend_report <= 1'b1;
       else if ((start_frame && start_kind == TX_REPORT) || deregister) pend_report <= 1'b0;
     end
   end
@@ -386,7 +402,6 @@ module gep_mpcp_onu
   endfunction
 
   // Send beats back to back
-  logic [4:0] beat_idx;
   logic [6:0] frame_len;
   logic [4:0] last_beat;
   logic [3:0] last_keep;
@@ -501,6 +516,12 @@ module gep_mpcp_onu
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) onu_registered |-> llid != LLID_BCAST);
   a_no_report_unregistered :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) snapshot |-> onu_registered);
+  a_one_report_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(pend_report && report_presented));
+  a_report_values_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) report_frozen |=> $stable(
+      qlen
+  ));
 `endif
 
 endmodule

@@ -10,9 +10,9 @@ from env.bench import BROADCAST_LLID, EGRESS_ERROR
 from env.cover import cover
 from env.olt_emulator import OLT_MAC
 from model.gep_model import frames, rs
-from onu_env import (ONU_MAC, SETS, SYNC_TIME, TQ_CLOCKS, Olt, QueueModel, flush, frame_tq,
-                     grant_checks, lines_in, mpcp_timestamp_checks, register, report_values,
-                     run_onu)
+from onu_env import (LASER_OFF, LASER_ON, ONU_MAC, SETS, SYNC_TIME, TQ_CLOCKS, Olt, QueueModel,
+                     discover, flush, frame_tq, grant_checks, lines_in, mpcp_timestamp_checks,
+                     program_onu, register, report_values, run_onu)
 
 LLID = 0x0015
 TIME_MOD = 1 << 32
@@ -123,6 +123,142 @@ async def test_reports_and_grants(dut):
         bench.say(f"{grants} grants, {checked} timestamps checked")
 
     await run_onu(dut, body, watchdog_cycles=600000)
+
+
+@cocotb.test()
+async def test_report_after_grant_without_room(dut):
+    """A grant with no room for the REPORT sends nothing, and the next grant carries one REPORT
+    with its own values, never the one built for the grant without room."""
+
+    async def body(bench):
+        olt = Olt(bench)
+        guards = LASER_ON + SYNC_TIME + LASER_OFF
+        model = QueueModel()
+        sequence = 0
+
+        async def fill(count):
+            nonlocal sequence
+            for _ in range(count):
+                size = bench.rng.choice([60, 200, 700, 1514, bench.rng.randint(60, 1514)])
+                room = [q for q in range(8) if sum(map(len, model.queues[q])) + size <= 6000]
+                priority = bench.rng.choice(room)
+                frame = frames.data_frame(size, bench.rng, priority, 1000 + sequence)
+                sequence += 1
+                model.add(priority, frame)
+                await bench.send(frame, priority)
+            await bench.ingress.wait()
+            await bench.clocks(400)
+
+        async def grant(length, what):
+            """One grant; returns its upstream lines after the laser and placement checks."""
+            mark = len(olt.upstream)
+            start, length = await olt.gate(LLID, start_after=300, length=length)
+            await bench.clocks(TQ_CLOCKS * (start + length - olt.now()) + 300)
+            lines = lines_in(olt, start, length, mark)
+            grant_checks(bench, olt, start, length, [item[0] for item in lines], what=what)
+            return lines
+
+        def take_data(lines, what):
+            """Match the data frames of a grant to the model's queue heads and remove them."""
+            count = 0
+            for line, _, frame_llid, kind, body in lines:
+                if kind != "data":
+                    continue
+                source = next((f for q in model.queues for f in q if frames.pad(f) == body), None)
+                if not bench.check(source is not None and frames.fcs_ok(line.body),
+                                   f"{what}: frame of {len(body)} bytes matches no queued frame "
+                                   "or has a bad FCS"):
+                    continue
+                bench.check(model.find(source)[1] == 0, f"{what}: frame left before its head")
+                bench.check(frame_llid == LLID, f"{what}: data frame LLID {frame_llid:#x}")
+                model.remove(source)
+                count += 1
+            return count
+
+        def no_room(lines, length, what):
+            kinds = [(kind, line.start_cycle) for line, _, _, kind, _ in lines]
+            bench.check(not kinds, f"{what} ({length} TQ from clock {TQ_CLOCKS * olt.windows[-1][1]}"
+                                   f", guards {guards} TQ) carried {kinds}")
+            cover("onu_grant_without_room", not kinds)
+
+        def one_report(lines, expected, stale, what):
+            reports = [body for _, _, _, kind, body in lines if kind == "report"]
+            if not bench.check(len(reports) == 1, f"{what}: {len(reports)} REPORTs"):
+                return
+            seen = report_values(reports[0])
+            bench.check(seen == expected, f"{what}: REPORT {seen}, model at its release {expected}")
+            if stale is not None:
+                bench.check(seen != stale, f"{what}: REPORT carries the values of the grant "
+                                           "without room")
+                cover("onu_report_refreshed", seen == expected and seen != stale)
+
+        # REGISTER_ACK grant with no room, then one with room
+        await program_onu(bench)
+        await discover(bench, olt, LLID)
+        await fill(4)
+        stale = model.report()
+        lines = await grant(guards, "REGISTER_ACK grant without room")
+        no_room(lines, guards, "REGISTER_ACK grant without room")
+        await fill(3)
+        bench.check(model.report() != stale, "the frames added do not change the REPORT")
+        expected = model.report()
+        lines = await grant(200, "grant after the REGISTER_ACK grant")
+        kinds = [kind for _, _, _, kind, _ in lines if kind != "data"]
+        bench.check(kinds == ["register_ack", "report"],
+                    f"grant after the REGISTER_ACK grant without room carried MPCPDUs {kinds}, "
+                    "expected REGISTER_ACK then REPORT")
+        one_report(lines, expected, stale, "grant after the REGISTER_ACK grant")
+        take_data(lines, "grant after the REGISTER_ACK grant")
+        status = await bench.read("STATUS", unit="mpcp")
+        bench.check(status & 1 and (status >> 1) & 3 == 3,
+                    f"STATUS {status:#x} after the delayed REGISTER_ACK, expected state 3")
+        bench.say("REGISTER_ACK and REPORT waited for the grant with room")
+
+        # Grants without room, alone and two in a row, each followed by two with room
+        plans = [[guards], [guards - 20], [guards + 5], [guards, guards + 8]]
+        for plan in plans:
+            await fill(3)
+            stale = None
+            for length in plan:
+                stale = model.report()
+                lines = await grant(length, f"grant of {length} TQ")
+                no_room(lines, length, f"grant of {length} TQ")
+                await fill(2)
+            bench.check(model.report() != stale, "the frames added do not change the REPORT")
+            for number, length in enumerate((150, 120)):
+                what = f"grant {number + 1} of {length} TQ after {plan}"
+                expected = model.report()
+                lines = await grant(length, what)
+                kinds = [kind for _, _, _, kind, _ in lines if kind != "data"]
+                bench.check(kinds == ["report"], f"{what}: MPCPDUs {kinds}, expected one REPORT")
+                one_report(lines, expected, stale if number == 0 else None, what)
+                sent = take_data(lines, what)
+                bench.say(f"{what}: MPCPDUs {kinds}, {sent} data frames")
+
+        # A minimum frame at the head still waits, because data may start only after
+        # ORPT_MPCP_WAIT, when less than its length with the tail is left
+        while not model.empty():
+            lines = await grant(1500, "flush")
+            bench.check(take_data(lines, "flush"), "flush grant sent no data")
+        small = frames.data_frame(60, bench.rng, 0, 2000)
+        model.add(0, small)
+        await bench.send(small, 0)
+        await bench.ingress.wait()
+        await bench.clocks(400)
+        lines = await grant(guards + 8, "grant of 8 TQ after the guards")
+        no_room(lines, guards + 8, "grant of 8 TQ after the guards with a 60-byte frame queued")
+        expected = model.report()
+        lines = await grant(120, "grant after it")
+        kinds = [kind for _, _, _, kind, _ in lines]
+        bench.check(kinds == ["report", "data"], f"grant after it carried {kinds}, expected the "
+                                                 "REPORT and the 60-byte frame")
+        one_report(lines, expected, None, "grant after it")
+        take_data(lines, "grant after it")
+        bench.say("a 60-byte frame waited through a grant of 8 TQ after the guards")
+        checked = mpcp_timestamp_checks(bench, olt)
+        bench.say(f"{checked} upstream timestamps checked")
+
+    await run_onu(dut, body, watchdog_cycles=400000)
 
 
 @cocotb.test()
