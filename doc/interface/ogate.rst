@@ -94,8 +94,12 @@ OGATE_TX_LEAD 2, a grant with start 100 has its laser-on at {100, 0} and its
 release at {100, 2}. Presented at {99, 0} it is decided at {99, 4} and
 listed, and presented at {99, 1} it is decided at {100, 0} and dropped.
 
-Every dropped grant is counted in CNT_OGATE_GRANT_DROP (global row). The
-list and the input FIFO are emptied when ``onu_registered`` falls.
+Every dropped grant is counted in CNT_OGATE_GRANT_DROP (global row).
+
+In the first clock in which ``onu_registered`` is low, the list and the
+input FIFO are emptied, together with any grant whose decision time is later
+than that clock. A grant presented in that clock is discarded as well. None
+of these is counted as a drop.
 
 Grant execution
 ---------------
@@ -229,6 +233,10 @@ input_fifo_full            six grants with past starts on consecutive clocks, th
                            grants that would be listed in the next three clocks, of
                            which the first two find the FIFO full and the third is
                            listed, and 12 random bursts of past and future starts
+flush_on_link_loss         link lost at each of 12 clocks during a burst of seven
+                           grants, with one more grant in that clock: drops counted
+                           only for grants decided before it, nothing released, the
+                           list empty, then a grant listed again
 delay_line_restart         idle for 80 clocks after a reset with data in the line and
                            on ``rs_tx``, then exact delay, and the same at changes
                            through 0, 1, 2, 3, 5, 7, 80 and 160 clocks, a write
@@ -238,4 +246,5 @@ delay_line_restart         idle for 80 clocks after a reset with data in the lin
 
 The six tests from insert_meets_release compare every release, the laser
 clock by clock and the CNT_OGATE_GRANT_DROP count with the FIFO and decision
-rules above.
+rules above, and flush_on_link_loss compares the drop count with
+the same rules.

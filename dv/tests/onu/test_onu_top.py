@@ -179,7 +179,6 @@ async def test_report_after_grant_without_room(dut):
             kinds = [(kind, line.start_cycle) for line, _, _, kind, _ in lines]
             bench.check(not kinds, f"{what} ({length} TQ from clock {TQ_CLOCKS * olt.windows[-1][1]}"
                                    f", guards {guards} TQ) carried {kinds}")
-            cover("onu_grant_without_room", not kinds)
 
         def one_report(lines, expected, stale, what):
             reports = [body for _, _, _, kind, body in lines if kind == "report"]
@@ -190,9 +189,8 @@ async def test_report_after_grant_without_room(dut):
             if stale is not None:
                 bench.check(seen != stale, f"{what}: REPORT carries the values of the grant "
                                            "without room")
-                cover("onu_report_refreshed", seen == expected and seen != stale)
 
-        # REGISTER_ACK grant with no room, then one with room
+        # Hold back the REGISTER_ACK with a grant without room
         await program_onu(bench)
         await discover(bench, olt, LLID)
         await fill(4)
@@ -214,7 +212,7 @@ async def test_report_after_grant_without_room(dut):
                     f"STATUS {status:#x} after the delayed REGISTER_ACK, expected state 3")
         bench.say("REGISTER_ACK and REPORT waited for the grant with room")
 
-        # Grants without room, alone and two in a row, each followed by two with room
+        # Run grants without room, alone and two in a row, each followed by two with room
         plans = [[guards], [guards - 20], [guards + 5], [guards, guards + 8]]
         for plan in plans:
             await fill(3)
@@ -235,8 +233,9 @@ async def test_report_after_grant_without_room(dut):
                 sent = take_data(lines, what)
                 bench.say(f"{what}: MPCPDUs {kinds}, {sent} data frames")
 
-        # A minimum frame at the head still waits, because data may start only after
-        # ORPT_MPCP_WAIT, when less than its length with the tail is left
+        # Keep a minimum frame waiting through a grant of 8 TQ after the guards
+        # Data may start only after ORPT_MPCP_WAIT, and less than its length with the tail is
+        # left by then.
         while not model.empty():
             lines = await grant(1500, "flush")
             bench.check(take_data(lines, "flush"), "flush grant sent no data")

@@ -591,7 +591,7 @@ async def input_fifo_full(dut):
         first = clocks(base + 2, 0)
         return first, [(first + i, base - 100 + i, 5) for i in range(count)]
 
-    # Six late grants back to back, then grants that would be listed, one a clock
+    # Present six late grants back to back, then three that would be listed, one a clock
     def plan_edge(base):
         first, burst = late_burst(base, 6)
         return burst + [(first + 6, base + 60, 5), (first + 7, base + 70, 5),
@@ -603,7 +603,7 @@ async def input_fifo_full(dut):
     accepted = await run_hazard(dut, counters, "slot frees", regs, plan_edge)
     assert len(accepted) == 1, f"{len(accepted)} listed, expected the last one only"
 
-    # Random bursts of late and future grants, each outcome from the rule
+    # Present random bursts of late and future grants
     rng = seed_rng(dut)
     fifo_drops = listed = 0
     for trial in range(12):
@@ -628,6 +628,86 @@ async def input_fifo_full(dut):
     assert fifo_drops >= 4 and listed >= 4, \
         f"random trials gave {fifo_drops} FIFO drops and {listed} listed grants"
     dut._log.info(f"random trials: {fifo_drops} grants dropped at the FIFO, {listed} listed")
+    dog.stop()
+
+
+def fifo_decisions(times):
+    """Decision clock of each grant presented at the given clocks, None for a full FIFO."""
+    decided, out = [], []
+    last = None
+    for time in times:
+        waiting = sum(1 for (t, d) in decided if t < time and d - 3 >= time)
+        if waiting >= INPUT_FIFO:
+            out.append(None)
+            continue
+        last = time + 4 if last is None else max(time + 4, last + 3)
+        decided.append((time, last))
+        out.append(last)
+    return out
+
+
+async def drive_at(dut, clock, name, value):
+    """Drive an input from the cycle that has the given local time in clocks."""
+    while True:
+        await ReadOnly()
+        upcoming = clocks(val(dut.now_tq), val(dut.now_phase)) + 1
+        assert clock >= upcoming, f"{name} change at {clock} already passed"
+        await RisingEdge(dut.clk)
+        if clock == upcoming:
+            getattr(dut, name).value = value
+            return
+
+
+@cocotb.test()
+async def flush_on_link_loss(dut):
+    """Losing the link empties the FIFO, the grant being decided and the list, uncounted."""
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    regs = HAZARD_REGS
+    await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    counters = CounterMonitor(dut)
+    await set_time(dut, 50_000)
+
+    # Drop the link at each clock of a burst of seven grants, with one more in that clock
+    for shift in range(12):
+        await empty_list(dut)
+        drops_before = len(counters.of(CNT_OGATE_GRANT_DROP))
+        now = await now_clocks(dut)
+        base = now // 5
+        first = clocks(base + 2, 0)
+        burst = [(first + i, base + 60 + 10 * i, 5) for i in range(7)]
+        flush_at = first + 7 + shift
+        trace = Trace(dut)
+        lower = cocotb.start_soon(drive_at(dut, flush_at, "onu_registered", 0))
+        await present_grants(dut, burst + [(flush_at, base + 200, 5)])
+        await lower
+        await ClockCycles(dut.clk, 20)
+        status = await cfg_read(dut, REG_STATUS)
+        while await now_clocks(dut) < clocks(base + 300, 0):
+            pass
+        trace.task.cancel()
+
+        # Count the drops decided before the flush, by the FIFO and decision rules
+        decisions = fifo_decisions([t for t, _, _ in burst])
+        fifo_full = sum(1 for d in decisions if d is None)
+        decided = [(t, s, n, regs) for (t, s, n), d in zip(burst, decisions)
+                   if d is not None and d <= flush_at]
+        _, reasons, _ = list_model(decided)
+        expect = fifo_full + len(reasons)
+        events = len(counters.of(CNT_OGATE_GRANT_DROP)) - drops_before
+        assert events == expect, f"flush at +{flush_at - first}: {events} drops, rules {expect}"
+        assert status & 0x7 == 0, f"flush at +{flush_at - first}: OGATE_STATUS {status:#x}"
+        assert not any(row["exec"] or row["laser"] for row in trace.rows), \
+            f"flush at +{flush_at - first}: a grant ran after the link was lost"
+        dut._log.info(f"flush {flush_at - first} clocks after the first grant: {len(decided)} "
+                      f"decided, {events} drops counted, list empty")
+        dut.onu_registered.value = 1
+
+    # Take and run a grant normally after the last flush
+    accepted = await run_hazard(dut, counters, "after the flushes", regs,
+                                lambda base: [(clocks(base + 2, 0), base + 40, 5)])
+    assert len(accepted) == 1, "grant after the flushes not listed"
     dog.stop()
 
 
