@@ -381,22 +381,24 @@ per-queue state would otherwise hold on to that queue's previous value.
 gep_orpt starts an MPCPDU only where its charge fits the grant (gep_orpt
 page, Packing). A grant no longer than its guard times, or one whose
 ``grant_exec.length`` is below the charge plus ORPT_TAIL (9 TQ at reset),
-therefore carries no REPORT, and the REPORT waits. At most one REPORT ever
-waits. Until gep_orpt takes its first beat, every later normal
-``grant_exec`` samples ``onu_report`` into it again, so the REPORT built for
-a grant without room is never sent, and the next grant with room carries
-exactly one REPORT with its own values. A REGISTER_ACK that finds no room
-waits in the same way and opens the next grant with room, followed by the
-REPORT. If a grant is released while gep_orpt is still taking a REPORT, that
-REPORT keeps its values, and the new values are sampled as soon as its last
-beat is presented, so the new grant's REPORT follows it. With the reset
-ORPT_MPCP_WAIT a grant without room for the REPORT carries no data frame
-either, because data may start only 16 cycles after ``grant_exec`` and the
-shortest frame with the tail then needs 11 TQ. The ONU top-level test
-``test_onu_top.test_report_after_grant_without_room`` checks this rule for
-grants of 44, 64, 69 and 72 TQ with 64 TQ of guards, alone and two in a row,
-and for a REGISTER_ACK grant without room. No test reaches a grant released
-while a REPORT is still being taken.
+therefore carries no REPORT, and the REPORT waits. At most one REPORT waits.
+Until gep_orpt takes its first beat, every later normal ``grant_exec``
+samples ``onu_report`` into it again, so the REPORT built for a grant without
+room is never sent, and the next grant with room carries exactly one REPORT
+with its own values. A REGISTER_ACK that finds no room waits in the same way
+and opens the next grant with room, followed by the REPORT. With the reset
+ORPT_MPCP_WAIT such a grant carries no data frame either, because data may
+start only 16 cycles after ``grant_exec``, and the shortest data frame then
+needs a ``grant_exec.length`` of 11 TQ.
+
+If a grant is released while gep_orpt is still taking a REPORT, that REPORT
+keeps its values. The new values are sampled as soon as its last beat is
+presented, and the new grant's REPORT follows it.
+
+``test_onu_top.test_report_after_grant_without_room`` checks these rules at
+the ONU top level for grants of 44, 64, 69 and 72 TQ with 64 TQ of guards,
+alone and two in a row, and for a REGISTER_ACK grant without room. No test
+reaches a grant released while a REPORT is still being taken.
 
 The OLT build grants no such window while its settings match the ONU's,
 because gep_dba adds REPORT_TQ (10 TQ at reset) to every grant and gep_usched
