@@ -52,6 +52,8 @@ class Trace:
                 "pins": (val(dut.xgmii_txd), val(dut.xgmii_txc)),
                 "grant": (val(dut.grant_start), val(dut.grant_length))
                 if val(dut.grant_valid) else None,
+                "rst": val(dut.rst_n),
+                "delay": val(dut.tx_delay_clocks),
             })
 
 
@@ -570,6 +572,210 @@ async def full_list(dut):
         await send_grant(dut, now // 5 + 100 + 5 * i, 3)
     await ClockCycles(dut.clk, 30)
     assert (await cfg_read(dut, REG_STATUS)) & 0x7 == LIST_DEPTH
+    dog.stop()
+
+
+@cocotb.test()
+async def input_fifo_full(dut):
+    """A grant that finds the input FIFO full is dropped, up to the clock after a slot frees."""
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    regs = HAZARD_REGS
+    await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    counters = CounterMonitor(dut)
+    await set_time(dut, 50_000)
+
+    # Fill the FIFO with grants whose start has passed, so none of them takes a list entry
+    def late_burst(base, count):
+        first = clocks(base + 2, 0)
+        return first, [(first + i, base - 100 + i, 5) for i in range(count)]
+
+    # Present six late grants back to back, then three that would be listed, one a clock
+    def plan_edge(base):
+        first, burst = late_burst(base, 6)
+        return burst + [(first + 6, base + 60, 5), (first + 7, base + 70, 5),
+                        (first + 8, base + 80, 5)]
+
+    _, reasons, _ = list_model([(t, s, n, regs) for t, s, n in plan_edge(100)])
+    assert sorted(reasons) == ["input FIFO full"] * 2 + ["own time reached"] * 6, \
+        f"plan does not reach the full FIFO: {reasons}"
+    accepted = await run_hazard(dut, counters, "slot frees", regs, plan_edge)
+    assert len(accepted) == 1, f"{len(accepted)} listed, expected the last one only"
+
+    # Present random bursts of late and future grants
+    rng = seed_rng(dut)
+    fifo_drops = listed = 0
+    for trial in range(12):
+        gaps = [rng.choice([1, 1, 1, 2, 3]) for _ in range(rng.randint(6, 10))]
+        kinds = [rng.random() < 0.7 for _ in gaps]
+
+        def plan_random(base, gaps=gaps, kinds=kinds):
+            time, grants, future = clocks(base + 2, 0), [], 0
+            for late, gap in zip(kinds, gaps):
+                if late:
+                    grants.append((time, base - 100, 5))
+                else:
+                    grants.append((time, base + 80 + 12 * future, 5))
+                    future += 1
+                time += gap
+            return grants
+
+        _, reasons, _ = list_model([(t, s, n, regs) for t, s, n in plan_random(100)])
+        accepted = await run_hazard(dut, counters, f"trial {trial}", regs, plan_random)
+        fifo_drops += reasons.count("input FIFO full")
+        listed += len(accepted)
+    assert fifo_drops >= 4 and listed >= 4, \
+        f"random trials gave {fifo_drops} FIFO drops and {listed} listed grants"
+    dut._log.info(f"random trials: {fifo_drops} grants dropped at the FIFO, {listed} listed")
+    dog.stop()
+
+
+def fifo_decisions(times):
+    """Decision clock of each grant presented at the given clocks, None for a full FIFO."""
+    decided, out = [], []
+    last = None
+    for time in times:
+        waiting = sum(1 for (t, d) in decided if t < time and d - 3 >= time)
+        if waiting >= INPUT_FIFO:
+            out.append(None)
+            continue
+        last = time + 4 if last is None else max(time + 4, last + 3)
+        decided.append((time, last))
+        out.append(last)
+    return out
+
+
+async def drive_at(dut, clock, name, value):
+    """Drive an input from the cycle that has the given local time in clocks."""
+    while True:
+        await ReadOnly()
+        upcoming = clocks(val(dut.now_tq), val(dut.now_phase)) + 1
+        assert clock >= upcoming, f"{name} change at {clock} already passed"
+        await RisingEdge(dut.clk)
+        if clock == upcoming:
+            getattr(dut, name).value = value
+            return
+
+
+@cocotb.test()
+async def flush_on_link_loss(dut):
+    """Losing the link empties the FIFO, the grant being decided and the list, uncounted."""
+    dog = await start(dut, INPUTS)
+    await idle_tx(dut)
+    dut.onu_registered.value = 1
+    regs = HAZARD_REGS
+    await program(dut, regs["on"], regs["off"], regs["sync"], regs["delay"], regs["lead"])
+    counters = CounterMonitor(dut)
+    await set_time(dut, 50_000)
+
+    # Drop the link at each clock of a burst of seven grants, with one more in that clock
+    for shift in range(12):
+        await empty_list(dut)
+        drops_before = len(counters.of(CNT_OGATE_GRANT_DROP))
+        now = await now_clocks(dut)
+        base = now // 5
+        first = clocks(base + 2, 0)
+        burst = [(first + i, base + 60 + 10 * i, 5) for i in range(7)]
+        flush_at = first + 7 + shift
+        trace = Trace(dut)
+        lower = cocotb.start_soon(drive_at(dut, flush_at, "onu_registered", 0))
+        await present_grants(dut, burst + [(flush_at, base + 200, 5)])
+        await lower
+        await ClockCycles(dut.clk, 20)
+        status = await cfg_read(dut, REG_STATUS)
+        while await now_clocks(dut) < clocks(base + 300, 0):
+            pass
+        trace.task.cancel()
+
+        # Count the drops decided before the flush, by the FIFO and decision rules
+        decisions = fifo_decisions([t for t, _, _ in burst])
+        fifo_full = sum(1 for d in decisions if d is None)
+        decided = [(t, s, n, regs) for (t, s, n), d in zip(burst, decisions)
+                   if d is not None and d <= flush_at]
+        _, reasons, _ = list_model(decided)
+        expect = fifo_full + len(reasons)
+        events = len(counters.of(CNT_OGATE_GRANT_DROP)) - drops_before
+        assert events == expect, f"flush at +{flush_at - first}: {events} drops, rules {expect}"
+        assert status & 0x7 == 0, f"flush at +{flush_at - first}: OGATE_STATUS {status:#x}"
+        assert not any(row["exec"] or row["laser"] for row in trace.rows), \
+            f"flush at +{flush_at - first}: a grant ran after the link was lost"
+        dut._log.info(f"flush {flush_at - first} clocks after the first grant: {len(decided)} "
+                      f"decided, {events} drops counted, list empty")
+        dut.onu_registered.value = 1
+
+    # Take and run a grant normally after the last flush
+    accepted = await run_hazard(dut, counters, "after the flushes", regs,
+                                lambda base: [(clocks(base + 2, 0), base + 40, 5)])
+    assert len(accepted) == 1, "grant after the flushes not listed"
+    dog.stop()
+
+
+async def drive_words(dut, rng):
+    """Put a new random data word on rs_tx every clock."""
+    while True:
+        dut.rs_txd.value = rng.getrandbits(32)
+        dut.rs_txc.value = 0
+        await RisingEdge(dut.clk)
+
+
+def check_line(rows, first, last, delay, since, what):
+    """Pins from row first to row last carry idle before since + delay, then rs_tx delay rows back."""
+    for t in range(first, last):
+        if t < since + delay:
+            expect = IDLE_WORD
+        else:
+            expect = rows[t - delay]["rs"]
+        assert rows[t]["pins"] == expect, \
+            f"{what}: clock {t - since} after it carries {rows[t]['pins']}, expected {expect}"
+
+
+@cocotb.test()
+async def delay_line_restart(dut):
+    """The pins carry idle for OGATE_DELAY clocks after a reset and after OGATE_DELAY changes."""
+    rng = seed_rng(dut)
+    dog = await start(dut, INPUTS)
+    dut.onu_registered.value = 0
+    driver = cocotb.start_soon(drive_words(dut, rng))
+    trace = Trace(dut)
+
+    # Reset with data in the line and on rs_tx
+    await ClockCycles(dut.clk, 300)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 5)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 200)
+    rows = trace.rows
+    since = next(t for t in range(1, len(rows)) if rows[t]["rst"] and not rows[t - 1]["rst"])
+    held = [t for t in range(len(rows)) if not rows[t]["rst"]]
+    assert all(rows[t]["pins"] == IDLE_WORD for t in held), "pins not idle in reset"
+    assert rows[since]["delay"] == 80, f"OGATE_DELAY {rows[since]['delay']} after reset"
+    check_line(rows, since, len(rows), 80, since, "reset")
+    dut._log.info("after reset: idle for 80 clocks, then the word of the first clock")
+
+    # Change the length under traffic, including a write of the same value and one above 160
+    current = 80
+    for value in [0, 3, 1, 2, 160, 7, 7, 250, 5, 80]:
+        trace = Trace(dut)
+        await ClockCycles(dut.clk, current + 20)
+        await cfg_write(dut, REG_DELAY, value)
+        target = min(value, 160)
+        await ClockCycles(dut.clk, target + 40)
+        rows = trace.rows
+        if target == current:
+            check_line(rows, current, len(rows), current, -current, f"rewrite of {value}")
+            dut._log.info(f"rewrite of {value}: no gap at the pins")
+            continue
+        since = next(t for t, row in enumerate(rows) if row["delay"] == target)
+        assert since > current, f"change to {value} seen at row {since}"
+        check_line(rows, current, since, current, -current, f"before the change to {value}")
+        check_line(rows, since, len(rows), target, since, f"change to {value}")
+        dut._log.info(f"change from {current} to {value}: idle for {target} clocks, then the "
+                      f"word of the first clock")
+        current = target
+    driver.cancel()
+    trace.task.cancel()
     dog.stop()
 
 
