@@ -10,6 +10,7 @@ dsq/gep_dsq_ingress.sv
 dsq/gep_dsq_reader.sv
 dsq/gep_dsq_free.sv
 dsq/gep_dsq_count.sv
+dsq/gep_dsq_queue.sv
 dsq/gep_dsq.sv
 dss/gep_dss_pkg.sv
 dss/gep_dss_svc.sv

@@ -31,12 +31,12 @@ cover: smtbmc yices
 reach: abc bmc3
 
 [script]
-count: read_slang -D SYNTHESIS -D CHECK_COUNT gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
-cell: read_slang -D SYNTHESIS -D CHECK_CELL gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
-frame: read_slang -D SYNTHESIS -D CHECK_FRAME gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
-beat: read_slang -D SYNTHESIS -D CHECK_BEAT gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
-cover: read_slang -D SYNTHESIS gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
-reach: read_slang -D SYNTHESIS -D REACH gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+count: read_slang -D SYNTHESIS -D CHECK_COUNT gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+cell: read_slang -D SYNTHESIS -D CHECK_CELL gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+frame: read_slang -D SYNTHESIS -D CHECK_FRAME gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+beat: read_slang -D SYNTHESIS -D CHECK_BEAT gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+cover: read_slang -D SYNTHESIS gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+reach: read_slang -D SYNTHESIS -D REACH gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
 prep -top formal_dsq
 
 [files]
@@ -49,5 +49,6 @@ prep -top formal_dsq
 ../../rtl/dsq/gep_dsq_ingress.sv
 ../../rtl/dsq/gep_dsq_reader.sv
 ../../rtl/dsq/gep_dsq_count.sv
+../../rtl/dsq/gep_dsq_queue.sv
 ../../rtl/dsq/gep_dsq.sv
 formal_dsq.sv

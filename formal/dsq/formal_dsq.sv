@@ -184,8 +184,8 @@ module formal_dsq
   q_t     s2_q;
   logic   s2_valid;
 
-  assign s2       = u_dsq.s2_op;
-  assign base     = u_dsq.base;
+  assign s2       = u_dsq.u_pipe.s2_op;
+  assign base     = u_dsq.u_pipe.base;
   assign s2_q     = q_t'(s2.qidx);
   assign s2_valid = rst_n && !s2.bad && (s2.kind != OP_NONE) && (s2.kind != OP_CFG);
 
@@ -196,7 +196,7 @@ module formal_dsq
     for (int queue = 0; queue < QUEUES; queue++) begin
       if (!rst_n) shadow_frames[queue] <= '0;
       else if (s2_valid && s2_q == q_t'(queue)) begin
-        if (u_dsq.admit_ok) shadow_frames[queue] <= shadow_frames[queue] + 1'b1;
+        if (u_dsq.u_pipe.admit_ok) shadow_frames[queue] <= shadow_frames[queue] + 1'b1;
         if (s2.kind == OP_REND) shadow_frames[queue] <= shadow_frames[queue] - 1'b1;
         if (s2.kind == OP_FLUSH) shadow_frames[queue] <= '0;
       end
@@ -305,7 +305,7 @@ module formal_dsq
       if (s2.kind == OP_ADMIT) begin
         admit_index <= admit_index + 1'b1;
         if (admit_index == 4'(pick)) begin
-          pick_state <= u_dsq.admit_ok ? PICK_HELD : PICK_DROPPED;
+          pick_state <= u_dsq.u_pipe.admit_ok ? PICK_HELD : PICK_DROPPED;
           pick_q     <= s2_q;
           pick_pos   <= shadow_frames[s2_q] + 1'b1;
         end
@@ -391,7 +391,7 @@ module formal_dsq
     end else begin
       if (resumed) reader_in[resumed_q] <= 1'b1;
       if (s2_valid) begin
-        if (u_dsq.admit_ok) writer_in[s2_q] <= 1'b1;
+        if (u_dsq.u_pipe.admit_ok) writer_in[s2_q] <= 1'b1;
         if (s2.kind == OP_WEND) writer_in[s2_q] <= 1'b0;
         if (s2.kind == OP_RSTART && base.frames != '0) reader_in[s2_q] <= 1'b1;
         if (s2.kind == OP_REND) reader_in[s2_q] <= 1'b0;
@@ -428,8 +428,8 @@ module formal_dsq
       chain_rend  <= 1'b0;
       chain_flush <= 1'b0;
     end else begin
-      chain_rend  <= u_dsq.ret_chain && s2.kind == OP_REND;
-      chain_flush <= u_dsq.ret_chain && s2.kind == OP_FLUSH;
+      chain_rend  <= u_dsq.u_pipe.ret_chain && s2.kind == OP_REND;
+      chain_flush <= u_dsq.u_pipe.ret_chain && s2.kind == OP_FLUSH;
     end
     chain_cell <= s2.cell_ptr;
     chain_q    <= s2_q;
