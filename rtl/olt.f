@@ -28,7 +28,10 @@ mpcp/gep_mpcp_reg.sv
 mpcp/gep_mpcp_build.sv
 mpcp/gep_mpcp_onu.sv
 mpcp/gep_mpcp.sv
+dba/gep_dba_pkg.sv
 dba/gep_dba_grant.sv
+dba/gep_dba_refill.sv
+dba/gep_dba_regs.sv
 dba/gep_dba.sv
 usched/gep_usched_place.sv
 usched/gep_usched_strobe.sv

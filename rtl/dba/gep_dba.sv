@@ -2,6 +2,7 @@
 
 module gep_dba
   import gep_pkg::*;
+  import gep_dba_pkg::*;
 #(
     parameter gep_cfg_t CFG = GEP_CFG_OLT,
     parameter type cfg_req_t = gep_cfg_req_t,
@@ -33,10 +34,6 @@ module gep_dba
 );
 
   localparam int unsigned AW = CFG.llid_aw;
-  localparam int unsigned NEXT_W = 9;
-  localparam int unsigned TOK_W = 32;
-  localparam int unsigned FRAC_W = 16;
-  localparam logic [15:0] ELAPSED_MAX = 16'hffff;
   localparam logic [TIME_W:0] HALF_RANGE = 33'h0_8000_0000;
 
   // Tell whether a time lies in [low, high) modulo 2^32 by comparisons, without a subtraction
@@ -44,66 +41,9 @@ module gep_dba
     return (at >= low[TIME_W-1:0]) ^ (at >= high[TIME_W-1:0]) ^ (low[TIME_W] != high[TIME_W]);
   endfunction
 
-  // Describe the table entries
-  typedef struct packed {
-    logic              leaving;
-    logic              linked;
-    logic [NEXT_W-1:0] next;
-    gep_gen_t          gen;
-    logic              outstanding;
-    gep_time_t         last;
-    logic [TOK_W-1:0]  ptok;
-    logic [TOK_W-1:0]  gtok;
-  } svc_t;
-
-  typedef struct packed {
-    gep_gen_t              gen;
-    logic [2:0]            sets;
-    logic [3:0][LEN_W-1:0] total;
-  } rpt_t;
-
-  typedef struct packed {
-    gep_len_t max_grant;
-    gep_len_t pbucket;
-    gep_len_t gbucket;
-    gep_len_t prate;
-    gep_len_t crate;
-  } alw_t;
-
-  localparam int unsigned SVC_W = $bits(svc_t);
-  localparam int unsigned RPT_W = $bits(rpt_t);
-  localparam int unsigned ALW_W = $bits(alw_t);
-
-  localparam alw_t ALW_RESET = '{
-      max_grant: 16'd512,
-      pbucket: 16'd2048,
-      gbucket: 16'd2048,
-      prate: 16'h0c00,
-      crate: 16'h0400
-  };
-
-  // Name the registers
-  typedef enum logic [15:0] {
-    REG_CTRL        = 16'd0,
-    REG_DISC_PERIOD = 16'd1,
-    REG_DISC_LEN    = 16'd2,
-    REG_REPORT      = 16'd3,
-    REG_MAX_FRAME   = 16'd4,
-    REG_AHEAD_LIMIT = 16'd5,
-    REG_CYCLE       = 16'd6,
-    REG_EXCESS      = 16'd7,
-    REG_STATUS      = 16'd8
-  } reg_e;
-
-  typedef enum logic [3:0] {
-    TBL_ALLOWANCE = 4'd0,
-    TBL_SERVICE   = 4'd1,
-    TBL_REPORT    = 4'd2
-  } tbl_e;
-
   assign cnt_evt = '0;
 
-  // Hold the registers
+  // Registers
   logic               poll_en;
   logic               disc_en;
   gep_time_t          disc_period;
@@ -329,28 +269,12 @@ module gep_dba
   svc_t svc_next;
   logic vis_unlink;
 
-  // Decode configuration access
-  localparam int unsigned CFG_TBL_W = (SVC_W > RPT_W) ? ((SVC_W > ALW_W) ? SVC_W : ALW_W) :
-      ((RPT_W > ALW_W) ? RPT_W : ALW_W);
-
-  logic cfg_hit;
-  logic cfg_done;
-  logic cfg_reg_hit;
-  logic cfg_tbl_hit;
-  logic cfg_tbl_bad;
+  // Answer registers and tables
   logic cfg_port_free;
   logic cfg_tbl_go;
-  logic cfg_rd_wait;
-  tbl_e cfg_rd_table;
-  logic [CFG_TBL_W-1:0] cfg_tbl_rdata;
   logic engine_svc;
   logic engine_vis_rd;
 
-  assign cfg_hit = cfg_req.valid && (cfg_req.unit == GEP_U_DBA) && !cfg_done && init_done;
-  assign cfg_reg_hit = cfg_hit && !cfg_req.is_table;
-  assign cfg_tbl_hit = cfg_hit && cfg_req.is_table && !cfg_rd_wait;
-  assign cfg_tbl_bad = (cfg_req.table_id > TBL_REPORT) || (32'(cfg_req.index) >= CFG.llids) ||
-                       (cfg_req.write && (cfg_req.table_id != TBL_ALLOWANCE));
 
   // The engine owns the ports in its read and write states, so software waits
   // at most one cycle for a free port.
@@ -359,21 +283,37 @@ module gep_dba
                       (state == E_LINK_WR) || (state == E_VIS_RD) || (state == E_VIS_WRITE) ||
                       ((state == E_VIS_DECIDE) && vis_unlink);
   assign cfg_port_free = !engine_svc && !engine_vis_rd;
-  assign cfg_tbl_go = cfg_tbl_hit && !cfg_tbl_bad && cfg_port_free;
 
-  // Size the grant
-  logic     [      2:0] sets_q;
-  logic     [TOK_W-1:0] gref;
-  logic     [TOK_W-1:0] pref;
+  gep_dba_regs #(
+      .CFG      (CFG),
+      .cfg_req_t(cfg_req_t),
+      .cfg_rsp_t(cfg_rsp_t)
+  ) u_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .count        (count),
+      .cfg_req      (cfg_req),
+      .cfg_rsp      (cfg_rsp),
+      .cfg_port_free(cfg_port_free),
+      .cfg_tbl_go   (cfg_tbl_go),
+      .svc_rdata    (svc_rdata),
+      .alw_rdata    (alw_rdata),
+      .rpt_rdata    (rpt_rdata),
+      .poll_en      (poll_en),
+      .disc_en      (disc_en),
+      .disc_period  (disc_period),
+      .disc_len     (disc_len),
+      .report_len   (report_len),
+      .max_frame    (max_frame),
+      .ahead_limit  (ahead_limit),
+      .cycle_len    (cycle_len),
+      .excess_len   (excess_len)
+  );
+
+  // Refill the tokens and size the grant
   logic     [TOK_W-1:0] gtok_new;
   logic     [TOK_W-1:0] ptok_new;
-  logic     [  TOK_W:0] gsum;
-  logic     [  TOK_W:0] psum;
-  logic     [TOK_W-1:0] gcap;
-  logic     [TOK_W-1:0] pcap;
-  logic                 since_borrow;
-  logic     [LEN_W-1:0] since_q;
-  logic                 size_valid;
   logic                 size_done;
   gep_len_t             size_data;
   gep_len_t             size_gused;
@@ -381,34 +321,32 @@ module gep_dba
   gep_len_t             size_allow;
   gep_len_t             size_report;
 
-  // The elapsed time fits 16 bits when the high halves differ by the borrow of the low halves
-  assign since_borrow = now.tq[LEN_W-1:0] < svc_q.last[LEN_W-1:0];
-  assign gcap = {alw_q.gbucket, {FRAC_W{1'b0}}};
-  assign pcap = {alw_q.pbucket, {FRAC_W{1'b0}}};
-  assign gsum = (TOK_W + 1)'(svc_q.gtok) + (TOK_W + 1)'(gref);
-  assign psum = (TOK_W + 1)'(svc_q.ptok) + (TOK_W + 1)'(pref);
+
   assign vis_unlink = svc_q.leaving && !svc_q.outstanding;
 
-  gep_dba_grant u_grant (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (size_valid),
-      .in_gtok     (gtok_new[TOK_W-1:FRAC_W]),
-      .in_ptok     (ptok_new[TOK_W-1:FRAC_W]),
-      .in_excess   (excess_left),
-      .in_max_grant(alw_q.max_grant),
-      .in_max_frame(max_frame),
-      .in_sets     (sets_q),
-      .in_total    (rpt_q.total),
-      .out_valid   (size_done),
-      .out_data    (size_data),
-      .out_gused   (size_gused),
-      .out_pused   (size_pused),
-      .out_allow   (size_allow),
-      .out_report  (size_report)
+  gep_dba_refill u_refill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now),
+      .step_decide(state == E_VIS_DECIDE),
+      .step_mul   (state == E_VIS_MUL),
+      .step_add   (state == E_VIS_ADD),
+      .step_size  (state == E_VIS_SIZE),
+      .svc_q      (svc_q),
+      .rpt_q      (rpt_q),
+      .alw_q      (alw_q),
+      .excess_left(excess_left),
+      .max_frame  (max_frame),
+      .gtok_new   (gtok_new),
+      .ptok_new   (ptok_new),
+      .size_done  (size_done),
+      .size_data  (size_data),
+      .size_gused (size_gused),
+      .size_pused (size_pused),
+      .size_allow (size_allow),
+      .size_report(size_report)
   );
 
-  assign size_valid = (state == E_VIS_SIZE);
 
   // Share the table ports
   always_comb begin
@@ -699,113 +637,6 @@ module gep_dba
     end
   end
 
-  // Clamp the elapsed time, then refill tokens in one multiply and one add stage
-  always_ff @(posedge clk) begin
-    if (state == E_VIS_DECIDE) begin
-      since_q <= (now.tq[TIME_W-1:LEN_W] - svc_q.last[TIME_W-1:LEN_W] == LEN_W'(since_borrow)) ?
-          now.tq[LEN_W-1:0] - svc_q.last[LEN_W-1:0] : ELAPSED_MAX;
-      sets_q <= (rpt_q.gen == svc_q.gen) ? rpt_q.sets : 3'd0;
-    end
-    if (state == E_VIS_MUL) begin
-      gref <= alw_q.crate * since_q;
-      pref <= alw_q.prate * since_q;
-    end
-    if (state == E_VIS_ADD) begin
-      gtok_new <= (gsum > (TOK_W + 1)'(gcap)) ? gcap : gsum[TOK_W-1:0];
-      ptok_new <= (psum > (TOK_W + 1)'(pcap)) ? pcap : psum[TOK_W-1:0];
-    end
-  end
-
-  // Answer registers and tables
-  logic [31:0] reg_rdata;
-  logic        reg_known;
-  logic        reg_writable;
-
-  always_comb begin
-    reg_rdata    = '0;
-    reg_known    = 1'b1;
-    reg_writable = 1'b1;
-    case (cfg_req.index)
-      REG_CTRL:        reg_rdata = {30'd0, disc_en, poll_en};
-      REG_DISC_PERIOD: reg_rdata = disc_period;
-      REG_DISC_LEN:    reg_rdata = 32'(disc_len);
-      REG_REPORT:      reg_rdata = 32'(report_len);
-      REG_MAX_FRAME:   reg_rdata = 32'(max_frame);
-      REG_AHEAD_LIMIT: reg_rdata = ahead_limit;
-      REG_CYCLE:       reg_rdata = cycle_len;
-      REG_EXCESS:      reg_rdata = excess_len;
-      REG_STATUS: begin
-        reg_rdata    = {init_done, 21'd0, 10'(count)};
-        reg_writable = 1'b0;
-      end
-      default:         reg_known = 1'b0;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      poll_en     <= 1'b1;
-      disc_en     <= 1'b1;
-      disc_period <= 32'd62500;
-      disc_len    <= 16'd1024;
-      report_len  <= 16'd10;
-      max_frame   <= 16'd88;
-      ahead_limit <= 32'd13304;
-      cycle_len   <= 32'd15625;
-      excess_len  <= 32'd15625;
-    end else if (cfg_reg_hit && cfg_req.write) begin
-      case (cfg_req.index)
-        REG_CTRL: begin
-          poll_en <= cfg_req.wdata[0];
-          disc_en <= cfg_req.wdata[1];
-        end
-        REG_DISC_PERIOD: disc_period <= cfg_req.wdata[31:0];
-        REG_DISC_LEN:    disc_len <= cfg_req.wdata[15:0];
-        REG_REPORT:      report_len <= cfg_req.wdata[15:0];
-        REG_MAX_FRAME:   max_frame <= cfg_req.wdata[15:0];
-        REG_AHEAD_LIMIT: ahead_limit <= cfg_req.wdata[31:0];
-        REG_CYCLE:       cycle_len <= cfg_req.wdata[31:0];
-        REG_EXCESS:      excess_len <= cfg_req.wdata[31:0];
-        default:         ;
-      endcase
-    end
-  end
-
-  // Remember which table a read returns from
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cfg_rd_table <= TBL_ALLOWANCE;
-    else if (cfg_tbl_go) cfg_rd_table <= tbl_e'(cfg_req.table_id);
-  end
-
-  always_comb begin
-    case (cfg_rd_table)
-      TBL_ALLOWANCE: cfg_tbl_rdata = CFG_TBL_W'(alw_rdata);
-      TBL_SERVICE:   cfg_tbl_rdata = CFG_TBL_W'(svc_rdata);
-      default:       cfg_tbl_rdata = CFG_TBL_W'(rpt_rdata);
-    endcase
-  end
-
-  gep_cfg_answer #(
-      .cfg_req_t(cfg_req_t),
-      .cfg_rsp_t(cfg_rsp_t),
-      .TABLE_W  (CFG_TBL_W)
-  ) u_cfg_answer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_req     (cfg_req),
-      .reg_hit     (cfg_reg_hit),
-      .reg_rdata   (reg_rdata),
-      .reg_known   (reg_known),
-      .reg_writable(reg_writable),
-      .tbl_hit     (cfg_tbl_hit),
-      .tbl_bad     (cfg_tbl_bad),
-      .tbl_go      (cfg_tbl_go),
-      .tbl_rdata   (cfg_tbl_rdata),
-      .cfg_rsp     (cfg_rsp),
-      .cfg_done    (cfg_done),
-      .read_wait   (cfg_rd_wait)
-  );
-
 `ifndef SYNTHESIS
   // Check from the first reset on
   bit checks_on;
@@ -868,24 +699,19 @@ module gep_dba
   gep_time_t lead_plain;
   gep_time_t disc_plain;
   gep_time_t cycle_plain;
-  gep_time_t since_plain;
   logic      stop_plain;
   logic      due_plain;
   logic      reload_plain;
-  gep_len_t  elapsed_plain;
 
   assign lead_plain  = timeline_end - now.tq;
   assign disc_plain  = now.tq - disc_last;
   assign cycle_plain = now.tq - cycle_start;
-  assign since_plain = now.tq - svc_q.last;
 
   always_ff @(posedge clk) begin
     stop_plain <= !lead_plain[TIME_W-1] && (lead_plain > ahead_limit);
     due_plain <= disc_en && !disc_issue && (!disc_started ||
                                             !disc_plain[TIME_W-1] && (disc_plain >= disc_period));
     reload_plain <= !cycle_reload && !cycle_plain[TIME_W-1] && (cycle_plain >= cycle_len);
-    if (since_plain[TIME_W-1] || (since_plain > TIME_W'(ELAPSED_MAX))) elapsed_plain <= ELAPSED_MAX;
-    else elapsed_plain <= since_plain[LEN_W-1:0];
   end
 
   // Start these checks on a sampled rst_n, because the flops load first at the clock after release
@@ -897,10 +723,6 @@ module gep_dba
 
   a_cycle_reload_plain :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rst_n |=> cycle_reload == reload_plain);
-
-  a_elapsed_plain :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-    (state == E_VIS_DECIDE) |=> since_q == elapsed_plain);
 `endif
 
 endmodule
