@@ -4,6 +4,9 @@ from dataclasses import dataclass, field
 
 from model.mpcp import tq_diff
 
+FRAC = 1 << 16                     # tokens are 16.16 fixed point, rates 0.16
+ELAPSED_MAX = 0xFFFF               # largest elapsed time a visit refills for
+
 
 @dataclass
 class DbaParams:
@@ -152,3 +155,100 @@ def grant_is_legal(data, totals, max_grant, max_frame_tq):
     if all(t > data for t in totals if t > 0) and any(t > 0 for t in totals):
         return data >= max_frame_tq
     return False
+
+
+# Register-exact rules of one visit, in the unit's own fixed point
+
+
+@dataclass
+class Allowance:
+    """Allowance table entry, with its reset values."""
+    crate: int = 0x0400
+    prate: int = 0x0C00
+    gbucket: int = 2048
+    pbucket: int = 2048
+    max_grant: int = 512
+
+    def pack(self):
+        return (self.crate | self.prate << 16 | self.gbucket << 32 | self.pbucket << 48
+                | self.max_grant << 64)
+
+
+@dataclass
+class DbaRegisters:
+    """Register values of the allocator, at their reset values."""
+    report: int = 10
+    max_frame: int = 88
+    disc_period: int = 62500
+    disc_len: int = 1024
+    ahead_limit: int = 13304
+    cycle: int = 15625
+    excess: int = 15625
+
+
+@dataclass
+class LinkTokens:
+    gen: int
+    gtok: int = 0
+    ptok: int = 0
+    last: int = 0
+    outstanding: bool = False
+    leaving: bool = False
+    report_gen: int = 0
+    totals: list = field(default_factory=list)
+    allowance: Allowance = field(default_factory=Allowance)
+
+
+class TokenAllocator:
+    """Per-link tokens, excess budget and grant sizing of one visit."""
+
+    def __init__(self, registers=None):
+        self.p = registers or DbaRegisters()
+        self.links = {}
+        self.excess_left = self.p.excess
+        self.cycle_start = 0
+
+    def register(self, llid, gen, now):
+        allowance = self.links[llid].allowance if llid in self.links else Allowance()
+        self.links[llid] = LinkTokens(gen=gen, last=now, allowance=allowance)
+
+    def set_allowance(self, llid, allowance):
+        if llid in self.links:
+            self.links[llid].allowance = allowance
+
+    def report(self, llid, gen, totals):
+        link = self.links[llid]
+        link.report_gen = gen
+        link.totals = list(totals)
+
+    def window_closed(self, llid, gen):
+        link = self.links[llid]
+        if gen == link.gen:
+            link.outstanding = False
+
+    def time_moved(self, now):
+        if tq_diff(now, self.cycle_start) >= self.p.cycle:
+            self.excess_left = self.p.excess
+            self.cycle_start = now
+
+    def visit(self, llid, now):
+        """Grant of one visit, as (length, data, allowance, largest report)."""
+        link = self.links[llid]
+        elapsed = tq_diff(now, link.last)
+        if elapsed < 0 or elapsed > ELAPSED_MAX:
+            elapsed = ELAPSED_MAX
+        a = link.allowance
+        gtok = min(link.gtok + a.crate * elapsed, a.gbucket * FRAC)
+        ptok = min(link.ptok + a.prate * elapsed, a.pbucket * FRAC)
+        gwhole, pwhole = gtok // FRAC, ptok // FRAC
+        allowance = min(a.max_grant, gwhole + min(pwhole, self.excess_left))
+        totals = link.totals if link.report_gen == link.gen else []
+        data = pick_total(totals, allowance, self.p.max_frame)
+        gused = min(data, gwhole)
+        pused = data - gused
+        link.gtok = gtok - gused * FRAC
+        link.ptok = ptok - pused * FRAC
+        self.excess_left -= pused
+        link.last = now
+        link.outstanding = True
+        return data + self.p.report, data, allowance, max(totals, default=0)

@@ -4,6 +4,10 @@ from dataclasses import dataclass
 
 from model.mpcp import TIME_MOD, tq_add, tq_diff
 
+# Window kinds as the grant and the window ring carry them
+KIND_NORMAL = 0
+KIND_DISCOVERY = 1
+
 
 @dataclass
 class Guards:
@@ -77,3 +81,65 @@ def find_overlaps(intervals):
             if overlaps(a[0], a[1], b[0], b[1]):
                 found.append((a, b))
     return found
+
+
+# Register-exact placement of one grant, as the unit places it
+
+
+@dataclass
+class PlacementParams:
+    lead: int = 185
+    sync: int = 32
+    max_rtt: int = 12500
+    onu_proc: int = 64
+    gate: int = 5
+    burst_lead: int = 64
+    disc_on: int = 32
+    disc_off: int = 32
+
+
+@dataclass
+class Placement:
+    llid: int
+    gen: int
+    kind: int
+    win_start: int      # A
+    arrival: int        # first data TQ
+    ring_length: int
+    start: int          # GATE start, ONU time
+    gate_length: int
+    deadline: int
+    end: int            # next_free after the window
+
+
+class PlacementModel:
+    """A = max(next_free, now + lead + RTT), windows back to back with guards."""
+
+    def __init__(self, params=None):
+        self.p = params or PlacementParams()
+        self.next_free = 0
+
+    def pull_up(self, now):
+        """Follow local time; True when next_free was pulled back from far ahead."""
+        ahead = tq_diff(self.next_free, now)
+        if ahead < 0 or ahead >= (1 << 24):
+            self.next_free = now
+        return ahead >= (1 << 24)
+
+    def place(self, now, llid, gen, length, kind, rtt=0, laser_on=0, laser_off=0):
+        p = self.p
+        if kind == KIND_DISCOVERY:
+            rtt, laser_on, laser_off, extra = 0, p.disc_on, p.disc_off, p.max_rtt
+        else:
+            extra = 0
+        cand = tq_add(now, p.lead + rtt)
+        win_start = cand if tq_diff(cand, self.next_free) > 0 else self.next_free
+        guard = laser_on + p.sync
+        end = tq_add(win_start, guard + length + extra + laser_off)
+        start = (win_start - rtt) % TIME_MOD
+        placed = Placement(llid=llid, gen=gen, kind=kind, win_start=win_start,
+                           arrival=tq_add(win_start, guard), ring_length=length + extra,
+                           start=start, gate_length=guard + length + laser_off,
+                           deadline=(start - p.onu_proc - p.gate) % TIME_MOD, end=end)
+        self.next_free = end
+        return placed

@@ -7,8 +7,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from timeline_bench import (UNIT_DBA, cfg_access, load_time, reg_read, reg_write, reset_again,
                             start, val)
-from timeline_model import (KIND_DISCOVERY, KIND_NORMAL, LLID_BCAST, TIME_MOD, Allowance,
-                            DbaModel, DbaParams, tq_diff)
+from model.dba import Allowance, DbaRegisters, TokenAllocator
+from model.mpcp import BCAST_LLID, TIME_MOD, tq_diff
+from model.timeline import KIND_DISCOVERY, KIND_NORMAL
 
 IDLE_INPUTS = ["report_valid", "report_llid", "report_gen", "report_sets", "report_totals",
                "reg_valid", "reg_llid", "reg_gen", "reg_registered", "wclose_valid",
@@ -87,7 +88,7 @@ async def setup(dut, ctrl=1, **regs):
     for name, value in regs.items():
         await reg_write(dut, UNIT_DBA, names[name], value)
     dut.grant_ready.value = 1
-    return dog, bench, DbaModel(DbaParams(**regs))
+    return dog, bench, TokenAllocator(DbaRegisters(**regs))
 
 
 async def freeze(dut, tq):
@@ -262,7 +263,7 @@ async def test_discovery_period(dut):
     assert tq_diff(disc[0][4], start_tq) <= 2, "the first discovery window did not open at once"
     assert disc[0][2] == 1024, "the first discovery window does not have the reset length"
     for grant in disc[1:]:
-        assert grant[0] == LLID_BCAST and grant[2] == 700 and grant[1] == 0, f"bad grant {grant}"
+        assert grant[0] == BCAST_LLID and grant[2] == 700 and grant[1] == 0, f"bad grant {grant}"
     # The first window waited for grant_ready, so spacing counts from the second
     for first, second in zip(disc[1:], disc[2:]):
         gap = tq_diff(second[4], first[4])

@@ -7,8 +7,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from timeline_bench import (UNIT_USCHED, cfg_access, load_time, peek, reg_read, reg_write,
                             reset_again, start, val)
-from timeline_model import (KIND_DISCOVERY, KIND_NORMAL, LLID_BCAST, TIME_MOD, TimelineModel,
-                            TimelineParams, tq_diff)
+from model.mpcp import BCAST_LLID, TIME_MOD, tq_diff
+from model.timeline import KIND_DISCOVERY, KIND_NORMAL, PlacementModel, PlacementParams
 
 IDLE_INPUTS = ["grant_valid", "grant_llid", "grant_gen", "grant_length", "grant_kind",
                "gate_ready", "ltim_valid", "ltim_llid", "ltim_rtt", "ltim_laser_on",
@@ -153,7 +153,7 @@ class Bench:
 async def setup(dut, **regs):
     dog = await start(dut, IDLE_INPUTS)
     bench = Bench(dut)
-    params = TimelineParams(**regs)
+    params = PlacementParams(**regs)
     for index, name in ((REG_LEAD, "lead"), (REG_SYNC, "sync"), (REG_MAX_RTT, "max_rtt"),
                         (REG_ONU_PROC, "onu_proc"), (REG_GATE, "gate"),
                         (REG_BURST_LEAD, "burst_lead")):
@@ -202,7 +202,7 @@ async def test_case4_gate_length_and_rtt(dut):
         if index % 3 == 0:
             await bench.settle(rng.randrange(200, 3000))
     await bench.settle()
-    model = TimelineModel(params)
+    model = PlacementModel(params)
     results = bench.check(model)
     for slot, expect, _ in results:
         entry = await bench.read_ring(slot)
@@ -232,7 +232,7 @@ async def test_wrap_no_overlap(dut):
         if rng.random() < 0.1:
             await bench.settle(rng.randrange(100, 2000))
     await bench.settle()
-    model = TimelineModel(params)
+    model = PlacementModel(params)
     results = bench.check(model)
     starts = [expect.win_start for _, expect, _ in results]
     assert any(s < 0x1000_0000 for s in starts) and any(s > 0xF000_0000 for s in starts), \
@@ -266,7 +266,7 @@ async def test_r7_pull_up(dut):
         "next_free left 2^30 TQ ahead after a backward load of local time"
     await bench.grant(9, 1, 100)
     await bench.settle()
-    bench.check(TimelineModel(params))
+    bench.check(PlacementModel(params))
     dut._log.info("next_free pulled up in both directions and the next windows follow the model")
     dog.stop()
 
@@ -294,7 +294,7 @@ async def test_r9_deadline_lead(dut):
     for rec in accepted:
         assert tq_diff(rec["gate"][4], rec["now"]) >= 0, \
             f"GATE accepted at {rec['now']:#x} after its deadline {rec['gate'][4]:#x}"
-    bench.check(TimelineModel(params))
+    bench.check(PlacementModel(params))
     dut._log.info("16 GATE requests met their deadlines with waits up to %d cycles", worst_wait)
     dog.stop()
 
@@ -314,7 +314,7 @@ async def test_ring_full(dut):
     await bench.grant(3, 0, 5)
     await bench.settle()
     assert val(dut.ring_tail) == 0, "ring tail did not wrap to 0"
-    bench.check(TimelineModel(params))
+    bench.check(PlacementModel(params))
     dut._log.info("ring back-pressure holds at 255 windows")
     dog.stop()
 
@@ -326,12 +326,12 @@ async def test_discovery_and_strobe(dut):
     rng = random.Random(11)
     for llid in (5, 6, 7):
         await bench.write_ltim(llid, rng.randrange(RTT_20KM + 1), 10, 12)
-    await bench.grant(LLID_BCAST, 0, 400, KIND_DISCOVERY)
+    await bench.grant(BCAST_LLID, 0, 400, KIND_DISCOVERY)
     for _ in range(6):
         await bench.grant(rng.choice((5, 6, 7)), 2, rng.randrange(5, 300))
-    await bench.grant(LLID_BCAST, 0, 200, KIND_DISCOVERY)
+    await bench.grant(BCAST_LLID, 0, 200, KIND_DISCOVERY)
     await bench.settle()
-    model = TimelineModel(params)
+    model = PlacementModel(params)
     results = bench.check(model)
     for slot, expect, _ in results:
         if expect.kind == KIND_DISCOVERY:
@@ -386,7 +386,7 @@ async def test_ltim_table_and_forwarding(dut):
     bench.ltim[100] = (4000, 3, 4)
     await bench.grant(101, 1, 50)
     await bench.settle()
-    bench.check(TimelineModel(params))
+    bench.check(PlacementModel(params))
     dut._log.info("link timing forwarded into the placement that met it")
     dog.stop()
 
@@ -414,7 +414,7 @@ async def test_reset_mid_traffic(dut):
     bench.ltim.clear()
     await bench.grant(17, 1, 300)
     await bench.settle()
-    bench.check(TimelineModel(params))
+    bench.check(PlacementModel(params))
     dut._log.info("timeline restarted cleanly after a reset in mid-traffic")
     dog.stop()
 

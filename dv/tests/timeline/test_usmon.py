@@ -7,8 +7,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from timeline_bench import (UNIT_USMON, cfg_access, reg_read, reg_write, reset_again, start,
                             val)
-from timeline_model import (KIND_DISCOVERY, KIND_NORMAL, LLID_BCAST, MonitorModel,
-                            MonitorParams, Window, tq_add, tq_diff)
+from model.monitor import MonitorModel, MonitorParams, RingWindow
+from model.mpcp import BCAST_LLID, tq_add, tq_diff
+from model.timeline import KIND_DISCOVERY, KIND_NORMAL
 
 IDLE_INPUTS = ["win_push", "win_arrival", "win_length", "win_llid", "win_gen", "win_kind",
                "burst_valid", "burst_llid", "burst_arrival", "burst_first", "reg_valid",
@@ -51,8 +52,8 @@ class Bench:
 
     async def push(self, llid, gen, arrival, length, kind=KIND_NORMAL):
         dut = self.dut
-        window = Window(slot=len(self.windows) % 256, llid=llid, gen=gen, kind=kind,
-                        arrival=arrival, length=length)
+        window = RingWindow(slot=len(self.windows) % 256, llid=llid, gen=gen, kind=kind,
+                              arrival=arrival, length=length)
         self.windows.append(window)
         await RisingEdge(dut.clk)
         dut.win_push.value = 1
@@ -200,11 +201,11 @@ async def test_discovery_windows(dut):
     dog, bench, model = await setup(dut)
     await bench.register(5, 1)
     base = val(dut.now_tq) + 200
-    disc = await bench.push(LLID_BCAST, 0, base, 600, KIND_DISCOVERY)
+    disc = await bench.push(BCAST_LLID, 0, base, 600, KIND_DISCOVERY)
     normal = await bench.push(5, 1, base + 900, 100)
-    empty_disc = await bench.push(LLID_BCAST, 0, base + 1200, 300, KIND_DISCOVERY)
+    empty_disc = await bench.push(BCAST_LLID, 0, base + 1200, 300, KIND_DISCOVERY)
     for offset in (10, 150, 151, 420):
-        await bench.burst(disc, LLID_BCAST, tq_add(disc.arrival, offset))
+        await bench.burst(disc, BCAST_LLID, tq_add(disc.arrival, offset))
     await bench.burst(disc, 5, tq_add(disc.arrival, 500))
     await bench.burst(normal, 5, normal.arrival)
     await bench.finish()
