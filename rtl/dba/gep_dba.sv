@@ -275,7 +275,6 @@ module gep_dba
   logic engine_svc;
   logic engine_vis_rd;
 
-
   // The engine owns the ports in its read and write states, so software waits
   // at most one cycle for a free port.
   assign engine_vis_rd = (state == E_VIS_RD);
@@ -321,7 +320,6 @@ module gep_dba
   gep_len_t             size_allow;
   gep_len_t             size_report;
 
-
   assign vis_unlink = svc_q.leaving && !svc_q.outstanding;
 
   gep_dba_refill u_refill (
@@ -346,7 +344,6 @@ module gep_dba
       .size_allow (size_allow),
       .size_report(size_report)
   );
-
 
   // Share the table ports
   always_comb begin

@@ -35,7 +35,6 @@ module gep_dba_regs
     output gep_time_t excess_len
 );
 
-
   // Name the registers
   typedef enum logic [15:0] {
     REG_CTRL        = 16'd0,

@@ -400,7 +400,7 @@ module gep_dsq
       .bcast_entry      (bcast_entry)
   );
 
-
+  // Report ready once the free list and the tables are written
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) init_done <= 1'b0;
     else if (free_init_done && !q_init_busy) init_done <= 1'b1;
