@@ -10,6 +10,7 @@ dsq/gep_dsq_ingress.sv
 dsq/gep_dsq_reader.sv
 dsq/gep_dsq_free.sv
 dsq/gep_dsq_count.sv
+dsq/gep_dsq_queue.sv
 dsq/gep_dsq.sv
 dss/gep_dss_pkg.sv
 dss/gep_dss_svc.sv
@@ -27,7 +28,10 @@ mpcp/gep_mpcp_reg.sv
 mpcp/gep_mpcp_build.sv
 mpcp/gep_mpcp_onu.sv
 mpcp/gep_mpcp.sv
+dba/gep_dba_pkg.sv
 dba/gep_dba_grant.sv
+dba/gep_dba_refill.sv
+dba/gep_dba_regs.sv
 dba/gep_dba.sv
 usched/gep_usched_place.sv
 usched/gep_usched_strobe.sv
