@@ -15,6 +15,7 @@ dss/gep_dss_pkg.sv
 dss/gep_dss_svc.sv
 dss/gep_dss_list.sv
 dss/gep_dss_tx.sv
+dss/gep_dss_visit.sv
 dss/gep_dss.sv
 mpcp/gep_mpcp_pkg.sv
 mpcp/gep_mpcp_cnt.sv

@@ -72,12 +72,17 @@ module tb_dss
     output logic        mac_eof,
     output logic [14:0] mac_llid,
     output logic        mac_mpcpdu,
+    output logic        mac_data_frame,
     output logic        mac_valid,
     input  logic        mac_ready,
 
     output logic        gate_late_valid,
     output logic [ 7:0] gate_late_slot,
-    output logic [14:0] gate_late_llid
+    output logic [14:0] gate_late_llid,
+
+    // Announcements to the encryption unit
+    output logic        crypt_ann_valid,
+    output logic [14:0] crypt_ann_llid
 );
 
   localparam gep_cfg_t CFG = gep_cfg_make(GEP_OLT, LLIDS);
@@ -95,6 +100,7 @@ module tb_dss
   gep_tx_beat_t     host_beat;
   gep_tx_beat_t     mac_beat;
   gep_gate_late_t   gate_late;
+  gep_llid_msg_t    crypt_ann;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) core_ready <= 1'b0;
@@ -164,10 +170,13 @@ module tb_dss
   assign mac_eof    = mac_beat.beat.eof;
   assign mac_llid   = mac_beat.llid;
   assign mac_mpcpdu = mac_beat.mpcpdu;
+  assign mac_data_frame = mac_beat.data;
 
   assign gate_late_valid = gate_late.valid;
   assign gate_late_slot  = gate_late.slot;
   assign gate_late_llid  = gate_late.llid;
+  assign crypt_ann_valid = crypt_ann.valid;
+  assign crypt_ann_llid  = crypt_ann.llid;
 
   gep_dss #(
       .CFG(CFG)
@@ -198,7 +207,8 @@ module tb_dss
       .mac_beat    (mac_beat),
       .mac_valid   (mac_valid),
       .mac_ready   (mac_ready),
-      .gate_late   (gate_late)
+      .gate_late   (gate_late),
+      .crypt_ann   (crypt_ann)
   );
 
 endmodule

@@ -16,8 +16,9 @@ module formal_dss_list
     input logic     [ 4:0] end_offset,
     input logic            ne_valid,
     input logic     [ 1:0] ne_idx,
-    input logic            ne_hold,
-    input logic            sched_idle,
+    input logic            ne_head_hold,
+    input logic            ne_direct_hold,
+    input logic            slot_free,
     input logic            deq_req,
     input logic            cfg_req,
     input logic     [ 1:0] cfg_idx
@@ -44,6 +45,7 @@ module formal_dss_list
   // Unit under proof
 
   logic             init_done;
+  idx_t             ne_head;
   logic             op_req;
   list_op_e         op_kind;
   idx_t             op_idx;
@@ -65,34 +67,36 @@ module formal_dss_list
       .ENTRIES(TABLE_ENTRIES),
       .IDX_W  (IDX_W)
   ) u_list (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now_tq       (now_tq),
-      .cal_shift    (cal_shift),
-      .init_done    (init_done),
-      .op_req       (op_req),
-      .op_kind      (op_kind),
-      .op_idx       (op_idx),
-      .op_owes      (op_owes),
-      .op_offset    (op_offset),
-      .op_grant     (op_grant),
-      .ne_valid     (ne_valid),
-      .ne_idx       (ne_idx),
-      .ne_hold      (ne_hold),
-      .sched_idle   (sched_idle),
-      .bypass_valid (bypass_valid),
-      .bypass_idx   (bypass_idx),
-      .deq_req      (deq_req),
-      .deq_grant    (deq_grant),
-      .deq_rsp_valid(deq_rsp_valid),
-      .deq_rsp_found(deq_rsp_found),
-      .deq_rsp_idx  (deq_rsp_idx),
-      .active_valid (active_valid),
-      .cfg_req      (cfg_req),
-      .cfg_idx      (cfg_idx),
-      .cfg_grant    (cfg_grant),
-      .cfg_rsp_valid(cfg_rsp_valid),
-      .cfg_rsp_data (cfg_rsp_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_tq        (now_tq),
+      .cal_shift     (cal_shift),
+      .init_done     (init_done),
+      .op_req        (op_req),
+      .op_kind       (op_kind),
+      .op_idx        (op_idx),
+      .op_owes       (op_owes),
+      .op_offset     (op_offset),
+      .op_grant      (op_grant),
+      .ne_valid      (ne_valid),
+      .ne_idx        (ne_idx),
+      .ne_head       (ne_head),
+      .ne_head_hold  (ne_head_hold),
+      .ne_direct_hold(ne_direct_hold),
+      .slot_free     (slot_free),
+      .bypass_valid  (bypass_valid),
+      .bypass_idx    (bypass_idx),
+      .deq_req       (deq_req),
+      .deq_grant     (deq_grant),
+      .deq_rsp_valid (deq_rsp_valid),
+      .deq_rsp_found (deq_rsp_found),
+      .deq_rsp_idx   (deq_rsp_idx),
+      .active_valid  (active_valid),
+      .cfg_req       (cfg_req),
+      .cfg_idx       (cfg_idx),
+      .cfg_grant     (cfg_grant),
+      .cfg_rsp_valid (cfg_rsp_valid),
+      .cfg_rsp_data  (cfg_rsp_data)
   );
 
   // Let local time creep forward and keep the slot width fixed
@@ -114,10 +118,10 @@ module formal_dss_list
   logic                 ref_valid;
   idx_t                 ref_head;
   idx_t                 ref_tail;
-  idx_t                 ref_next      [  ENTRIES];
+  idx_t                 ref_next   [  ENTRIES];
   logic [CAL_SLOTS-1:0] slot_valid;
-  idx_t                 slot_head     [CAL_SLOTS];
-  idx_t                 slot_tail     [CAL_SLOTS];
+  idx_t                 slot_head  [CAL_SLOTS];
+  idx_t                 slot_tail  [CAL_SLOTS];
   logic [  ENTRIES-1:0] member;
   logic [  ENTRIES-1:0] held;
 
@@ -132,8 +136,6 @@ module formal_dss_list
   logic                 deq_due;
   logic                 deq_found;
   idx_t                 deq_idx;
-  logic                 bypass_due;
-  idx_t                 bypass_expect;
 
   // List step kinds: 1 visit end, 2 non-empty, 3 calendar release, 4 dequeue
   logic [          2:0] s2_kind;
@@ -145,7 +147,7 @@ module formal_dss_list
   assign s2_deq = s2_kind == 3'd4;
   assign s2_idx = u_list.s2.idx;
   assign s2_listed = u_list.flags2.listed;
-  assign s2_bypass  = s2_ne && !s2_listed && sched_idle && !u_list.bypass_s3 && !u_list.list_valid
+  assign s2_bypass  = s2_ne && !s2_listed && slot_free && !u_list.bypass_s3 && !u_list.list_valid
       && !u_list.flags2.owes;
 
   // End a visit only for an LLID the scheduler holds, one at a time
@@ -179,7 +181,8 @@ module formal_dss_list
   always_comb begin
     assume (end_kind != 2'd3);
     assume (end_offset != '0 && 32'(end_offset) <= CAL_MAX_OFFSET);
-    if (sched_idle) assume (held == '0);
+    // A free prefetch slot leaves at most the LLID in service held, besides visits that end
+    if (slot_free) assume ($countones(held & ~ending) <= 1);
   end
 
   // Apply every list step to the reference in the same order
@@ -190,10 +193,8 @@ module formal_dss_list
       member     <= '0;
       held       <= '0;
       deq_due    <= 1'b0;
-      bypass_due <= 1'b0;
     end else begin
-      deq_due    <= 1'b0;
-      bypass_due <= 1'b0;
+      deq_due <= 1'b0;
 
       // Append at a visit end, to the list or to a calendar slot
       if (s2_visit) begin
@@ -217,9 +218,7 @@ module formal_dss_list
       // Link a queue that became non-empty, or hand it straight to the scheduler
       if (s2_ne && !(member[s2_idx] || held[s2_idx])) begin
         if (s2_bypass) begin
-          held[s2_idx]  <= 1'b1;
-          bypass_due    <= 1'b1;
-          bypass_expect <= s2_idx;
+          held[s2_idx] <= 1'b1;
         end else begin
           member[s2_idx] <= 1'b1;
           if (ref_valid) ref_next[ref_tail] <= s2_idx;
@@ -273,8 +272,8 @@ module formal_dss_list
   // A bypass only passes an empty list
   always_ff @(posedge clk) begin
     if (rst_n && s2_bypass) assert (!ref_valid);
-    if (rst_n && bypass_due) assert (bypass_valid && bypass_idx == bypass_expect);
-    if (rst_n && bypass_valid) assert (bypass_due);
+    if (rst_n && s2_bypass) assert (bypass_valid && bypass_idx == s2_idx);
+    if (rst_n && bypass_valid) assert (s2_bypass);
   end
 
   // The list is active exactly when the reference list holds an LLID
@@ -288,6 +287,14 @@ module formal_dss_list
   always_ff @(posedge clk) begin
     if (!rst_n) released <= 1'b0;
     else if (s2_release && slot_valid[u_list.s2.slot]) released <= 1'b1;
+  end
+
+  // Remember a bypass taken while another LLID was held
+  logic bypass_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) bypass_seen <= 1'b0;
+    else if (s2_bypass && ((held & ~(ENTRIES'(1) << s2_idx)) != '0)) bypass_seen <= 1'b1;
   end
 
   // Follow design review case R1: an LLID is linked alone while another is held, the held
@@ -317,6 +324,8 @@ module formal_dss_list
     if (rst_n) begin
       cover (deq_due && deq_found && r1_ended && (deq_idx == r1_idx));
       cover (bypass_valid);
+      cover (s2_bypass && ((held & ~(ENTRIES'(1) << s2_idx)) != '0));
+      cover (deq_due && deq_found && r1_ended && (deq_idx == r1_idx) && bypass_seen);
       cover (deq_due && deq_found && (deq_idx == idx_t'(TABLE_ENTRIES)) && ref_valid);
       cover (s2_ne && held[s2_idx]);
       cover (deq_due && deq_found && released);

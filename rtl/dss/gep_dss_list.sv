@@ -24,8 +24,10 @@ module gep_dss_list
     // Queues that became non-empty
     input  logic             ne_valid,
     input  logic [IDX_W-1:0] ne_idx,
-    input  logic             ne_hold,
-    input  logic             sched_idle,
+    output logic [IDX_W-1:0] ne_head,
+    input  logic             ne_head_hold,
+    input  logic             ne_direct_hold,
+    input  logic             slot_free,
     output logic             bypass_valid,
     output logic [IDX_W-1:0] bypass_idx,
 
@@ -87,6 +89,7 @@ module gep_dss_list
 
   // Skip the FIFO when nothing waits ahead
   assign ne_push = ne_valid && !ne_direct;
+  assign ne_head = ne_mem[ne_rptr];
 
   always_ff @(posedge clk) begin
     if (ne_push) ne_mem[ne_wptr] <= ne_idx;
@@ -162,11 +165,11 @@ module gep_dss_list
     end else if (release_due) begin
       sel.kind = LS_RELEASE;
       sel.slot = cursor;
-    end else if ((ne_count != '0) && !ne_hold) begin
+    end else if ((ne_count != '0) && !ne_head_hold) begin
       ne_pop   = 1'b1;
       sel.kind = LS_NONEMPTY;
-      sel.idx  = ne_mem[ne_rptr];
-    end else if (ne_valid && !ne_hold) begin
+      sel.idx  = ne_head;
+    end else if ((ne_count == '0) && ne_valid && !ne_direct_hold) begin
       ne_direct = 1'b1;
       sel.kind  = LS_NONEMPTY;
       sel.idx   = ne_idx;
@@ -319,10 +322,15 @@ module gep_dss_list
   end
 
   // Apply one list change
-  logic              bypass_s3;
-  logic              deq_fwd;
-  logic [ IDX_W-1:0] deq_fwd_data;
-  logic [       1:0] head_wait;
+  logic             bypass_s3;
+  logic             deq_fwd;
+  logic [IDX_W-1:0] deq_fwd_data;
+  logic [      1:0] head_wait;
+
+  // Hand a bypass to the scheduler from the last stage, which saves a cycle of its latency
+  assign bypass_valid = (s2.kind == LS_NONEMPTY) && !flags2.listed && slot_free && !bypass_s3
+      && !list_valid && !flags2.owes;
+  assign bypass_idx = s2.idx;
 
   // Place a calendar visit in the slot chosen at selection
   logic [CAL_AW-1:0] cal_slot;
@@ -370,8 +378,6 @@ module gep_dss_list
       h2_slot       <= 1'b0;
       h2_slot_idx   <= '0;
       h2_slot_data  <= '0;
-      bypass_valid  <= 1'b0;
-      bypass_idx    <= '0;
       bypass_s3     <= 1'b0;
       deq_rsp_valid <= 1'b0;
       deq_rsp_found <= 1'b0;
@@ -402,7 +408,6 @@ module gep_dss_list
       h2_slot_idx   <= h1_slot_idx;
       h2_slot_data  <= h1_slot_data;
 
-      bypass_valid  <= 1'b0;
       bypass_s3     <= 1'b0;
       deq_rsp_valid <= 1'b0;
       cfg_rsp_valid <= 1'b0;
@@ -500,10 +505,8 @@ module gep_dss_list
             w3_flag      <= 1'b1;
             w3_flag_idx  <= s2.idx;
             w3_flag_data <= '{owes: 1'b0, listed: 1'b1};
-            if (sched_idle && !bypass_s3 && !list_valid && !flags2.owes) begin
-              bypass_valid <= 1'b1;
-              bypass_idx   <= s2.idx;
-              bypass_s3    <= 1'b1;
+            if (slot_free && !bypass_s3 && !list_valid && !flags2.owes) begin
+              bypass_s3 <= 1'b1;
             end else begin
               if (list_valid) begin
                 w3_next      <= 1'b1;
@@ -590,7 +593,7 @@ module gep_dss_list
   logic [    IDX_W-1:0] ref_deq_idx;
   logic                 s2_bypass;
 
-  assign s2_bypass = (s2.kind == LS_NONEMPTY) && !flags2.listed && sched_idle && !bypass_s3
+  assign s2_bypass = (s2.kind == LS_NONEMPTY) && !flags2.listed && slot_free && !bypass_s3
       && !list_valid && !flags2.owes;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -678,7 +681,8 @@ module gep_dss_list
 
   // Check that a bypass passes only an empty list
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) s2_bypass |-> !ref_valid);
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) s2_bypass |=> bypass_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) s2_bypass == bypass_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) bypass_valid |-> bypass_idx == s2.idx);
 `endif
 
 endmodule

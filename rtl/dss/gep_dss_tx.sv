@@ -53,19 +53,22 @@ module gep_dss_tx
     data_ready = 1'b0;
     case (sel)
       TX_MPCP: begin
-        mac_beat   = mpcp_beat;
-        mac_valid  = mpcp_valid;
-        mpcp_ready = mac_ready;
+        mac_beat      = mpcp_beat;
+        mac_beat.data = 1'b0;
+        mac_valid     = mpcp_valid;
+        mpcp_ready    = mac_ready;
       end
       TX_HOST: begin
-        mac_beat   = host_beat;
-        mac_valid  = host_valid;
-        host_ready = mac_ready;
+        mac_beat      = host_beat;
+        mac_beat.data = 1'b0;
+        mac_valid     = host_valid;
+        host_ready    = mac_ready;
       end
       TX_DATA: begin
-        mac_beat   = data_beat;
-        mac_valid  = data_valid;
-        data_ready = mac_ready;
+        mac_beat      = data_beat;
+        mac_beat.data = 1'b1;
+        mac_valid     = data_valid;
+        data_ready    = mac_ready;
       end
       TX_DISCARD: mpcp_ready = 1'b1;
       default: ;
@@ -160,6 +163,9 @@ module gep_dss_tx
   ));
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) mac_valid |-> mac_beat.beat.sof == !mac_in_frame);
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sel == TX_IDLE || sel == TX_DISCARD |-> !mac_in_frame);
+
+  // Check that only frames of the queues carry the data flag
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) mac_valid |-> mac_beat.data == (sel == TX_DATA));
 `endif
 
 endmodule
