@@ -42,6 +42,7 @@ class Sent:
         self.start = start
         self.end = None
         self.extra = extra
+        self.data_flags = []
 
 
 class DssBench(CycleBench):
@@ -81,6 +82,7 @@ class DssBench(CycleBench):
         self.nonempty_sent = []
         self.req_seen = []
         self.done_sent = []
+        self.announcements = []
         self.on_cycle = []
 
     def finish(self):
@@ -247,11 +249,14 @@ class DssBench(CycleBench):
             self.check(self.out_cur is not None, f"cycle {now}: beat outside a frame on the MAC side")
             if self.out_cur is not None:
                 self.out_cur.nbytes += bin(val(dut.mac_keep)).count("1")
+                self.out_cur.data_flags.append(val(dut.mac_data_frame))
                 if val(dut.mac_eof):
                     self.out_cur.end = now
                     self.out.append(self.out_cur)
                     self.out_cur = None
                     self.mac_gap_left = self.mac_gap
+        if val(dut.crypt_ann_valid):
+            self.announcements.append((now, val(dut.crypt_ann_llid)))
         if val(dut.gate_late_valid):
             self.gate_late.append((now, val(dut.gate_late_slot), val(dut.gate_late_llid)))
         if val(dut.cnt_valid):

@@ -371,3 +371,301 @@ async def test_dss_r4_flushed_llid(dut):
     asked = [l for _, l in bench.requests[mark_req:]].count(8)
     bench.check(served == 1 and asked == 1, f"the reused LLID was served {served} times, asked {asked} times")
     bench.finish()
+
+
+async def idle(bench, limit=5000):
+    await bench.wait_for(lambda: bench.serving is None and not bench.done_delay
+                         and not any(bench.queues.values()) and not bench.ne_pending,
+                         limit, "an idle buffer")
+    await bench.clocks(40)
+
+
+async def lone_frame_lead(bench, llid, nbytes):
+    """Cycles from the request of a lone frame to its rd_done."""
+    mark = (len(bench.requests), len(bench.done_sent))
+    bench.add(llid, nbytes)
+    await bench.wait_for(lambda: len(bench.done_sent) > mark[1], 2000, "a lone frame")
+    lead = bench.done_sent[mark[1]][0] - bench.requests[mark[0]][0]
+    await idle(bench)
+    return lead
+
+
+def add_at(bench, first, lead, offset, action):
+    """Run `action` so that its nonempty arrives `offset` cycles from the rd_done of the
+    next request for `first`."""
+    mark = len(bench.requests)
+    race = {}
+
+    def hook(b):
+        requests = [r for r in b.requests[mark:] if r[1] == first]
+        if requests and "request" not in race:
+            race["request"] = requests[0][0]
+        if "request" in race and "done" not in race and b.cycle == race["request"] + lead + offset - 1:
+            race["done"] = b.cycle
+            action(b)
+
+    bench.on_cycle.append(hook)
+    return hook
+
+
+def first_after(entries, llid, cycle):
+    return next((entry for entry in entries if entry[1] == llid and entry[0] >= cycle), None)
+
+
+# Clocks between a visit's refill and its frame's start at the MAC, which can differ by this much
+# from one frame to the next
+SHAPER_SKEW_CLOCKS = 20
+
+
+def shaper_excess(starts, rate, bucket, longest):
+    """Bytes sent over every run of frames beyond what the post-charged bucket allows.
+
+    Starting from a full bucket, the frames that start in [t_i, t_j] carry at most
+    bucket + rate x (t_j - t_i) bytes, plus the frame that may take the tokens negative."""
+    worst = 0
+    for i in range(len(starts)):
+        for j in range(i, len(starts)):
+            sent = sum(nbytes for _, nbytes in starts[i:j + 1])
+            elapsed = starts[j][0] - starts[i][0] + SHAPER_SKEW_CLOCKS
+            allowed = bucket + rate / 1024 * elapsed / 5 + longest
+            worst = max(worst, sent - allowed)
+    return worst
+
+
+@cocotb.test()
+async def test_dss_bypass_meets_visit_end(dut):
+    """A queue of another LLID that fills while an LLID is in service is prefetched at once
+    and its first request follows the rd_done that ends the visit by one cycle, or its
+    nonempty by two cycles when that comes later."""
+    bench = await bench_up(dut)
+    first, second = 3, BCAST
+    lead = await lone_frame_lead(bench, first, 200)
+    bench.log.info(f"a 200-byte frame ends {lead} cycles after its request")
+    for offset in range(-14, 7):
+        marks = (len(bench.nonempty_sent), len(bench.done_sent), len(bench.requests))
+        hook = add_at(bench, first, lead, offset, lambda b: b.add(second, 100))
+        bench.add(first, 200)
+        await bench.wait_for(lambda: len(bench.data_out()) >= 2 * (offset + 15) + 1 and idle_now(bench),
+                             4000, "both frames")
+        bench.on_cycle.remove(hook)
+        news = [n for n in bench.nonempty_sent[marks[0]:] if n[1] == second]
+        ended = [d for d in bench.done_sent[marks[1]:] if d[1] == first]
+        asked = bench.requests[marks[2]:]
+        bench.check(len(news) == 1 and len(ended) == 1, f"offset {offset}: nonempty {news}, rd_done {ended}")
+        if len(news) != 1 or len(ended) != 1:
+            continue
+        nonempty, done = news[0][0], ended[0][0]
+        bench.check(ended[0][3] == 1, f"offset {offset}: the first queue was not reported empty")
+        request = first_after(asked, second, 0)
+        # The visit's end takes the list step 4 cycles after its rd_done, ahead of a nonempty
+        expected = max(done + 1, nonempty + 2 + (1 if nonempty == done + 4 else 0))
+        bench.check(request is not None and request[0] == expected,
+                    f"offset {offset}: request for {second:#x} at {request}, rule gives {expected} "
+                    f"(rd_done {done}, nonempty {nonempty})")
+        bench.check([l for _, l in asked] == [first, second], f"offset {offset}: requests {asked}")
+        await idle(bench)
+    served = bench.data_out()[1:]
+    expected = [(first, 200), (second, 100)] * 21
+    bench.check(served == expected, f"served {served[:6]}..., {len(served)} frames")
+    bench.finish()
+
+
+def idle_now(bench):
+    return bench.serving is None and not bench.done_delay and not any(bench.queues.values()) \
+        and not bench.ne_pending
+
+
+@cocotb.test()
+async def test_dss_bypass_meets_own_write_back(dut):
+    """An LLID whose visit just ended refills while another LLID is in service. It is
+    prefetched again before its write-back has landed, and its next visit must start from the
+    written-back state, which the shaper makes visible: the post-charged bucket is never beaten."""
+    bench = await bench_up(dut, watchdog=400000)
+    first, second = 5, 9
+    rate, bucket = 2048, 1600
+    await bench.shape(second, quantum=4000, rate=rate, bucket=bucket)
+    await bench.clocks(2000)
+    for gap in (1, 2, 3, 4, 5, 6, 8, 10, 14):
+        mark_out = len(bench.out)
+        marks = (len(bench.done_sent), len(bench.requests))
+        state = {}
+
+        def hook(b):
+            ends = [d for d in b.done_sent[marks[0]:] if d[1] == second]
+            if ends and "refill" not in state and b.cycle == ends[0][0] + gap - 1:
+                state["refill"] = b.cycle
+                b.add(second, 1500)
+                b.add(second, 1500)
+            if not ends and "other" not in state and any(r[1] == second for r in b.requests[marks[1]:]):
+                state["other"] = b.cycle
+                b.add(first, 1500)
+
+        bench.on_cycle.append(hook)
+        bench.add(second, 1500)
+        await bench.wait_for(lambda: "refill" in state and idle_now(bench), 60000, "the refilled frames")
+        bench.on_cycle.remove(hook)
+        window = [s for s in bench.out[mark_out:] if s.kind == "data"]
+        order = [s.llid for s in window]
+        bench.check(order == [second, first, second, second], f"gap {gap}: served {order}")
+        starts = [(s.start, s.nbytes) for s in window if s.llid == second]
+        excess = shaper_excess(starts, rate, bucket, 1500)
+        bench.log.info(f"gap {gap}: LLID {second} frames start at {[c for c, _ in starts]}, "
+                       f"worst excess over the bucket {excess:.0f} bytes")
+        bench.check(excess <= 0, f"gap {gap}: LLID {second} sent {excess:.0f} bytes beyond its shaper")
+        # Refill the bucket before the next round
+        await bench.clocks(5 * bucket * 1024 // rate + 200)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_bypass_meets_shaper_block(dut):
+    """The LLID in service runs out of tokens while another waits in the prefetch slot: the
+    waiting LLID follows at once and the blocked one keeps its rate. An LLID that left in debt
+    is never bypassed past its shaper."""
+    bench = await bench_up(dut, watchdog=400000)
+    shaped, other, debtor = 4, 6, 12
+    rate, bucket = 2048, 1000
+    await bench.shape(shaped, quantum=20000, rate=rate, bucket=bucket)
+    await bench.shape(debtor, quantum=20000, rate=rate, bucket=500)
+    await bench.clocks(2000)
+    lead = await lone_frame_lead(bench, other, 200)
+    await bench.clocks(5 * bucket * 1024 // rate + 200)
+
+    # The shaped LLID's first frame empties its bucket while the other LLID fills
+    mark_out = len(bench.out)
+    marks = (len(bench.nonempty_sent), len(bench.done_sent), len(bench.requests))
+    for _ in range(3):
+        bench.add(shaped, 1200)
+    shaped_lead = lead + (1200 - 200) // 4
+    hook = add_at(bench, shaped, shaped_lead, -6, lambda b: b.add(other, 200))
+    await bench.wait_for(lambda: idle_now(bench), 60000, "the shaped frames")
+    bench.on_cycle.remove(hook)
+    ended = [d for d in bench.done_sent[marks[1]:] if d[1] == shaped]
+    news = [n for n in bench.nonempty_sent[marks[0]:] if n[1] == other]
+    request = first_after(bench.requests[marks[2]:], other, 0)
+    bench.check(bool(ended) and len(news) == 1 and request is not None,
+                f"rd_done {ended}, nonempty {news}, request {request}")
+    if ended and news and request:
+        expected = max(ended[0][0] + 1, news[0][0] + 2)
+        bench.check(ended[0][3] == 0, "the shaped queue was reported empty after its first frame")
+        bench.check(request[0] == expected, f"request for {other} at {request[0]}, rule gives {expected}")
+    window = [s for s in bench.out[mark_out:] if s.kind == "data"]
+    bench.check([s.llid for s in window] == [shaped, other, shaped, shaped],
+                f"served {[s.llid for s in window]}")
+    starts = [(s.start, s.nbytes) for s in window if s.llid == shaped]
+    excess = shaper_excess(starts, rate, bucket, 1200)
+    bench.log.info(f"shaped LLID frames start at {[c for c, _ in starts]}, excess {excess:.0f} bytes")
+    bench.check(excess <= 0, f"the shaped LLID sent {excess:.0f} bytes beyond its shaper")
+
+    # An LLID that left its last visit in debt refills while another LLID is in service
+    await bench.clocks(2000)
+    mark_out = len(bench.out)
+    marks = (len(bench.done_sent),)
+    state = {}
+
+    def refill(b):
+        ends = [d for d in b.done_sent[marks[0]:] if d[1] == debtor]
+        if ends and "refill" not in state and b.cycle == ends[0][0] + 10:
+            state["refill"] = b.cycle
+            b.add(other, 1500)
+            b.add(debtor, 1500)
+
+    bench.on_cycle.append(refill)
+    bench.add(debtor, 1500)
+    await bench.wait_for(lambda: "refill" in state and idle_now(bench), 60000, "the debtor's frames")
+    bench.on_cycle.remove(refill)
+    window = [s for s in bench.out[mark_out:] if s.kind == "data"]
+    starts = [(s.start, s.nbytes) for s in window if s.llid == debtor]
+    excess = shaper_excess(starts, rate, 500, 1500)
+    bench.log.info(f"debtor frames start at {[c for c, _ in starts]}, excess {excess:.0f} bytes")
+    bench.check(len(starts) == 2 and excess <= 0,
+                f"the LLID in debt sent {excess:.0f} bytes beyond its shaper, {len(starts)} frames")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_bypass_meets_retirement(dut):
+    """A prefetched LLID whose queue is flushed before its request is asked once, answered
+    empty, leaves, and is served once when it is reused; the LLID in service is not disturbed."""
+    bench = await bench_up(dut)
+    first, retired = 2, 8
+    lead = await lone_frame_lead(bench, first, 400)
+    mark_out = len(bench.out)
+    marks = (len(bench.requests), len(bench.done_sent), len(bench.announcements))
+
+    def flush_later(b):
+        b.add(retired, 300)
+        b.on_cycle.append(flush)
+
+    def flush(b):
+        if b.nonempty_sent and b.nonempty_sent[-1][1] == retired and b.cycle >= b.nonempty_sent[-1][0] + 4:
+            b.queues[retired].clear()
+            b.on_cycle.remove(flush)
+
+    hook = add_at(bench, first, lead, -20, flush_later)
+    bench.add(first, 400)
+    bench.add(first, 400)
+    await bench.wait_for(lambda: idle_now(bench) and len(bench.done_sent) >= marks[1] + 3, 5000,
+                         "the frames and the empty answer")
+    bench.on_cycle.remove(hook)
+    await bench.clocks(50)
+    asked = bench.requests[marks[0]:]
+    dones = bench.done_sent[marks[1]:]
+    bench.check([l for _, l in asked] == [first, first, retired], f"requests {asked}")
+    bench.check([(l, n, e) for _, l, n, e in dones] == [(first, 400, 0), (first, 400, 1), (retired, 0, 1)],
+                f"rd_done {dones}")
+    bench.check([l for l, _ in bench.data_out()[len(bench.data_out()) - 2:]] == [first, first],
+                "the LLID in service lost a frame")
+    links, _, _ = await bench.cfg(retired, table=TBL_LINKS)
+    bench.check((links >> 10) & 1 == 0, f"the flushed LLID stayed listed, links {links:#x}")
+    announced = bench.announcements[marks[2]:]
+    bench.check(announced == asked, f"announcements {announced}, requests {asked}")
+
+    # Reuse: one frame, one request, one visit
+    mark_req = len(bench.requests)
+    mark_out = len(bench.data_out())
+    bench.add(retired, 300)
+    await bench.wait_for(lambda: idle_now(bench), 3000, "the reused LLID's frame")
+    await bench.clocks(500)
+    bench.check([l for _, l in bench.requests[mark_req:]] == [retired],
+                f"requests after reuse {bench.requests[mark_req:]}")
+    bench.check(bench.data_out()[mark_out:] == [(retired, 300)], f"served {bench.data_out()[mark_out:]}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_crypt_announce(dut):
+    """Every data frame is announced once, in the cycle its read request is taken and in the
+    order frames reach the MAC; MPCPDUs and host frames are not announced, and only data beats
+    carry the data flag."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    bench.mac_ready_prob = 0.7
+    llids = (1, 7, BCAST)
+    for _ in range(40):
+        await bench.clocks(rng.randint(0, 120))
+        for _ in range(rng.randint(1, 3)):
+            bench.add(rng.choice(llids), rng.randint(60, 600))
+        if rng.random() < 0.4:
+            bench.mpcp(64, llid=1, deadline=(bench.tq + 100000) & 0xFFFFFFFF, slot=rng.randrange(256))
+        if rng.random() < 0.4:
+            bench.host(rng.randint(60, 200))
+    await bench.wait_for(lambda: idle_now(bench) and not bench.mpcp_frames and bench.mpcp_cur is None
+                         and not bench.host_frames and bench.host_cur is None, 100000, "all frames")
+    await bench.clocks(100)
+    data = [s for s in bench.out if s.kind == "data"]
+    control = [s for s in bench.out if s.kind != "data"]
+    bench.log.info(f"{len(data)} data frames, {len(control)} control frames, "
+                   f"{len(bench.announcements)} announcements")
+    bench.check(len(control) > 10, f"only {len(control)} control frames")
+    bench.check(bench.announcements == bench.requests,
+                f"announcements differ from the taken requests: first "
+                f"{next(((a, r) for a, r in zip(bench.announcements, bench.requests) if a != r), None)}, "
+                f"{len(bench.announcements)} against {len(bench.requests)}")
+    bench.check([l for _, l in bench.announcements] == [s.llid for s in data],
+                "announcement order differs from the data frames at the MAC")
+    bad_data = [s.start for s in data if set(s.data_flags) != {1}]
+    bad_control = [(s.kind, s.start) for s in control if set(s.data_flags) != {0}]
+    bench.check(not bad_data, f"data frames without the data flag on every beat at {bad_data[:5]}")
+    bench.check(not bad_control, f"control frames with the data flag at {bad_control[:5]}")
+    bench.finish()
