@@ -4,7 +4,7 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. The two refill tests below are the only failing tests.
+failing the run. The refill test below is the only failing test.
 
 .. list-table::
    :header-rows: 1
@@ -52,19 +52,14 @@ failing the run. The two refill tests below are the only failing tests.
        this is faster than the shortest window, but neither engine is
        pipelined.
    * - ``test_olt_refill.test_refill_two_links_no_stretch``
-     - With the stretch at 0, a frame to the other LLID accepted 21 to 38
-       clocks before the end of the gap can leave up to 14 idle words late,
-       at seeds 1, 2, 3 and 7. While another LLID is in service the
-       scheduler cannot bypass its list, so the new LLID is listed,
-       dequeued and its service state fetched before its first read
-       request, at least 16 cycles after its ``nonempty``. The gep_dss page
-       gives that bound and the measured reach as a known limit. No change
-       was found that shortens this path and keeps the order of the list
-       step and the service pipeline.
-   * - ``test_olt_refill.test_refill_two_links_fec``
-     - The same with the stretch 32/223, up to 5 idle words late, at seeds
-       1, 2 and 3. At seed 7 every frame left at its gap, so the runner
-       reports the test as passing there.
+     - With the stretch at 0, a frame to the other LLID accepted 21 to 25
+       clocks before the end of the gap can leave up to 2 idle words late,
+       at seeds 1, 2, 3 and 7. The scheduler bypasses its list while
+       another LLID is in service and requests the frame in the cycle after
+       the visit ends, but gep_dsq starts a read of another queue 4 cycles
+       later than one of the kept position, and sends ``nonempty`` up to 8
+       cycles later than its latency budget for a frame that enters right
+       behind the previous one. The gep_dss page gives the measured reach.
    * - Untested corners
      - The rule of ``gep_ogate`` that drops a grant finding its input FIFO
        full is never reached, because the ogate page does not fix the cycle

@@ -26,8 +26,11 @@ rd_beat                in   data frame beats, valid and ready
 rd_done                in   end of a read: LLID, bytes, empty
 mpcp_beat              in   MPCPDUs from gep_mpcp, valid and ready
 host_beat              in   host transmit frames, valid and ready
-mac_beat               out  frames to gep_mac, valid and ready
+mac_beat               out  frames to gep_mac, valid and ready, ``data`` set on data
+                            frames
 gate_late              out  one cycle, slot and LLID of a GATE discarded as late
+crypt_ann              out  one cycle, LLID of a data frame whose read is requested,
+                            for gep_crypt
 =====================  ===  ==========================================================
 
 Transmit selection
@@ -37,7 +40,10 @@ When no frame is in progress, the unit selects a source in the order MPCP,
 host, data, and keeps it until that frame's last beat has been taken. The
 selection is registered, so a frame starts on ``mac_beat`` one cycle after
 its first beat is offered. Beats pass through without a register, and
-``mpcp_ready``, ``host_ready`` and ``rd_ready`` follow ``mac_ready``.
+``mpcp_ready``, ``host_ready`` and ``rd_ready`` follow ``mac_ready``. The
+``data`` field of ``mac_beat`` is set on every beat of a frame from gep_dsq
+and cleared on every beat of an MPCPDU or a host frame, whatever the sources
+drive.
 
 An MPCPDU with ``has_deadline`` set whose deadline is already behind
 ``now.tq`` (modular comparison) when it would be selected is discarded. Its
@@ -46,6 +52,26 @@ counted against its LLID, ``IRQ_GATE_LATE`` is pulsed, and ``gate_late``
 tells gep_usmon the slot to withdraw. This is a safety net. The timeline
 lead makes every GATE leave before its deadline, so in normal operation it
 never fires.
+
+Announcements to gep_crypt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``crypt_ann`` is valid for one cycle in each cycle in which a ``rd_req`` is
+taken (``rd_req_valid`` and ``rd_req_ready``), and carries the LLID of the
+request, 0x7FFF for the broadcast queue. The unit requests one frame at a
+time, and every frame read reaches ``mac_beat`` before the next one, so the
+announcements come exactly one per data frame and in the order the data
+frames reach gep_mac. MPCPDUs and host frames are never announced.
+
+A request that finds its queue empty is announced as well, because the
+unit cannot know in advance that no frame will follow. gep_dsq answers it
+with a ``rd_done`` of 0 bytes, ``empty`` set and no beats, so that
+announcement has no frame. This happens when the queue was closed and
+flushed at retirement while the LLID was listed, prefetched or in service,
+or when the frame that cleared ``empty`` of the previous ``rd_done`` was
+then refused by the admission. Neither event is visible to this unit before
+its request, so it cannot leave such an announcement out. This is a known
+limit of the announcement order.
 
 Scheduling
 ----------
@@ -91,11 +117,13 @@ never linked twice. An LLID retired and reused before the scheduler met it
 again is served in place. A request that finds the queue empty (a flushed
 queue) ends the visit, and the LLID leaves the list.
 
-A ``nonempty`` that arrives while a visit ends is held until the visit's
-list step has run, so an LLID whose queue refills just after its
+A ``nonempty`` for the LLID whose visit is ending is held until that
+visit's list step has run, so an LLID whose queue refills just after its
 ``rd_done`` reported it empty leaves the list first and then joins it
 again, or is bypassed. Its ``rd_req`` then follows that ``rd_done`` by at
-most 8 cycles, or the ``nonempty`` by 3 cycles when it comes later.
+most 8 cycles, or the ``nonempty`` by 2 cycles when it comes later. Later
+``nonempty`` messages wait behind a held one, so the list step takes them
+in order. A ``nonempty`` for any other LLID is never held.
 
 Shaper
 ~~~~~~
@@ -158,34 +186,48 @@ A refill can run at any time without changing the shaper's result, so the
 sweep needs no knowledge of the lists. With the reset interval every entry
 is visited every 0.1 x 2^30 TQ, so no stored time ages past 2^31 TQ.
 
-Idle bypass and latency
-~~~~~~~~~~~~~~~~~~~~~~~
+Bypass and latency
+~~~~~~~~~~~~~~~~~~
 
-When nothing is in service, prefetched or listed, a ``nonempty`` for an
-LLID that does not owe tokens becomes the LLID in service at once and its
-first ``rd_req`` goes out 3 cycles after the message. Its service state
-arrives while the frame is read. An LLID that left in debt goes through the
-list instead, so the shaper is never passed by. The stage-by-stage budget
-of the whole downstream path is on the gep_dsq page. This unit adds 3
-cycles from ``nonempty`` to ``rd_req`` and 1 cycle of selection.
+When the active list is empty and no LLID is prefetched, a ``nonempty`` for
+an LLID that does not owe tokens passes the list by. When nothing is in
+service, the LLID becomes the LLID in service at once and its first
+``rd_req`` goes out 2 cycles after the message. Its service state arrives
+while the frame is read, and the frame is charged once it has.
+
+While another LLID is in service, the new LLID takes the prefetch slot and
+its service state is fetched at once, while the LLID in service goes on.
+It becomes the LLID in service in the cycle the current visit ends, whether
+or not its state has arrived, and its first ``rd_req`` goes out in the
+cycle after the ``rd_done`` that ends that visit, or 2 cycles after the
+``nonempty`` when that is later. The list step takes the visit's end in the
+fourth cycle after that ``rd_done``, ahead of a ``nonempty``, so a
+``nonempty`` that arrives in that cycle waits one cycle more. The list was empty, so the new LLID would
+have been its head, and DRR order is kept. The visit in service still ends
+by its own rule, and an LLID whose deficit is used up is appended behind
+the prefetched one. A visit start still waits for the write-back of its own
+LLID, so a prefetched LLID whose previous visit ended a few cycles earlier
+is charged from the written-back state.
+
+An LLID that left in debt goes through the list instead, so the shaper is
+never passed by. The stage-by-stage budget of the whole downstream path is
+on the gep_dsq page. This unit adds 2 cycles from ``nonempty`` to
+``rd_req`` and 1 cycle of selection.
 
 Change of LLID
 ~~~~~~~~~~~~~~
 
-The bypass does not apply while another LLID is in service. A ``nonempty``
-that arrives then is listed by the list step 3 cycles later, dequeued by the
-prefetch in 5 more, and its service state is fetched in 7 more. The LLID is
-taken into service in the next cycle, so its first ``rd_req`` goes out 16
-cycles after the ``nonempty`` when the list step has nothing else to do, and
-no earlier than 3 cycles after the ``rd_done`` that ends the current visit. With the 8 cycles of
-gep_dsq for a request to another queue, a frame of another LLID needs its
-first beat at the ingress well before the 21 cycles that serve the next
-frame of the same queue. In the refill tests of ``make test VARIANT=olt`` at
-seeds 1, 2, 3 and 7, every frame of the other LLID whose first beat came at
-least 39 cycles before the end of the previous frame's minimum gap left at
-that gap with the stretch at 0, and at least 31 cycles with the stretch
-32/223. Frames that came later left up to 14 idle words late. This is a
-known limit.
+A frame of another LLID needs more time than the next frame of the same
+queue, because gep_dsq starts a read of another queue in 8 cycles against
+4 for the kept position, and because a frame that enters the ingress right
+behind the previous frame gets its ``nonempty`` up to 8 cycles later than
+the latency budget shows. In the refill tests of ``make test VARIANT=olt``
+at seeds 1, 2, 3 and 7, with the stretch at 0, every frame of the other
+LLID whose first beat came at least 26 cycles before the end of the
+previous frame's minimum gap left at that gap. Frames that came 21 to 25
+cycles before it left up to 2 idle words late, where the rule of the
+gep_dsq page allows none. With the stretch 32/223 every such frame left at
+its gap. This is a known limit.
 
 Registers
 ---------
@@ -261,6 +303,20 @@ test_dss_queue_refills_at_frame_end   a queue that refills from 4 cycles before 
                                       ``rd_done``, or within the bound of an ended visit,
                                       and every frame served once
 test_dss_registers                    registers, tables, errors and answer times
+test_dss_bypass_meets_visit_end       another LLID fills from 14 cycles before to 6
+                                      cycles after the ``rd_done`` that ends a visit: its
+                                      first ``rd_req`` exactly at the bypass rule
+test_dss_bypass_meets_own_write_back  an LLID refills 1 to 14 cycles after its visit
+                                      ended, with another LLID in service: order, and the
+                                      shaper bound over its frames
+test_dss_bypass_meets_shaper_block    the LLID in service goes to the calendar with
+                                      another prefetched, and an LLID in debt refills:
+                                      ``rd_req`` at the bypass rule, order, shaper bounds
+test_dss_bypass_meets_retirement      a prefetched LLID flushed before its request: one
+                                      empty answer, it leaves, one visit on reuse
+test_dss_crypt_announce               one announcement per taken ``rd_req``, in the order
+                                      of the data frames at the MAC, none for control
+                                      frames, and the ``data`` flag on data beats only
 ====================================  ===================================================
 
 Every test except ``test_dss_gate_late`` fails if a GATE is discarded.
