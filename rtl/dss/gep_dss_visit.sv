@@ -234,18 +234,20 @@ module gep_dss_visit
 
   // Hold a non-empty message while its own LLID's visit is ending, so that a leave clears the
   // listed flag before the message reads it
-  function automatic logic ending(idx_t idx);
-    logic found;
-    found = cur_valid && (cur_idx == idx) && (rd_done.valid || done_pending || (sch == SCH_DECIDE));
-    if (ret_busy && ret_idx == idx) found = 1'b1;
-    for (int entry = 0; entry < VQ_DEPTH; entry++) begin
-      if (3'(entry) < lq_count && lq_mem[2'(lq_rptr+2'(entry))].idx == idx) found = 1'b1;
-    end
-    return found;
-  endfunction
+  logic cur_ending;
 
-  assign ne_head_hold = ending(ne_head);
-  assign ne_direct_hold = ending(ne_direct);
+  assign cur_ending = cur_valid && (rd_done.valid || done_pending || (sch == SCH_DECIDE));
+
+  always_comb begin
+    ne_head_hold   = (cur_ending && cur_idx == ne_head) || (ret_busy && ret_idx == ne_head);
+    ne_direct_hold = (cur_ending && cur_idx == ne_direct) || (ret_busy && ret_idx == ne_direct);
+    for (int entry = 0; entry < VQ_DEPTH; entry++) begin
+      if (3'(entry) < lq_count && lq_mem[2'(lq_rptr+2'(entry))].idx == ne_head) ne_head_hold = 1'b1;
+      if (3'(entry) < lq_count && lq_mem[2'(lq_rptr+2'(entry))].idx == ne_direct)
+        ne_direct_hold = 1'b1;
+    end
+  end
+
   assign in_service = cur_valid;
 
   // Start visits, the LLID in service first, then the prefetch
