@@ -124,7 +124,7 @@ module formal_dss_visit
       .in_service    (in_service)
   );
 
-  // Buffer: one read at a time, answered by its own rd_done
+  // Buffer: one read at a time, answered by its own rd_done, idle again in that cycle
   logic reading;
   idx_t reading_idx;
   logic taken;
@@ -191,7 +191,7 @@ module formal_dss_visit
   always_comb begin
     if (!rst_n)
       assume (!bypass_valid && !deq_rsp_valid && !start_grant && !lop_grant && !end_grant);
-    if (reading) assume (!rd_req_ready);
+    if (reading && !rd_done.valid) assume (!rd_req_ready);
     if (lop_grant) assume (lop_req);
     if (end_grant) assume (end_req);
     if (start_grant) assume (start_req);
@@ -213,7 +213,7 @@ module formal_dss_visit
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         owed[entry] <= owed[entry]
-            + 3'((u_visit.ret_take_cur && u_visit.cur_idx == idx_t'(entry))
+            + 3'(((u_visit.ret_take_cur || u_visit.leave_now) && u_visit.cur_idx == idx_t'(entry))
                  || (u_visit.ret_take_nxt && u_visit.nxt_idx == idx_t'(entry)))
             - 3'(end_grant && end_idx == idx_t'(entry));
       end
@@ -227,7 +227,7 @@ module formal_dss_visit
 
   // One read at a time, for an LLID the visits hold, announced in its own cycle
   always_ff @(posedge clk) begin
-    if (rst_n && rd_req_valid) assert (!reading);
+    if (rst_n && rd_req_valid) assert (!reading || rd_done.valid);
     if (rst_n && rd_req_valid)
       assert (held[to_idx(rd_req.llid)] || (bypass_valid && (bypass_idx == to_idx(rd_req.llid))));
     if (rst_n) assert (crypt_ann.valid == taken);
@@ -249,6 +249,7 @@ module formal_dss_visit
     if (rst_n && bypass_valid && !u_visit.bypass_now)
       assert (u_visit.cur_valid && !u_visit.ret_take_cur);
     if (rst_n && u_visit.take_any) assert (!u_visit.rq_valid);
+    if (rst_n && u_visit.leave_now) assert (!u_visit.ret_take_cur && !u_visit.ret_take_nxt);
     if (rst_n) assert (!(u_visit.lq_push && u_visit.lq_count == 3'd4));
     if (rst_n) assert (!(u_visit.eq_push && u_visit.eq_count == 3'd4));
   end
@@ -280,6 +281,7 @@ module formal_dss_visit
       cover (loading_taken && rd_done.valid && u_visit.cur_ready);
       cover (start_grant && bypass_q);
       cover (taken && u_visit.take_loaded);
+      cover (taken && u_visit.leave_now);
     end
   end
 

@@ -263,13 +263,18 @@ module gep_dss_visit
   logic rq_valid;
   idx_t rq_idx;
 
+  // Retire a visit whose queue is reported empty in the cycle of its rd_done, which needs no arithmetic
+  logic leave_now;
+
+  assign leave_now = (sch == SCH_SEND) && rd_done.valid && rd_done.empty && cur_ready && !rq_valid && ret_room;
+
   // Take the next LLID into service: a bypass, a loaded prefetch, or a bypass still loading
   logic bypass_now;
   logic take_slot;
   logic take_loaded;
   logic take_loading;
 
-  assign take_slot = (sch == SCH_IDLE) || ret_take_cur;
+  assign take_slot = (sch == SCH_IDLE) || ret_take_cur || leave_now;
   assign bypass_now = bypass_valid && take_slot;
   assign take_loaded = take_slot && !bypass_valid && nxt_valid && !nxt_blocked;
   assign take_loading = take_slot && !bypass_valid && !nxt_valid && pf_bypass && !cur_from_pf
@@ -385,6 +390,10 @@ module gep_dss_visit
               if (charged_deficit <= 0) cur_state.deficit <= renewed_deficit;
               rq_valid <= 1'b1;
               rq_idx   <= cur_idx;
+            end else if (leave_now) begin
+              cur_valid <= 1'b0;
+              cur_ready <= 1'b0;
+              sch       <= SCH_IDLE;
             end else begin
               sch <= SCH_DECIDE;
             end
@@ -438,7 +447,15 @@ module gep_dss_visit
         sch         <= SCH_SEND;
       end
 
-      if (ret_take_cur) begin
+      if (leave_now) begin
+        ret_busy  <= 1'b1;
+        ret_kind  <= LIST_LEAVE;
+        ret_idx   <= cur_idx;
+        ret_state <= '{last: cur_state.last, tokens: charged_tokens, deficit: '0};
+        ret_inv   <= cur_shaping.inv_rate;
+        ret_owed  <= '0;
+        ret_owes  <= shaped && (charged_tokens < 0);
+      end else if (ret_take_cur) begin
         ret_busy  <= 1'b1;
         ret_kind  <= ret_cur_kind;
         ret_idx   <= cur_idx;
@@ -525,7 +542,7 @@ module gep_dss_visit
   end
 
   // A shaper-blocked prefetch goes to the calendar when the retire path is free
-  assign ret_take_nxt = !ret_take_cur && ret_room && nxt_valid && nxt_blocked;
+  assign ret_take_nxt = !ret_take_cur && !leave_now && ret_room && nxt_valid && nxt_blocked;
 
 `ifndef SYNTHESIS
   // Check from the first reset on
@@ -551,6 +568,9 @@ module gep_dss_visit
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(lq_push && lq_count == 3'(VQ_DEPTH)));
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(lop_grant && lq_count == '0));
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(eq_push && eq_count == 3'(VQ_DEPTH)));
+
+  // Check that a visit retires once, in its rd_done cycle or after its charge
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) leave_now |-> !ret_take_cur && !ret_take_nxt);
 
   // Check that a visit never starts before its write-back
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) start_grant |-> start_req_ok);

@@ -435,8 +435,8 @@ def shaper_excess(starts, rate, bucket, longest):
 @cocotb.test()
 async def test_dss_bypass_meets_visit_end(dut):
     """A queue of another LLID that fills while an LLID is in service is prefetched at once
-    and its first request follows the rd_done that ends the visit by one cycle, or its
-    nonempty by two cycles when that comes later."""
+    and its first request is offered with the rd_done that empties the queue in service, or
+    two cycles after its nonempty when that comes later."""
     bench = await bench_up(dut)
     first, second = 3, BCAST
     lead = await lone_frame_lead(bench, first, 200)
@@ -456,12 +456,13 @@ async def test_dss_bypass_meets_visit_end(dut):
             continue
         nonempty, done = news[0][0], ended[0][0]
         bench.check(ended[0][3] == 1, f"offset {offset}: the first queue was not reported empty")
-        request = first_after(asked, second, 0)
-        # The visit's end takes the list step 4 cycles after its rd_done, ahead of a nonempty
-        expected = max(done + 1, nonempty + 2 + (1 if nonempty == done + 4 else 0))
-        bench.check(request is not None and request[0] == expected,
-                    f"offset {offset}: request for {second:#x} at {request}, rule gives {expected} "
-                    f"(rd_done {done}, nonempty {nonempty})")
+        # A visit that ends empty leaves in its rd_done cycle and takes the list step 3 cycles
+        # later, ahead of a nonempty. The stand-in takes no request in a cycle with rd_done.
+        offered = next((cycle for cycle in bench.req_seen if asked and cycle > asked[0][0]), None)
+        expected = max(done, nonempty + 2 + (1 if nonempty == done + 3 else 0))
+        bench.check(offered == expected,
+                    f"offset {offset}: request for {second:#x} offered at {offered}, rule gives "
+                    f"{expected} (rd_done {done}, nonempty {nonempty})")
         bench.check([l for _, l in asked] == [first, second], f"offset {offset}: requests {asked}")
         await idle(bench)
     served = bench.data_out()[1:]
