@@ -52,14 +52,14 @@ failing the run. The refill test below is the only failing test.
        this is faster than the shortest window, but neither engine is
        pipelined.
    * - ``test_olt_refill.test_refill_two_links_no_stretch``
-     - With the stretch at 0, a frame to the other LLID accepted 21 to 25
-       clocks before the end of the gap can leave up to 2 idle words late,
-       at seeds 1, 2, 3 and 7. The scheduler bypasses its list while
-       another LLID is in service and requests the frame in the cycle after
-       the visit ends, but gep_dsq starts a read of another queue 4 cycles
-       later than one of the kept position, and sends ``nonempty`` up to 8
-       cycles later than its latency budget for a frame that enters right
-       behind the previous one. The gep_dss page gives the measured reach.
+     - With the stretch at 0, a frame to the other LLID accepted 21 to 24
+       clocks before the end of the gap can leave 1 idle word late, at
+       seeds 1, 2, 3 and 7. The scheduler bypasses its list while another
+       LLID is in service and requests the frame as the visit ends, but
+       gep_dsq starts a read of another queue 4 cycles later than one of
+       the kept position, and sends ``nonempty`` up to 8 cycles later than
+       its latency budget for a frame that enters right behind the previous
+       one. The gep_dss page gives the measured reach.
    * - Untested corners
      - The rule of ``gep_ogate`` that drops a grant finding its input FIFO
        full is never reached, because the ogate page does not fix the cycle

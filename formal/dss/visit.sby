@@ -12,12 +12,11 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS gep_pkg.sv gep_fifo.sv gep_dss_pkg.sv gep_dss_visit.sv formal_dss_visit.sv --top formal_dss_visit
+read_slang -D SYNTHESIS gep_pkg.sv gep_dss_pkg.sv gep_dss_visit.sv formal_dss_visit.sv --top formal_dss_visit
 prep -top formal_dss_visit
 
 [files]
 ../../rtl/common/gep_pkg.sv
-../../rtl/common/gep_fifo.sv
 ../../rtl/dss/gep_dss_pkg.sv
 ../../rtl/dss/gep_dss_visit.sv
 formal_dss_visit.sv

@@ -309,7 +309,7 @@ async def test_dss_queue_refills_at_frame_end(dut):
             else:
                 # The visit ended: the refill is served as a new visit
                 ne_cycle = news[-1][0]
-                bound = max(done_cycle + 8, ne_cycle + 3)
+                bound = max(done_cycle + 6, ne_cycle + 2)
                 bench.check(again <= bound, f"offset {offset}: request {again - bound} cycles late")
             worst[offset] = again - done_cycle
             bench.log.info(f"LLID {llid:#x}, refill at {offset:+d}: rd_done empty {empty}, "
