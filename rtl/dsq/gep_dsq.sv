@@ -216,6 +216,14 @@ module gep_dsq
   logic                       rend_rsp_follow;
   gep_llid_msg_t              closed;
   logic                       rd_armed;
+  cell_t                      nonempty_cell;
+  off_t                       nonempty_off;
+  logic                       rd_fresh;
+  gep_llid_t                  rd_fresh_llid;
+  cell_t                      rd_fresh_cell;
+  off_t                       rd_fresh_off;
+  logic                       rd_resume;
+  gep_llid_t                  rd_resume_llid;
   logic                       rd_re;
   logic          [ADDR_W-1:0] rd_addr;
   word_t                      rd_rdata;
@@ -254,6 +262,15 @@ module gep_dsq
       .rend_rsp_follow  (rend_rsp_follow),
       .closed           (closed),
       .armed            (rd_armed),
+      .nonempty         (nonempty),
+      .nonempty_cell    (nonempty_cell),
+      .nonempty_off     (nonempty_off),
+      .fresh            (rd_fresh),
+      .fresh_llid       (rd_fresh_llid),
+      .fresh_cell       (rd_fresh_cell),
+      .fresh_off        (rd_fresh_off),
+      .resumed          (rd_resume),
+      .resumed_llid     (rd_resume_llid),
       .xr_req           (xr_req),
       .xr_cell          (xr_cell),
       .xr_valid         (xr_valid),
@@ -372,9 +389,12 @@ module gep_dsq
       .rd_busy          (rd_busy),
       .rd_busy_llid     (rd_busy_llid),
       .rd_armed         (rd_armed),
-      .rd_req           (rd_req),
-      .rd_req_valid     (rd_req_valid),
-      .rd_req_ready     (rd_req_ready),
+      .rd_fresh         (rd_fresh),
+      .rd_fresh_llid    (rd_fresh_llid),
+      .rd_fresh_cell    (rd_fresh_cell),
+      .rd_fresh_off     (rd_fresh_off),
+      .rd_resume        (rd_resume),
+      .rd_resume_llid   (rd_resume_llid),
       .alloc_valid      (alloc_valid),
       .alloc_cell       (alloc_cell),
       .pipe_alloc_take  (pipe_alloc_take),
@@ -385,6 +405,8 @@ module gep_dsq
       .chain_cells      (chain_cells),
       .xoff_evt         (xoff_evt),
       .nonempty         (nonempty),
+      .nonempty_cell    (nonempty_cell),
+      .nonempty_off     (nonempty_off),
       .rd_done          (rd_done),
       .flush_go         (flush_go),
       .flush_llid       (flush_llid),

@@ -56,11 +56,14 @@ module gep_dsq_queue
     input  logic      rd_busy,
     input  gep_llid_t rd_busy_llid,
 
-    // Kept read position, for the checks
-    input logic            rd_armed,
-    input gep_dsq_rd_req_t rd_req,
-    input logic            rd_req_valid,
-    input logic            rd_req_ready,
+    // Kept read positions, for the checks
+    input logic      rd_armed,
+    input logic      rd_fresh,
+    input gep_llid_t rd_fresh_llid,
+    input cell_t     rd_fresh_cell,
+    input off_t      rd_fresh_off,
+    input logic      rd_resume,
+    input gep_llid_t rd_resume_llid,
 
     // Cells
     input  logic   alloc_valid,
@@ -75,6 +78,8 @@ module gep_dsq_queue
     // Events
     output gep_xoff_evt_t                   xoff_evt,
     output gep_llid_msg_t                   nonempty,
+    output cell_t                           nonempty_cell,
+    output off_t                            nonempty_off,
     output gep_dsq_rd_done_t                rd_done,
     output logic                            flush_go,
     output gep_llid_t                       flush_llid,
@@ -485,6 +490,8 @@ module gep_dsq_queue
       closed            <= '0;
       xoff_evt          <= '0;
       nonempty          <= '0;
+      nonempty_cell     <= '0;
+      nonempty_off      <= '0;
       rd_done           <= '0;
       flushed           <= '0;
       chain_valid       <= 1'b0;
@@ -525,6 +532,8 @@ module gep_dsq_queue
       xoff_evt.xoff <= evt_xoff;
       nonempty.valid <= evt_nonempty;
       nonempty.llid <= s2_op.llid;
+      nonempty_cell <= next_entry.head_cell;
+      nonempty_off <= next_entry.head_off;
       rd_done.valid <= evt_done;
       rd_done.llid <= s2_op.llid;
       rd_done.bytes <= (s2_op.kind == OP_REND) ? gep_len_t'(s2_op.fbytes) : '0;
@@ -660,8 +669,7 @@ module gep_dsq_queue
       reader_in <= '0;
     end else begin
       // Count a read resumed from a kept position as the reader entering a frame
-      if (rd_armed && rd_req_valid && rd_req_ready && rd_req.llid == rd_busy_llid)
-        reader_in[to_qidx(rd_busy_llid)] <= 1'b1;
+      if (rd_resume) reader_in[to_qidx(rd_resume_llid)] <= 1'b1;
       if (s2_live) begin
         if (admit_ok) begin
           shadow_frames[s2_op.qidx] <= shadow_frames[s2_op.qidx] + 1'b1;
@@ -683,6 +691,10 @@ module gep_dsq_queue
 
   // Check that no splice meets a position the reader keeps
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) s2_op.kind == OP_FLUSH |-> !(rd_armed && rd_busy_llid == s2_op.llid));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) s2_op.kind == OP_FLUSH |-> !(rd_fresh && rd_fresh_llid == s2_op.llid));
+
+  // Check that the head given with nonempty stays the queue's head and keeps a frame
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) s2_live && rd_fresh && s2_op.llid == rd_fresh_llid |-> base.frames != '0 && base.head_cell == rd_fresh_cell && base.head_off == rd_fresh_off);
 
   // Check that no splice meets the writer or the reader inside a frame of its queue
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) s2_live && s2_op.kind == OP_FLUSH |-> !writer_in[s2_op.qidx] && !reader_in[s2_op.qidx]);

@@ -44,6 +44,19 @@ module gep_dsq_reader
     input  gep_llid_msg_t closed,
     output logic          armed,
 
+    // Head of a queue that went from no frames to one
+    input  gep_llid_msg_t nonempty,
+    input  cell_t         nonempty_cell,
+    input  off_t          nonempty_off,
+    output logic          fresh,
+    output gep_llid_t     fresh_llid,
+    output cell_t         fresh_cell,
+    output off_t          fresh_off,
+
+    // Reads started from a kept position or a fresh head
+    output logic      resumed,
+    output gep_llid_t resumed_llid,
+
     // Cell crossing and release
     output logic  xr_req,
     output cell_t xr_cell,
@@ -129,6 +142,7 @@ module gep_dsq_reader
   logic                   start_shown;
   logic                   met_writer;
   logic                   armed_follow;
+  logic                   fresh_follow;
 
   // Decode the returned word
   logic      [ TAG_W-1:0] tag;
@@ -152,13 +166,20 @@ module gep_dsq_reader
   logic               ending;
   logic               cross_ok;
 
-  // Read from the kept position while idle, so that a resumed read issues in its request cycle
+  // Read from a kept position or a fresh head while idle, so that a resumed read issues in its
+  // request cycle
   cell_t              read_cell;
   off_t               read_off;
   logic               resume;
+  logic               resume_kept;
+  logic               resume_fresh;
+  cell_t              idle_cell;
+  off_t               idle_off;
 
-  assign read_cell = (state == R_IDLE) ? end_cell : cell_ptr;
-  assign read_off = (state == R_IDLE) ? end_off : off;
+  assign idle_cell = resume_fresh ? fresh_cell : end_cell;
+  assign idle_off  = resume_fresh ? fresh_off : end_off;
+  assign read_cell = (state == R_IDLE) ? idle_cell : cell_ptr;
+  assign read_off  = (state == R_IDLE) ? idle_off : off;
 
   assign committed = (OUT_AW + 2)'(out_count) + (OUT_AW + 2)'(read_s1.valid) + (OUT_AW + 2)'(read_s2.valid);
   assign ending = ret_valid && ret_last;
@@ -203,9 +224,13 @@ module gep_dsq_reader
   assign xr_req = cross_ok && !cross_held;
   assign xr_cell = cell_ptr;
 
-  // Start the next frame of the queue just read from the kept position, and send any other
-  // request to the queue pipeline
-  assign resume = (state == R_IDLE) && rd_req_valid && core_ready && armed && (rd_req.llid == llid);
+  // Start the next frame of the queue just read from the kept position, a queue that has just
+  // gone non-empty from its fresh head, and send any other request to the queue pipeline
+  assign resume_kept = armed && (rd_req.llid == llid);
+  assign resume_fresh = fresh && (rd_req.llid == fresh_llid) && !resume_kept;
+  assign resume = (state == R_IDLE) && rd_req_valid && core_ready && (resume_kept || resume_fresh);
+  assign resumed = resume;
+  assign resumed_llid = rd_req.llid;
   assign rstart_req = (state == R_IDLE) && rd_req_valid && core_ready && !resume;
   assign rstart_llid = rd_req.llid;
   assign rd_req_ready = resume || (rstart_req && rstart_grant);
@@ -242,6 +267,11 @@ module gep_dsq_reader
       met_writer   <= 1'b0;
       armed        <= 1'b0;
       armed_follow <= 1'b0;
+      fresh        <= 1'b0;
+      fresh_llid   <= '0;
+      fresh_cell   <= '0;
+      fresh_off    <= '0;
+      fresh_follow <= 1'b0;
     end else begin
       free_valid <= 1'b0;
       if ((state == R_READ) && at_writer) met_writer <= 1'b1;
@@ -268,9 +298,10 @@ module gep_dsq_reader
             cells_freed <= '0;
             first_word  <= 1'b1;
             met_writer  <= 1'b0;
-            follow      <= armed_follow && pub_active;
-            cell_ptr    <= end_cell;
-            off         <= issue ? end_off + 1'b1 : end_off;
+            follow      <= (resume_fresh ? fresh_follow : armed_follow) && pub_active;
+            llid        <= rd_req.llid;
+            cell_ptr    <= idle_cell;
+            off         <= issue ? idle_off + 1'b1 : idle_off;
             state       <= R_READ;
           end else if (rd_req_ready) begin
             llid  <= rd_req.llid;
@@ -338,6 +369,21 @@ module gep_dsq_reader
         armed <= 1'b0;
       end
       if (armed && !pub_active) armed_follow <= 1'b0;
+
+      // Keep the head of the newest queue to go non-empty until the reader or a close meets it.
+      // It is taken one cycle after nonempty, with the writer's position, so that a read started
+      // from it never runs ahead of the writer.
+      if (!pub_active) fresh_follow <= 1'b0;
+      if ((rd_req_ready && rd_req.llid == fresh_llid) || (closed.valid && closed.llid == fresh_llid))
+        fresh <= 1'b0;
+      if (nonempty.valid && !(busy && llid == nonempty.llid)
+          && !(rd_req_ready && rd_req.llid == nonempty.llid)) begin
+        fresh        <= 1'b1;
+        fresh_llid   <= nonempty.llid;
+        fresh_cell   <= nonempty_cell;
+        fresh_off    <= nonempty_off;
+        fresh_follow <= 1'b1;
+      end
     end
   end
 
