@@ -251,14 +251,16 @@ module formal_dsq
   end
 
   // Start a read through the queue pipeline, or resume the queue just read from its kept position
+  // or a queue that has just gone non-empty from its head
   logic resumed;
   q_t   resumed_q;
   logic read_begins;
   q_t   read_q;
 
-  assign resumed     = u_dsq.rd_armed && req_valid && rd_req_ready
-      && (rd_req.llid == u_dsq.rd_busy_llid);
-  assign resumed_q   = queue_of(u_dsq.rd_busy_llid);
+  assign resumed     = req_valid && rd_req_ready
+      && ((u_dsq.rd_armed && (rd_req.llid == u_dsq.rd_busy_llid))
+          || (u_dsq.rd_fresh && (rd_req.llid == u_dsq.rd_fresh_llid)));
+  assign resumed_q   = queue_of(rd_req.llid);
   assign read_begins = (s2_valid && s2.kind == OP_RSTART && base.frames != '0) || resumed;
   assign read_q      = resumed ? resumed_q : s2_q;
 
