@@ -622,3 +622,103 @@ async def test_dsq_read_end_meets_admission(dut):
                     f"LLID {llid:#x}: offsets {sorted(seen)} miss the race")
     bench.check(bench.score() == 2 * 3 * 25 + 2 * 3 * 24, "frames were lost")
     bench.finish()
+
+
+async def request(bench, llid, limit=3000):
+    """Ask for one frame of a queue and wait for its rd_done. Returns the cycle the request is
+    driven in."""
+    mark = len(bench.rd_dones)
+    asked = []
+
+    def ask(b):
+        b.req_pending = llid
+        asked.append(b.cycle + 1)
+        b.on_cycle.remove(ask)
+
+    bench.on_cycle.append(ask)
+    await bench.wait_for(lambda: len(bench.rd_dones) > mark, limit, f"rd_done of LLID {llid:#x}")
+    return asked[0]
+
+
+def arrival(bench, frame):
+    """First and last beat cycles of a frame on the read port, or None before it has left."""
+    for _, data, _, sof, last in bench.received:
+        if data == frame.payload:
+            return sof, last
+    return None
+
+
+@cocotb.test()
+async def test_dsq_fresh_head(dut):
+    """A queue that has just gone non-empty starts at once from its head, even across another read,
+    and a close, a flush or a later nonempty ends that head."""
+    bench = await bench_up(dut, [2, 3, 4], watchdog=60000)
+    bench.auto_sched = False
+    rng = bench.rng
+    trials = 16
+    for trial in range(trials):
+        fresh = rng.choice([3, BCAST])
+        nbytes = rng.choice([60, 61, 256, 700, 1514])
+
+        # Fill the fresh queue while a long frame of another queue is read
+        long_frame = bench.send(2, 2000)
+        await bench.wait_for(lambda: long_frame.sent_at is not None, 1000, "the long frame")
+        await bench.clocks(10)
+        mark_news = len(bench.nonempty)
+        reading = cocotb.start_soon(request(bench, 2))
+        await bench.clocks(rng.randint(2, 300))
+        short = bench.send(fresh, nbytes)
+        await reading
+        await bench.wait_for(lambda: short.sent_at is not None and arrival(bench, long_frame),
+                             1000, "the long read and the fresh frame")
+        news = [n for n in bench.nonempty[mark_news:] if n[1] == fresh]
+        bench.check(len(news) == 1, f"{len(news)} nonempty messages for LLID {fresh:#x}")
+
+        # Ask for it once its words are in the RAM
+        await bench.clocks(20)
+        asked = await request(bench, fresh)
+        await bench.wait_for(lambda: arrival(bench, short), 200, "the fresh frame")
+        sof = arrival(bench, short)[0]
+        bound = max(asked + 4, arrival(bench, long_frame)[1] + 1)
+        bench.log.info(f"trial {trial}: LLID {fresh:#x}, {nbytes} bytes, first beat "
+                       f"{sof - asked} cycles after the request")
+        bench.check(sof <= bound, f"trial {trial}: first beat of a fresh queue {sof - bound} "
+                                  f"cycles late")
+
+    # A later nonempty of another queue ends the head, and both frames still leave
+    first = bench.send(3, 300)
+    second = bench.send(4, 300)
+    await bench.wait_for(lambda: second.sent_at is not None, 400, "two fresh frames")
+    await bench.clocks(20)
+    for llid in (3, 4):
+        await request(bench, llid)
+    await bench.wait_for(lambda: arrival(bench, second), 200, "both frames")
+    bench.check(arrival(bench, first) is not None and arrival(bench, first) < arrival(bench, second),
+                "the two fresh frames did not leave in request order")
+
+    # A close and its flush end the head, so a request after them finds the queue empty
+    dropped = bench.send(3, 500)
+    await bench.wait_for(lambda: dropped.sent_at is not None, 400, "the frame to close")
+    mark_flush = len(bench.flushed)
+    bench.qctl(3, False)
+    await bench.wait_for(lambda: len(bench.flushed) > mark_flush, 200, "flushed")
+    received = len(bench.received)
+    await request(bench, 3)
+    _, _, got_bytes, empty = bench.rd_dones[-1]
+    bench.check(got_bytes == 0 and empty == 1, f"request after a flush: rd_done {bench.rd_dones[-1]}")
+    await bench.clocks(40)
+    bench.check(len(bench.received) == received, "beats left for a flushed queue")
+
+    # The reopened queue starts from its new head
+    bench.qctl(3, True)
+    await bench.clocks(10)
+    again = bench.send(3, 100)
+    await bench.wait_for(lambda: again.sent_at is not None, 400, "the frame after reopening")
+    await request(bench, 3)
+    await bench.wait_for(lambda: arrival(bench, again), 200, "the frame after reopening")
+    await bench.drain()
+    delivered = bench.score(flushable=(3,))
+    bench.check(delivered == 2 * trials + 3, f"{delivered} of {2 * trials + 3} frames delivered")
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
+    bench.finish()
