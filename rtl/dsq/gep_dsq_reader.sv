@@ -177,9 +177,9 @@ module gep_dsq_reader
   off_t               idle_off;
 
   assign idle_cell = resume_fresh ? fresh_cell : end_cell;
-  assign idle_off  = resume_fresh ? fresh_off : end_off;
+  assign idle_off = resume_fresh ? fresh_off : end_off;
   assign read_cell = (state == R_IDLE) ? idle_cell : cell_ptr;
-  assign read_off  = (state == R_IDLE) ? idle_off : off;
+  assign read_off = (state == R_IDLE) ? idle_off : off;
 
   assign committed = (OUT_AW + 2)'(out_count) + (OUT_AW + 2)'(read_s1.valid) + (OUT_AW + 2)'(read_s2.valid);
   assign ending = ret_valid && ret_last;
