@@ -4,7 +4,7 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. The refill test below is the only failing test.
+failing the run. No failing test is listed at present.
 
 .. list-table::
    :header-rows: 1
@@ -51,15 +51,6 @@ failing the run. The refill test below is the only failing test.
        ``gep_dba`` spends 14 cycles on a granting visit. Both pages show that
        this is faster than the shortest window, but neither engine is
        pipelined.
-   * - ``test_olt_refill.test_refill_two_links_no_stretch``
-     - With the stretch at 0, a frame to the other LLID accepted 21 to 24
-       clocks before the end of the gap can leave 1 idle word late, at
-       seeds 1, 2, 3 and 7. The scheduler bypasses its list while another
-       LLID is in service and requests the frame as the visit ends, but
-       gep_dsq starts a read of another queue 4 cycles later than one of
-       the kept position, and sends ``nonempty`` up to 8 cycles later than
-       its latency budget for a frame that enters right behind the previous
-       one. The gep_dss page gives the measured reach.
    * - REPORT at a grant released while the previous one is under way
      - The gep_mpcp page says that a grant released while gep_orpt is still
        taking the previous REPORT has its values sampled once that REPORT's

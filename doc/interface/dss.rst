@@ -222,17 +222,16 @@ on the gep_dsq page. This unit adds 2 cycles from ``nonempty`` to
 Change of LLID
 ~~~~~~~~~~~~~~
 
-A frame of another LLID needs more time than the next frame of the same
-queue, because gep_dsq starts a read of another queue in 8 cycles against
-4 for the kept position, and because a frame that enters the ingress right
-behind the previous frame gets its ``nonempty`` up to 8 cycles later than
-the latency budget shows. In the refill tests of ``make test VARIANT=olt``
-at seeds 1, 2, 3 and 7, with the stretch at 0, every frame of the other
-LLID whose first beat came at least 25 cycles before the end of the
-previous frame's minimum gap left at that gap. Of the frames that came 21
-to 24 cycles before it, 3 to 6 a run left 1 idle word late, where the rule
-of the gep_dsq page allows none. With the stretch 32/223 every such frame
-left at its gap. This is a known limit.
+A frame of another LLID can reach this unit later than the next frame of
+the same queue, because a frame that enters the ingress right behind the
+previous frame gets its ``nonempty`` up to 8 cycles later than the latency
+budget shows. Its read then starts from the queue head that gep_dsq keeps
+for the newest queue to go non-empty, as fast as a read from the kept
+position of the queue just read. In the refill tests of
+``make test VARIANT=olt`` at seeds 1, 2, 3 and 7, with the stretch at 0 and
+at 32/223, every frame of the other LLID whose first beat came at least 16
+cycles before the end of the previous frame's minimum gap left at that gap,
+which is 5 cycles inside the rule of the gep_dsq page.
 
 Registers
 ---------
