@@ -114,9 +114,16 @@ When a read leaves frames in an open queue, the reader keeps the position
 of the queue's next frame. If the next request names the same LLID, the
 reader reads from that position in the cycle of the request, or in the next
 cycle when the other bank is the reader's, without a pass through the queue
-pipeline, which saves four cycles. Any other request goes through the
-pipeline and ends the kept position, and so does a close of the queue, so a
-flush never meets it.
+pipeline, which saves four cycles. Any other request ends the kept
+position, and so does a close of the queue, so a flush never meets it.
+
+The reader also keeps the head of the newest queue to go from no frames to
+one. The admission that sends ``nonempty`` passes the head with it, and the
+reader takes it one cycle later, together with the writer's position. A
+request for that LLID then reads from the head in the same way. The head is
+dropped when a read of that queue starts, when the queue is closed, and when
+another queue sends ``nonempty``. Every other request goes through the
+queue pipeline.
 
 The first beat of the requested frame is offered within these bounds, when
 its words are in the RAM:
@@ -125,9 +132,11 @@ its words are in the RAM:
 request                                                     cycles
 ==========================================================  ==========
 the queue just read, with frames left at its ``rd_done``    4
+the newest queue to send ``nonempty``, from the cycle       4
+after that message
 any other request                                           8
-either, when the frame starts fewer than 6 words before     4 more
-the end of a cell
+any of these, when the frame starts fewer than 6 words      4 more
+before the end of a cell
 ==========================================================  ==========
 
 A frame still being written leaves as the writer allows, and on an empty
@@ -172,17 +181,21 @@ cycle  step
 =====  ==============================================================
 1      admission enters the queue pipeline
 4      admission result, ``nonempty`` sent
-7      ``rd_req`` from gep_dss (its bypass, see the gep_dss page)
-7      read start enters the queue pipeline
-11     first word read (up to one more cycle to reach the right bank)
-13     word registered and written into the output FIFO
-14     ``rd_valid`` with sof (15 at the latest)
-16     gep_dss selects the data frame, gep_mac takes sof
-20     XGMII Start after gep_mac and gep_rs (about 4 cycles)
+5      queue head taken by the reader
+6      ``rd_req`` from gep_dss (its bypass, see the gep_dss page), read
+       starts from the head and waits for the writer
+9      first word read, one cycle after the writer has written it (8
+       in the other bank phase)
+11     word registered and written into the output FIFO (10)
+12     ``rd_valid`` with sof, once the second word is on its way
+13     gep_dss selects the data frame, gep_mac takes sof
+15     XGMII Start after gep_mac and gep_rs
 =====  ==============================================================
 
-The unit testbench measures 13 cycles from the first beat in to the first
-beat out when the request comes one cycle after ``nonempty``.
+The unit testbench measures 12 cycles from the first beat in to the first
+beat out when the request comes one cycle after ``nonempty``. The OLT top
+level measures 15 cycles from the first beat to the XGMII Start, for an
+LLID and for broadcast.
 
 Thresholds and flow control
 ---------------------------
@@ -297,9 +310,10 @@ Assertions
 The unit asserts that every FIFO stays within its depth, that handshakes
 hold, that a read never ends a frame that was not admitted, that a queue
 with no frames owns no cell and no bytes, that the frames admitted equal
-those read, flushed and still held, that no flush meets a position the
-reader keeps, and that the cells on the free list, on their way back and in
-queues add up to 1,024.
+those read, flushed and still held, that no flush meets a position or a
+head the reader keeps, that a kept head is still its queue's head, and
+that the cells on the free list, on their way back and in queues add up to
+1,024.
 
 Verification
 ------------
@@ -335,18 +349,25 @@ test_dsq_read_end_meets_admission     a frame's last word read while the next fr
                                       its ``rd_done``, for an LLID and broadcast, with the
                                       next frame at a cell end or not: ``empty``,
                                       ``nonempty`` and the bounds above
+test_dsq_fresh_head                   a queue filled during a read of another queue and
+                                      asked for after it, for an LLID and broadcast:
+                                      first beat within 4 cycles, a later ``nonempty``
+                                      of another queue, a request after a close and
+                                      flush, and the reopened queue
 ====================================  ====================================================
 
 The tests were run in the simulator at 64 LLIDs with seeds 1 and 2, in
 Verilator with assertions and random initial state with seed 3, and a
-subset at 512 LLIDs, before the kept position was added. The present
-version was run in the simulator and in Verilator with seeds 1, 2, 3 and 7
-at 64 LLIDs.
+subset at 512 LLIDs, before the kept position was added. The version with
+the kept position was run in the simulator and in Verilator with seeds 1,
+2, 3 and 7 at 64 LLIDs. The present version, with the head of a queue gone
+non-empty, was run in the simulator with seed 7 at 64 LLIDs, and every test
+passed. It was not run in Verilator or at other seeds.
 
 =====================================================  ==================
 measurement                                            result
 =====================================================  ==================
-first beat in to first beat out, empty queue            13 cycles
+first beat in to first beat out, empty queue            12 cycles
 60-byte frames, cycles a frame in and out               20.0 and 20.0
 2,000-byte frames, cycles a frame in and out            505.7 and 505.8
 underrun cycles with a steady host                      0
