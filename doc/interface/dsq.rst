@@ -361,8 +361,8 @@ Verilator with assertions and random initial state with seed 3, and a
 subset at 512 LLIDs, before the kept position was added. The version with
 the kept position was run in the simulator and in Verilator with seeds 1,
 2, 3 and 7 at 64 LLIDs. The present version, with the head of a queue gone
-non-empty, was run in the simulator with seed 7 at 64 LLIDs, and every test
-passed. It was not run in Verilator or at other seeds.
+non-empty, was run in the simulator and in Verilator with seed 7 at 64
+LLIDs, and every test passed. It was not run at other seeds.
 
 =====================================================  ==================
 measurement                                            result
