@@ -46,4 +46,5 @@ host/gep_host_txq.sv
 host/gep_host_mdio.sv
 host/gep_host_regs.sv
 host/gep_host.sv
+crypt/gep_crypt.sv
 olt/gep_olt.sv
