@@ -41,7 +41,7 @@ if {$build} {
   set params {}
   set sdc syn/unit.sdc
   set sources [read_filelist rtl/olt.f]
-  if {"rtl/$unit/$top.sv" ni $sources} {
+  if {[lsearch -glob $sources "*/$top.sv"] < 0} {
     set sources [read_filelist rtl/onu.f]
   }
 }
