@@ -46,5 +46,8 @@ host/gep_host_txq.sv
 host/gep_host_mdio.sv
 host/gep_host_regs.sv
 host/gep_host.sv
+crypt/gep_crypt_pkg.sv
+crypt/gep_crypt_round.sv
+crypt/gep_crypt_engine.sv
 crypt/gep_crypt.sv
 olt/gep_olt.sv

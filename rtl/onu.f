@@ -29,6 +29,9 @@ host/gep_host_txq.sv
 host/gep_host_mdio.sv
 host/gep_host_regs.sv
 host/gep_host.sv
+crypt/gep_crypt_pkg.sv
+crypt/gep_crypt_round.sv
+crypt/gep_crypt_engine.sv
 crypt/gep_crypt.sv
 ogate/gep_ogate_delay.sv
 ogate/gep_ogate.sv
