@@ -32,6 +32,10 @@ host/gep_host.sv
 crypt/gep_crypt_pkg.sv
 crypt/gep_crypt_round.sv
 crypt/gep_crypt_engine.sv
+crypt/gep_crypt_ks.sv
+crypt/gep_crypt_olt_tables.sv
+crypt/gep_crypt_olt_tx.sv
+crypt/gep_crypt_onu.sv
 crypt/gep_crypt.sv
 ogate/gep_ogate_delay.sv
 ogate/gep_ogate.sv

@@ -2,6 +2,7 @@
 
 module gep_crypt
   import gep_pkg::*;
+  import gep_crypt_pkg::*;
 #(
     parameter gep_cfg_t CFG = GEP_CFG_OLT,
     parameter type cfg_req_t = gep_cfg_req_t,
@@ -38,84 +39,271 @@ module gep_crypt
     input  logic       registered
 );
 
-  // Delay the transmit words
-  gep_xgmii_t tx_word[CRYPT_TX_LATENCY];
-  tx_meta_t   tx_meta[CRYPT_TX_LATENCY];
+  localparam int unsigned ANSWER_BOUND = 24;
+  localparam int unsigned DEPARTURE_BOUND = 2048;
+
+  // Keystream contexts
+  logic                         alloc;
+  logic                         alloc_started;
+  logic                         alloc_ready;
+  logic                         fill;
+  logic                         fill_encrypt;
+  logic                         fill_blank;
+  gep_block_t                   fill_key;
+  gep_time_t                    fill_iv;
+  gep_llid_t                    fill_llid;
+  logic                         fill_index;
+  logic                         cancel;
+  logic                         start;
+  logic                         finish;
+  logic       [BLOCK_IDX_W-1:0] finish_blocks;
+  logic                         need;
+  logic                         pop_block;
+  logic                         release_ctx;
+  gep_block_t                   head_block;
+  logic                         head_ready;
+  logic                         next_valid;
+  logic                         next_encrypt;
+  logic                         next_blank;
+  gep_time_t                    next_iv;
+  logic                         next_index;
+  gep_llid_t                    next_llid;
+  logic                         ks_idle;
+
+  if (CFG.variant == GEP_ONU) begin : g_onu
+    gep_crypt_onu #(
+        .cfg_req_t(cfg_req_t),
+        .cfg_rsp_t(cfg_rsp_t),
+        .rx_meta_t(rx_meta_t)
+    ) u_onu (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .now          (now),
+        .cfg_req      (cfg_req),
+        .cfg_rsp      (cfg_rsp),
+        .cnt_evt      (cnt_evt),
+        .irq_crypt    (irq_crypt),
+        .rx_in        (rx_in),
+        .rx_in_meta   (rx_in_meta),
+        .rx_out       (rx_out),
+        .rx_out_meta  (rx_out_meta),
+        .decrypt_en   (decrypt_en),
+        .registered   (registered),
+        .alloc        (alloc),
+        .alloc_ready  (alloc_ready),
+        .fill         (fill),
+        .fill_key     (fill_key),
+        .fill_iv      (fill_iv),
+        .fill_llid    (fill_llid),
+        .fill_index   (fill_index),
+        .finish       (finish),
+        .finish_blocks(finish_blocks),
+        .need         (need),
+        .pop_block    (pop_block),
+        .release_ctx  (release_ctx),
+        .head_block   (head_block),
+        .head_ready   (head_ready)
+    );
+
+    gep_crypt_ks #(
+        .START_DEADLINE(CRYPT_RX_DELAY + 3)
+    ) u_ks (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .alloc        (alloc),
+        .alloc_started(1'b1),
+        .alloc_ready  (alloc_ready),
+        .fill         (fill),
+        .fill_encrypt (1'b1),
+        .fill_blank   (1'b0),
+        .fill_key     (fill_key),
+        .fill_iv      (fill_iv),
+        .fill_llid    (fill_llid),
+        .fill_index   (fill_index),
+        .cancel       (1'b0),
+        .start        (1'b0),
+        .finish       (finish),
+        .finish_blocks(finish_blocks),
+        .need         (need),
+        .pop_block    (pop_block),
+        .release_ctx  (release_ctx),
+        .head_block   (head_block),
+        .head_ready   (head_ready),
+        .next_valid   (next_valid),
+        .next_encrypt (next_encrypt),
+        .next_blank   (next_blank),
+        .next_iv      (next_iv),
+        .next_index   (next_index),
+        .next_llid    (next_llid),
+        .idle         (ks_idle)
+    );
+
+    // Tie off the transmit side
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) init_done <= 1'b1;
+      else init_done <= 1'b1;
+    end
+
+    assign tx_out        = XGMII_IDLE_WORD;
+    assign tx_out_meta   = '0;
+    assign any_enabled   = 1'b0;
+    assign retire_ack    = '0;
+    assign alloc_started = 1'b1;
+    assign fill_encrypt  = 1'b1;
+    assign fill_blank    = 1'b0;
+    assign cancel        = 1'b0;
+    assign start         = 1'b0;
+
+    logic unused_onu;
+    assign unused_onu = ^{ann, tx_in, tx_in_meta, retire, alloc_ready, next_valid, next_encrypt,
+                          next_blank, next_iv, next_index, next_llid, ks_idle, alloc_started,
+                          fill_encrypt, fill_blank, cancel, start};
+  end else begin : g_olt
+    gep_crypt_olt_tables #(
+        .CFG      (CFG),
+        .cfg_req_t(cfg_req_t),
+        .cfg_rsp_t(cfg_rsp_t)
+    ) u_tables (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .now         (now),
+        .init_done   (init_done),
+        .cfg_req     (cfg_req),
+        .cfg_rsp     (cfg_rsp),
+        .irq_crypt   (irq_crypt),
+        .ann         (ann),
+        .retire      (retire),
+        .retire_ack  (retire_ack),
+        .any_enabled (any_enabled),
+        .alloc       (alloc),
+        .alloc_ready (alloc_ready),
+        .fill        (fill),
+        .fill_encrypt(fill_encrypt),
+        .fill_blank  (fill_blank),
+        .fill_key    (fill_key),
+        .fill_iv     (fill_iv),
+        .fill_llid   (fill_llid),
+        .fill_index  (fill_index),
+        .cancel      (cancel)
+    );
+
+    gep_crypt_ks #(
+        .START_DEADLINE  (CRYPT_TX_LATENCY + 3),
+        .START_LEAD      (7),
+        .NEXT_AFTER_NOW  (5),
+        .NEXT_AFTER_START(21)
+    ) u_ks (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .alloc        (alloc),
+        .alloc_started(1'b0),
+        .alloc_ready  (alloc_ready),
+        .fill         (fill),
+        .fill_encrypt (fill_encrypt),
+        .fill_blank   (fill_blank),
+        .fill_key     (fill_key),
+        .fill_iv      (fill_iv),
+        .fill_llid    (fill_llid),
+        .fill_index   (fill_index),
+        .cancel       (cancel),
+        .start        (start),
+        .finish       (finish),
+        .finish_blocks(finish_blocks),
+        .need         (need),
+        .pop_block    (pop_block),
+        .release_ctx  (release_ctx),
+        .head_block   (head_block),
+        .head_ready   (head_ready),
+        .next_valid   (next_valid),
+        .next_encrypt (next_encrypt),
+        .next_blank   (next_blank),
+        .next_iv      (next_iv),
+        .next_index   (next_index),
+        .next_llid    (next_llid),
+        .idle         (ks_idle)
+    );
+
+    logic frame_mismatch;
+
+    gep_crypt_olt_tx #(
+        .tx_meta_t(tx_meta_t)
+    ) u_tx (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .tx_in         (tx_in),
+        .tx_in_meta    (tx_in_meta),
+        .tx_out        (tx_out),
+        .tx_out_meta   (tx_out_meta),
+        .start         (start),
+        .finish        (finish),
+        .finish_blocks (finish_blocks),
+        .need          (need),
+        .pop_block     (pop_block),
+        .release_ctx   (release_ctx),
+        .head_block    (head_block),
+        .head_ready    (head_ready),
+        .next_valid    (next_valid),
+        .next_encrypt  (next_encrypt),
+        .next_blank    (next_blank),
+        .next_iv       (next_iv),
+        .next_index    (next_index),
+        .next_llid     (next_llid),
+        .cnt_evt       (cnt_evt),
+        .frame_mismatch(frame_mismatch)
+    );
+
+    // Tie off the receive side
+    assign rx_out        = XGMII_IDLE_WORD;
+    assign rx_out_meta   = '0;
+    assign decrypt_en    = 1'b0;
+    assign alloc_started = 1'b0;
+
+    logic unused_olt;
+    assign unused_olt = ^{rx_in, rx_in_meta, registered, ks_idle, alloc_started};
+
+`ifndef SYNTHESIS
+    // Check from the first reset on
+    bit checks_on;
+
+    gep_checks_on u_checks_on (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .on   (checks_on)
+    );
+
+    a_announcement_matches_frame :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !frame_mismatch);
+
+    a_departure_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      start |-> (now.tq - next_iv) < TIME_W'(DEPARTURE_BOUND));
+
+    a_announcement_after_init :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ann.valid |-> init_done);
+`endif
+  end
+
+`ifndef SYNTHESIS
+  // Check from the first reset on
+  bit checks_on;
+
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
+
+  // Count the clocks of a configuration access up to its answer
+  logic [4:0] answer_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < CRYPT_TX_LATENCY; stage++) begin
-        tx_word[stage] <= XGMII_IDLE_WORD;
-        tx_meta[stage] <= '0;
-      end
-    end else begin
-      tx_word[0] <= tx_in;
-      tx_meta[0] <= tx_in_meta;
-      for (int stage = 1; stage < CRYPT_TX_LATENCY; stage++) begin
-        tx_word[stage] <= tx_word[stage-1];
-        tx_meta[stage] <= tx_meta[stage-1];
-      end
-    end
+    if (!rst_n) answer_age <= '0;
+    else if (!cfg_req.valid || (cfg_req.unit != GEP_U_CRYPT) || cfg_rsp.ack) answer_age <= '0;
+    else if (answer_age != '1) answer_age <= answer_age + 1'b1;
   end
 
-  always_comb begin
-    tx_out            = tx_word[CRYPT_TX_LATENCY-1];
-    tx_out_meta       = tx_meta[CRYPT_TX_LATENCY-1];
-    tx_out_meta.pre45 = PRE45_CLEAR;
-  end
-
-  // Delay the receive words
-  gep_xgmii_t rx_word[CRYPT_RX_DELAY];
-  rx_meta_t   rx_meta[CRYPT_RX_DELAY];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < CRYPT_RX_DELAY; stage++) begin
-        rx_word[stage] <= XGMII_IDLE_WORD;
-        rx_meta[stage] <= '0;
-      end
-    end else begin
-      rx_word[0] <= rx_in;
-      rx_meta[0] <= rx_in_meta;
-      for (int stage = 1; stage < CRYPT_RX_DELAY; stage++) begin
-        rx_word[stage] <= rx_word[stage-1];
-        rx_meta[stage] <= rx_meta[stage-1];
-      end
-    end
-  end
-
-  assign rx_out      = rx_word[CRYPT_RX_DELAY-1];
-  assign rx_out_meta = rx_meta[CRYPT_RX_DELAY-1];
-
-  // Refuse every configuration access
-  logic cfg_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done <= 1'b0;
-      cfg_rsp   <= '0;
-      cfg_done  <= 1'b0;
-    end else begin
-      init_done <= 1'b1;
-      cfg_rsp   <= '0;
-      if (!cfg_req.valid) cfg_done <= 1'b0;
-      if (cfg_req.valid && (cfg_req.unit == GEP_U_CRYPT) && !cfg_done) begin
-        cfg_rsp.ack <= 1'b1;
-        cfg_rsp.err <= 1'b1;
-        cfg_done    <= 1'b1;
-      end
-    end
-  end
-
-  assign cnt_evt     = '0;
-  assign irq_crypt   = 1'b0;
-  assign any_enabled = 1'b0;
-  assign retire_ack  = retire;
-  assign decrypt_en  = 1'b0;
-
-  // Mark unused inputs
-  logic unused_inputs;
-
-  assign unused_inputs = ^{now, ann, registered, cfg_req, CFG.llids};
+  a_config_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) answer_age < 5'(ANSWER_BOUND));
+`endif
 
 endmodule

@@ -6,10 +6,11 @@ module gep_crypt_engine
     input  logic       clk,
     input  logic       rst_n,
     input  logic       load,
+    input  logic       kill,
     input  gep_block_t block,
     input  gep_block_t key,
     output logic       busy,
-    output logic       done,
+    output logic       final_round,
     output gep_block_t result
 );
 
@@ -17,8 +18,9 @@ module gep_crypt_engine
   gep_block_t               round_key;
   logic       [ROUND_W-1:0] round;
 
-  // Fold the first key addition into the first round, so a block takes ten
-  // clocks from load to result and the engine can load again as it finishes.
+  // Fold the first key addition into the first round and take the result
+  // straight from the last round, so a block holds the engine for exactly
+  // ten clocks and the engine can load again in the next clock.
   gep_block_t               round_state_in;
   gep_block_t               round_key_in;
   logic       [ROUND_W-1:0] round_next;
@@ -42,12 +44,14 @@ module gep_crypt_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       round <= '0;
+    end else if (kill) begin
+      round <= '0;
     end else if (load) begin
       round <= ROUND_W'(1);
+    end else if (final_round) begin
+      round <= '0;
     end else if (busy) begin
       round <= round_next;
-    end else begin
-      round <= '0;
     end
   end
 
@@ -58,9 +62,9 @@ module gep_crypt_engine
     end
   end
 
-  assign busy   = (round != '0) && (round != ROUND_W'(ROUNDS));
-  assign done   = (round == ROUND_W'(ROUNDS));
-  assign result = state;
+  assign busy        = (round != '0);
+  assign final_round = (round == ROUND_W'(ROUNDS - 1));
+  assign result      = state_next;
 
 `ifndef SYNTHESIS
   // Check from the first reset on
@@ -76,7 +80,7 @@ module gep_crypt_engine
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) load |-> !busy);
 
   a_round_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) round <= ROUND_W'(ROUNDS));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) round < ROUND_W'(ROUNDS));
 `endif
 
 endmodule

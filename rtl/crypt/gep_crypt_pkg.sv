@@ -6,6 +6,9 @@ package gep_crypt_pkg;
   localparam int unsigned ROUNDS = 10;
   localparam int unsigned ROUND_W = 4;
 
+  // Blocks of one frame, up to a 2,000-byte frame
+  localparam int unsigned BLOCK_IDX_W = 7;
+
   typedef logic [BLOCK_W-1:0] gep_block_t;
   typedef logic [7:0] gep_byte_t;
 

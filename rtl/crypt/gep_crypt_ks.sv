@@ -1,0 +1,472 @@
+// Keystream contexts, engines and buffers
+
+module gep_crypt_ks
+  import gep_pkg::*;
+  import gep_crypt_pkg::*;
+#(
+    parameter int unsigned START_DEADLINE = 7,  // start stamp to block 0 at the XOR
+    parameter int unsigned START_LEAD = 7,  // allocation to the earliest start stamp
+    parameter int unsigned NEXT_AFTER_NOW = 5,  // earliest start of a frame behind one in progress
+    parameter int unsigned NEXT_AFTER_START = 21  // start to start of two frames
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Open a context, then give its contents two clocks later
+    input  logic       alloc,
+    input  logic       alloc_started,
+    output logic       alloc_ready,
+    input  logic       fill,
+    input  logic       fill_encrypt,
+    input  logic       fill_blank,
+    input  gep_block_t fill_key,
+    input  gep_time_t  fill_iv,
+    input  gep_llid_t  fill_llid,
+    input  logic       fill_index,
+    input  logic       cancel,
+
+    // Frame progress at the datapath input
+    input logic                   start,
+    input logic                   finish,
+    input logic [BLOCK_IDX_W-1:0] finish_blocks,
+
+    // Keystream at the XOR stage
+    input  logic       need,
+    input  logic       pop_block,
+    input  logic       release_ctx,
+    output gep_block_t head_block,
+    output logic       head_ready,
+
+    // Context of the next frame to start
+    output logic      next_valid,
+    output logic      next_encrypt,
+    output logic      next_blank,
+    output gep_time_t next_iv,
+    output logic      next_index,
+    output gep_llid_t next_llid,
+    output logic      idle
+);
+
+  localparam int unsigned CTXS = 4;
+  localparam int unsigned CTX_W = 2;
+  localparam int unsigned ENGINES = 3;
+  localparam int unsigned SLOTS = 6;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned STAMP_W = 16;
+
+  typedef logic [STAMP_W-1:0] stamp_t;
+  typedef logic [BLOCK_IDX_W-1:0] block_idx_t;
+  typedef logic [CTX_W-1:0] ctx_t;
+
+  // Count clocks for deadlines
+  stamp_t stamp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stamp <= '0;
+    else stamp <= stamp + 1'b1;
+  end
+
+  // Hold the contexts in frame order
+  logic       [CTXS-1:0] ctx_valid;
+  logic       [CTXS-1:0] ctx_encrypt;
+  logic       [CTXS-1:0] ctx_blank;
+  logic       [CTXS-1:0] ctx_started;
+  logic       [CTXS-1:0] ctx_finished;
+  stamp_t                ctx_alloc_stamp[CTXS];
+  stamp_t                ctx_start_stamp[CTXS];
+  block_idx_t            ctx_issued     [CTXS];
+  block_idx_t            ctx_popped     [CTXS];
+  gep_block_t            ctx_key        [CTXS];
+  gep_time_t             ctx_iv         [CTXS];
+  gep_llid_t             ctx_llid       [CTXS];
+  logic       [CTXS-1:0] ctx_index;
+
+  ctx_t                  ctx_head;
+  ctx_t                  ctx_tail;
+  ctx_t                  ctx_alloc_q;
+  ctx_t                  ctx_fill;
+  ctx_t                  ctx_cancel;
+  ctx_t                  ctx_start;
+  ctx_t                  ctx_finish;
+
+  assign alloc_ready = !ctx_valid[ctx_tail];
+  assign idle = (ctx_valid == '0);
+
+  // Find the oldest context not started and the oldest not finished
+  always_comb begin
+    ctx_start  = ctx_head;
+    ctx_finish = ctx_head;
+    for (int offset = CTXS - 1; offset >= 0; offset--) begin
+      if (ctx_valid[ctx_head+CTX_W'(offset)] && !ctx_started[ctx_head+CTX_W'(offset)]) begin
+        ctx_start = ctx_head + CTX_W'(offset);
+      end
+      if (ctx_valid[ctx_head+CTX_W'(offset)] && !ctx_finished[ctx_head+CTX_W'(offset)]) begin
+        ctx_finish = ctx_head + CTX_W'(offset);
+      end
+    end
+  end
+
+  // Track the engines
+  typedef struct packed {
+    logic       valid;
+    ctx_t       ctx;
+    block_idx_t block;
+  } tag_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [$clog2(ENGINES)-1:0] engine;
+    ctx_t                       ctx;
+    block_idx_t                 block;
+  } issue_t;
+
+  tag_t                     engine_tag     [ENGINES];
+  logic       [ENGINES-1:0] engine_busy;
+  logic       [ENGINES-1:0] engine_final;
+  logic       [ENGINES-1:0] engine_load;
+  logic       [ENGINES-1:0] engine_kill;
+  gep_block_t               engine_result  [ENGINES];
+  issue_t                   issue_q;
+  gep_block_t               load_key;
+  gep_block_t               load_block;
+  logic                     load_go;
+  logic                     load_from_fill;
+
+  // Load the engine chosen a clock earlier, from the fill port for a context
+  // opened in that clock
+  assign load_from_fill = fill && (issue_q.ctx == ctx_fill);
+  assign load_go = issue_q.valid && (!load_from_fill || fill_encrypt) &&
+      !(finish && (issue_q.ctx == ctx_finish) && (issue_q.block >= finish_blocks)) &&
+      !(cancel && (issue_q.ctx == ctx_cancel)) && !(release_ctx && (issue_q.ctx == ctx_head));
+
+  always_comb begin
+    if (load_from_fill) begin
+      load_key   = fill_key;
+      load_block = {fill_iv, 1'b0, fill_llid, 7'd0, fill_index, 56'd0, 16'(issue_q.block)};
+    end else begin
+      load_key = ctx_key[issue_q.ctx];
+      load_block = {
+        ctx_iv[issue_q.ctx],
+        1'b0,
+        ctx_llid[issue_q.ctx],
+        7'd0,
+        ctx_index[issue_q.ctx],
+        56'd0,
+        16'(issue_q.block)
+      };
+    end
+  end
+
+  // Stop the blocks that a finished frame does not need, and every block of
+  // a cancelled context
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      engine_load[engine] = load_go && (issue_q.engine == engine[$clog2(ENGINES)-1:0]);
+      engine_kill[engine] = engine_tag[engine].valid &&
+          ((finish && (engine_tag[engine].ctx == ctx_finish) &&
+            (engine_tag[engine].block >= finish_blocks)) ||
+           (cancel && (engine_tag[engine].ctx == ctx_cancel)) ||
+           (release_ctx && (engine_tag[engine].ctx == ctx_head)));
+    end
+  end
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    gep_crypt_engine u_engine (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .load       (engine_load[engine]),
+        .kill       (engine_kill[engine]),
+        .block      (load_block),
+        .key        (load_key),
+        .busy       (engine_busy[engine]),
+        .final_round(engine_final[engine]),
+        .result     (engine_result[engine])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        engine_tag[engine] <= '0;
+      end else if (engine_load[engine]) begin
+        engine_tag[engine] <= '{valid: 1'b1, ctx: issue_q.ctx, block: issue_q.block};
+      end else if (engine_kill[engine] || engine_final[engine]) begin
+        engine_tag[engine] <= '0;
+      end
+    end
+  end
+
+  // Write each finished block into the bank of its context. Blocks finish in
+  // issue order, at most one a clock, because every engine takes ten clocks.
+  logic       [       1:0] bank_write;
+  gep_block_t              done_block;
+  logic                    done_valid;
+  logic                    done_bank;
+  gep_block_t              bank_data  [2] [SLOTS];
+  logic       [SLOT_W-1:0] bank_wr    [2];
+  logic       [SLOT_W-1:0] bank_rd    [2];
+  logic       [SLOT_W-1:0] bank_count [2];
+
+  always_comb begin
+    done_valid = 1'b0;
+    done_bank  = 1'b0;
+    done_block = engine_result[0];
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (engine_final[engine] && engine_tag[engine].valid && !engine_kill[engine]) begin
+        done_valid = 1'b1;
+        done_bank  = engine_tag[engine].ctx[0];
+        done_block = engine_result[engine];
+      end
+    end
+    bank_write = '0;
+    if (done_valid) bank_write[done_bank] = 1'b1;
+  end
+
+  function automatic logic [SLOT_W-1:0] slot_next(logic [SLOT_W-1:0] slot);
+    return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  logic [1:0] bank_pop;
+  logic [1:0] bank_clear;
+
+  always_comb begin
+    bank_pop   = '0;
+    bank_clear = '0;
+    if (pop_block) bank_pop[ctx_head[0]] = 1'b1;
+    if (release_ctx) bank_clear[ctx_head[0]] = 1'b1;
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_wr[bank]    <= '0;
+        bank_rd[bank]    <= '0;
+        bank_count[bank] <= '0;
+      end else if (bank_clear[bank]) begin
+        bank_wr[bank]    <= '0;
+        bank_rd[bank]    <= '0;
+        bank_count[bank] <= '0;
+      end else begin
+        if (bank_write[bank]) bank_wr[bank] <= slot_next(bank_wr[bank]);
+        if (bank_pop[bank]) bank_rd[bank] <= slot_next(bank_rd[bank]);
+        bank_count[bank] <= bank_count[bank] + SLOT_W'(bank_write[bank]) - SLOT_W'(bank_pop[bank]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_write[bank]) bank_data[bank][bank_wr[bank]] <= done_block;
+    end
+  end
+
+  assign head_block   = bank_data[ctx_head[0]][bank_rd[ctx_head[0]]];
+  assign head_ready   = (bank_count[ctx_head[0]] != '0);
+  assign next_valid   = ctx_valid[ctx_start] && !ctx_started[ctx_start];
+  assign next_encrypt = ctx_encrypt[ctx_start];
+  assign next_blank   = ctx_blank[ctx_start];
+  assign next_iv      = ctx_iv[ctx_start];
+  assign next_index   = ctx_index[ctx_start];
+  assign next_llid    = ctx_llid[ctx_start];
+
+  // Bound the start of a frame not yet started, from its allocation, the
+  // clock and the frame ahead of it
+  function automatic stamp_t later(stamp_t left, stamp_t right);
+    stamp_t difference;
+    difference = right - left;
+    return difference[STAMP_W-1] ? left : right;
+  endfunction
+
+  stamp_t start_bound[2];
+  stamp_t deadline   [2];
+  ctx_t   cand_ctx   [2];
+  logic   cand_ok    [2];
+
+  assign cand_ctx[0] = ctx_head;
+  assign cand_ctx[1] = ctx_head + 1'b1;
+
+  always_comb begin
+    // Head context
+    if (ctx_started[cand_ctx[0]]) begin
+      start_bound[0] = ctx_start_stamp[cand_ctx[0]];
+    end else begin
+      start_bound[0] = later(ctx_alloc_stamp[cand_ctx[0]] + STAMP_W'(START_LEAD), stamp + 1'b1);
+    end
+
+    // Context behind it, which waits for the head frame when it is not finished
+    if (ctx_started[cand_ctx[1]]) begin
+      start_bound[1] = ctx_start_stamp[cand_ctx[1]];
+    end else if (!ctx_finished[cand_ctx[0]] && ctx_valid[cand_ctx[0]]) begin
+      start_bound[1] = later(
+        later(
+          ctx_alloc_stamp[cand_ctx[1]] + STAMP_W'(START_LEAD), stamp + STAMP_W'(NEXT_AFTER_NOW)
+        ),
+        start_bound[0] + STAMP_W'(NEXT_AFTER_START)
+      );
+    end else begin
+      start_bound[1] = later(ctx_alloc_stamp[cand_ctx[1]] + STAMP_W'(START_LEAD), stamp + 1'b1);
+    end
+
+    for (int cand = 0; cand < 2; cand++) begin
+      deadline[cand] = start_bound[cand] + STAMP_W'(START_DEADLINE) +
+          STAMP_W'({ctx_issued[cand_ctx[cand]], 2'b00});
+      cand_ok[cand] = ctx_valid[cand_ctx[cand]] && ctx_encrypt[cand_ctx[cand]] &&
+          !ctx_finished[cand_ctx[cand]] &&
+          (ctx_issued[cand_ctx[cand]] - ctx_popped[cand_ctx[cand]] < BLOCK_IDX_W'(SLOTS)) &&
+          !(cancel && (cand_ctx[cand] == ctx_cancel)) &&
+          !(fill && !fill_encrypt && (cand_ctx[cand] == ctx_fill)) &&
+          !(release_ctx && (cand_ctx[cand] == ctx_head)) &&
+          !(finish && (cand_ctx[cand] == ctx_finish)) &&
+          (ctx_issued[cand_ctx[cand]] != '1);
+    end
+  end
+
+  // Pick the earlier deadline, the head on a tie
+  stamp_t deadline_gap;
+  logic pick_second;
+  logic issue_go;
+  ctx_t issue_ctx;
+  logic [$clog2(ENGINES)-1:0] free_engine;
+  logic engine_free;
+
+  assign deadline_gap = deadline[1] - deadline[0];
+  assign pick_second = cand_ok[1] && (!cand_ok[0] || deadline_gap[STAMP_W-1]);
+  assign issue_ctx = pick_second ? cand_ctx[1] : cand_ctx[0];
+  assign issue_go = (cand_ok[0] || cand_ok[1]) && engine_free;
+
+  always_comb begin
+    engine_free = 1'b0;
+    free_engine = '0;
+    for (int engine = ENGINES - 1; engine >= 0; engine--) begin
+      if ((!engine_busy[engine] && !engine_load[engine]) || engine_final[engine] ||
+          engine_kill[engine]) begin
+        engine_free = 1'b1;
+        free_engine = engine[$clog2(ENGINES)-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= '0;
+    end else begin
+      issue_q.valid  <= issue_go;
+      issue_q.engine <= free_engine;
+      issue_q.ctx    <= issue_ctx;
+      issue_q.block  <= ctx_issued[issue_ctx];
+    end
+  end
+
+  // Update the contexts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_valid    <= '0;
+      ctx_encrypt  <= '0;
+      ctx_blank    <= '0;
+      ctx_started  <= '0;
+      ctx_finished <= '0;
+      ctx_head     <= '0;
+      ctx_tail     <= '0;
+      ctx_alloc_q  <= '0;
+      ctx_fill     <= '0;
+      ctx_cancel   <= '0;
+      for (int ctx = 0; ctx < CTXS; ctx++) begin
+        ctx_issued[ctx] <= '0;
+        ctx_popped[ctx] <= '0;
+      end
+    end else begin
+      if (alloc) begin
+        ctx_valid[ctx_tail]    <= 1'b1;
+        ctx_encrypt[ctx_tail]  <= 1'b1;
+        ctx_blank[ctx_tail]    <= 1'b0;
+        ctx_started[ctx_tail]  <= alloc_started;
+        ctx_finished[ctx_tail] <= 1'b0;
+        ctx_issued[ctx_tail]   <= '0;
+        ctx_popped[ctx_tail]   <= '0;
+        ctx_tail               <= ctx_tail + 1'b1;
+      end
+      ctx_alloc_q <= ctx_tail;
+      ctx_fill    <= ctx_alloc_q;
+      if (fill) begin
+        ctx_encrypt[ctx_fill] <= fill_encrypt;
+        ctx_blank[ctx_fill]   <= fill_blank;
+        ctx_cancel            <= ctx_fill;
+        if (!fill_encrypt) ctx_issued[ctx_fill] <= '0;
+      end
+      if (cancel) begin
+        ctx_encrypt[ctx_cancel] <= 1'b0;
+        ctx_blank[ctx_cancel]   <= 1'b1;
+        ctx_issued[ctx_cancel]  <= '0;
+      end
+      if (issue_go) ctx_issued[issue_ctx] <= ctx_issued[issue_ctx] + 1'b1;
+      if (start) ctx_started[ctx_start] <= 1'b1;
+      if (finish) begin
+        ctx_finished[ctx_finish] <= 1'b1;
+        if (ctx_issued[ctx_finish] > finish_blocks) ctx_issued[ctx_finish] <= finish_blocks;
+      end
+      if (pop_block) ctx_popped[ctx_head] <= ctx_popped[ctx_head] + 1'b1;
+      if (release_ctx) begin
+        ctx_valid[ctx_head] <= 1'b0;
+        ctx_head            <= ctx_head + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      ctx_alloc_stamp[ctx_tail] <= stamp;
+      ctx_start_stamp[ctx_tail] <= stamp;
+    end
+    if (fill) begin
+      ctx_key[ctx_fill]   <= fill_key;
+      ctx_iv[ctx_fill]    <= fill_iv;
+      ctx_llid[ctx_fill]  <= fill_llid;
+      ctx_index[ctx_fill] <= fill_index;
+    end
+    if (start) ctx_start_stamp[ctx_start] <= stamp;
+  end
+
+`ifndef SYNTHESIS
+  // Check from the first reset on
+  bit checks_on;
+
+  gep_checks_on u_checks_on (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .on   (checks_on)
+  );
+
+  a_keystream_never_late :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) need |-> head_ready);
+
+  a_context_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) alloc |-> alloc_ready);
+
+  a_fill_follows_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fill == $past(alloc, 2));
+
+  a_cancel_follows_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cancel |-> $past(fill));
+
+  a_start_has_context :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    start |-> ctx_valid[ctx_start] && !ctx_started[ctx_start]);
+
+  a_finish_has_context :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    finish |-> ctx_valid[ctx_finish] && ctx_started[ctx_finish] && !ctx_finished[ctx_finish]);
+
+  a_release_when_finished :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    release_ctx |-> ctx_valid[ctx_head] && ctx_finished[ctx_head]);
+
+  a_pop_stored :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) pop_block |-> head_ready);
+
+  a_bank_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    bank_count[0] <= SLOT_W'(SLOTS) && bank_count[1] <= SLOT_W'(SLOTS));
+
+  a_one_block_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) $onehot0(
+      engine_final & {engine_tag[2].valid, engine_tag[1].valid, engine_tag[0].valid}
+  ));
+`endif
+
+endmodule
