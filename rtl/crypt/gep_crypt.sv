@@ -43,32 +43,32 @@ module gep_crypt
   localparam int unsigned DEPARTURE_BOUND = 2048;
 
   // Keystream contexts
-  logic                         alloc;
-  logic                         alloc_started;
-  logic                         alloc_ready;
-  logic                         fill;
-  logic                         fill_encrypt;
-  logic                         fill_blank;
-  gep_block_t                   fill_key;
-  gep_time_t                    fill_iv;
-  gep_llid_t                    fill_llid;
-  logic                         fill_index;
-  logic                         cancel;
-  logic                         start;
-  logic                         finish;
-  logic       [BLOCK_IDX_W-1:0] finish_blocks;
-  logic                         need;
-  logic                         pop_block;
-  logic                         release_ctx;
-  gep_block_t                   head_block;
-  logic                         head_ready;
-  logic                         next_valid;
-  logic                         next_encrypt;
-  logic                         next_blank;
-  gep_time_t                    next_iv;
-  logic                         next_index;
-  gep_llid_t                    next_llid;
-  logic                         ks_idle;
+  logic           alloc;
+  logic           alloc_started;
+  logic           alloc_ready;
+  logic           fill;
+  logic           fill_encrypt;
+  logic           fill_blank;
+  gep_block_t     fill_key;
+  gep_time_t      fill_iv;
+  gep_llid_t      fill_llid;
+  logic           fill_index;
+  logic           cancel;
+  logic           start;
+  logic           finish;
+  gep_block_idx_t finish_blocks;
+  logic           need;
+  logic           pop_block;
+  logic           release_ctx;
+  gep_block_t     head_block;
+  logic           head_ready;
+  logic           next_valid;
+  logic           next_encrypt;
+  logic           next_blank;
+  gep_time_t      next_iv;
+  logic           next_index;
+  gep_llid_t      next_llid;
+  logic           ks_idle;
 
   if (CFG.variant == GEP_ONU) begin : g_onu
     gep_crypt_onu #(

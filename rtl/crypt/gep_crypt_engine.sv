@@ -35,7 +35,7 @@ module gep_crypt_engine
       .state_in (round_state_in),
       .key_in   (round_key_in),
       .rcon     (round_constant(round_next)),
-      .last     (round_next == ROUND_W'(ROUNDS)),
+      .last     (last_round(round_next)),
       .state_out(state_next),
       .key_out  (key_next)
   );
@@ -63,7 +63,7 @@ module gep_crypt_engine
   end
 
   assign busy        = (round != '0);
-  assign final_round = (round == ROUND_W'(ROUNDS - 1));
+  assign final_round = last_round(round + 1'b1);
   assign result      = state_next;
 
 `ifndef SYNTHESIS
@@ -80,7 +80,7 @@ module gep_crypt_engine
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) load |-> !busy);
 
   a_round_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) round < ROUND_W'(ROUNDS));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !last_round(round));
 `endif
 
 endmodule

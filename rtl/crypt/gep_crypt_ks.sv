@@ -26,9 +26,9 @@ module gep_crypt_ks
     input  logic       cancel,
 
     // Frame progress at the datapath input
-    input logic                   start,
-    input logic                   finish,
-    input logic [BLOCK_IDX_W-1:0] finish_blocks,
+    input logic           start,
+    input logic           finish,
+    input gep_block_idx_t finish_blocks,
 
     // Keystream at the XOR stage
     input  logic       need,
@@ -55,7 +55,7 @@ module gep_crypt_ks
   localparam int unsigned STAMP_W = 16;
 
   typedef logic [STAMP_W-1:0] stamp_t;
-  typedef logic [BLOCK_IDX_W-1:0] block_idx_t;
+  typedef gep_block_idx_t block_idx_t;
   typedef logic [CTX_W-1:0] ctx_t;
 
   // Count clocks for deadlines
@@ -308,12 +308,11 @@ module gep_crypt_ks
           STAMP_W'({ctx_issued[cand_ctx[cand]], 2'b00});
       cand_ok[cand] = ctx_valid[cand_ctx[cand]] && ctx_encrypt[cand_ctx[cand]] &&
           !ctx_finished[cand_ctx[cand]] &&
-          (ctx_issued[cand_ctx[cand]] - ctx_popped[cand_ctx[cand]] < BLOCK_IDX_W'(SLOTS)) &&
-          !(cancel && (cand_ctx[cand] == ctx_cancel)) &&
+          (ctx_issued[cand_ctx[cand]] - ctx_popped[cand_ctx[cand]] < $bits(gep_block_idx_t)'(SLOTS))
+          && !(cancel && (cand_ctx[cand] == ctx_cancel)) &&
           !(fill && !fill_encrypt && (cand_ctx[cand] == ctx_fill)) &&
           !(release_ctx && (cand_ctx[cand] == ctx_head)) &&
-          !(finish && (cand_ctx[cand] == ctx_finish)) &&
-          (ctx_issued[cand_ctx[cand]] != '1);
+          !(finish && (cand_ctx[cand] == ctx_finish)) && (ctx_issued[cand_ctx[cand]] != '1);
     end
   end
 

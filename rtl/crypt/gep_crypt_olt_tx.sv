@@ -15,20 +15,20 @@ module gep_crypt_olt_tx
     output tx_meta_t   tx_out_meta,
 
     // Keystream contexts
-    output logic                         start,
-    output logic                         finish,
-    output logic       [BLOCK_IDX_W-1:0] finish_blocks,
-    output logic                         need,
-    output logic                         pop_block,
-    output logic                         release_ctx,
-    input  gep_block_t                   head_block,
-    input  logic                         head_ready,
-    input  logic                         next_valid,
-    input  logic                         next_encrypt,
-    input  logic                         next_blank,
-    input  gep_time_t                    next_iv,
-    input  logic                         next_index,
-    input  gep_llid_t                    next_llid,
+    output logic           start,
+    output logic           finish,
+    output gep_block_idx_t finish_blocks,
+    output logic           need,
+    output logic           pop_block,
+    output logic           release_ctx,
+    input  gep_block_t     head_block,
+    input  logic           head_ready,
+    input  logic           next_valid,
+    input  logic           next_encrypt,
+    input  logic           next_blank,
+    input  gep_time_t      next_iv,
+    input  logic           next_index,
+    input  gep_llid_t      next_llid,
 
     output gep_cnt_evt_t cnt_evt,
     output logic         frame_mismatch
@@ -147,8 +147,9 @@ module gep_crypt_olt_tx
 
   assign start = start_q && meta_q.data && next_valid;
   assign finish = in_frame_now && frame_ctx_now && term_q;
-  assign finish_blocks = (last_data_word >= WORD_IDX_W'(SPAN_WORD)) ?
-      BLOCK_IDX_W'((last_offset >> 2) + 1'b1) : '0;
+  assign finish_blocks = (last_data_word >= WORD_IDX_W'(SPAN_WORD)) ? $bits(
+      gep_block_idx_t
+  )'((last_offset >> 2) + 1'b1) : '0;
 
   // Build the first stage
   stage_t stage[3];

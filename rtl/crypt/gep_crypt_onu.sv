@@ -25,20 +25,20 @@ module gep_crypt_onu
     input  logic       registered,
 
     // Keystream contexts
-    output logic                         alloc,
-    input  logic                         alloc_ready,
-    output logic                         fill,
-    output gep_block_t                   fill_key,
-    output gep_time_t                    fill_iv,
-    output gep_llid_t                    fill_llid,
-    output logic                         fill_index,
-    output logic                         finish,
-    output logic       [BLOCK_IDX_W-1:0] finish_blocks,
-    output logic                         need,
-    output logic                         pop_block,
-    output logic                         release_ctx,
-    input  gep_block_t                   head_block,
-    input  logic                         head_ready
+    output logic           alloc,
+    input  logic           alloc_ready,
+    output logic           fill,
+    output gep_block_t     fill_key,
+    output gep_time_t      fill_iv,
+    output gep_llid_t      fill_llid,
+    output logic           fill_index,
+    output logic           finish,
+    output gep_block_idx_t finish_blocks,
+    output logic           need,
+    output logic           pop_block,
+    output logic           release_ctx,
+    input  gep_block_t     head_block,
+    input  logic           head_ready
 );
 
   localparam int unsigned WORD_IDX_W = 10;
@@ -292,8 +292,9 @@ module gep_crypt_onu
   assign last_data_word = term_lanes_q[0] ? index_now - 1'b1 : index_now;
   assign last_offset = last_data_word - WORD_IDX_W'(SPAN_WORD);
   assign finish = in_frame_now && decrypt_frame_now && term_q;
-  assign finish_blocks = (last_data_word >= WORD_IDX_W'(SPAN_WORD)) ?
-      BLOCK_IDX_W'((last_offset >> 2) + 1'b1) : '0;
+  assign finish_blocks = (last_data_word >= WORD_IDX_W'(SPAN_WORD)) ? $bits(
+      gep_block_idx_t
+  )'((last_offset >> 2) + 1'b1) : '0;
 
   // Delay every word, marking what the XOR stage needs
   typedef struct packed {

@@ -9,40 +9,40 @@ package gep_crypt_pkg;
   // Blocks of one frame, up to a 2,000-byte frame
   localparam int unsigned BLOCK_IDX_W = 7;
 
+  typedef logic [BLOCK_IDX_W-1:0] gep_block_idx_t;
+
   typedef logic [BLOCK_W-1:0] gep_block_t;
   typedef logic [7:0] gep_byte_t;
 
   /* verilator coverage_off */  // elaboration-time functions of constants only
 
-  // Multiply two field elements modulo x^8 + x^4 + x^3 + x + 1
-  function automatic gep_byte_t gf_mul_const(gep_byte_t left, gep_byte_t right);
-    gep_byte_t product;
-    gep_byte_t shifted;
-    product = '0;
-    shifted = left;
-    for (int bit_index = 0; bit_index < 8; bit_index++) begin
-      if (right[bit_index]) product = product ^ shifted;
-      shifted = {shifted[6:0], 1'b0} ^ (shifted[7] ? 8'h1b : 8'h00);
-    end
-    return product;
-  endfunction
-
-  // Build the S-box as the field inverse followed by the affine map
+  // Build the S-box as the field inverse followed by the affine map. The
+  // inverse comes from powers of the generator 0x03, which keeps the
+  // elaboration short.
   function automatic logic [255:0][7:0] sbox_table();
+    logic [255:0][7:0] power;
+    logic [255:0][7:0] log_of;
     logic [255:0][7:0] table_out;
+    gep_byte_t value;
     gep_byte_t inverse;
     gep_byte_t affine;
-    for (int value = 0; value < 256; value++) begin
-      // Raise to the power 254, which is the inverse and maps 0 to 0
-      inverse = 8'h01;
-      for (int step = 0; step < 254; step++) inverse = gf_mul_const(inverse, 8'(value));
-      affine = 8'h63;
+    value  = 8'h01;
+    log_of = '0;
+    for (int exponent = 0; exponent < 255; exponent++) begin
+      power[exponent] = value;
+      log_of[value] = 8'(exponent);
+      value = value ^ {value[6:0], 1'b0} ^ (value[7] ? 8'h1b : 8'h00);
+    end
+    power[255] = 8'h01;
+    for (int entry = 0; entry < 256; entry++) begin
+      inverse = (entry == 0) ? 8'h00 : power[(255-int'(log_of[entry]))%255];
+      affine  = 8'h63;
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
         affine[bit_index] = affine[bit_index] ^ inverse[bit_index] ^
             inverse[(bit_index+4)%8] ^ inverse[(bit_index+5)%8] ^
             inverse[(bit_index+6)%8] ^ inverse[(bit_index+7)%8];
       end
-      table_out[value] = affine;
+      table_out[entry] = affine;
     end
     return table_out;
   endfunction
@@ -59,6 +59,11 @@ package gep_crypt_pkg;
   // Multiply by x
   function automatic gep_byte_t xtime(gep_byte_t value);
     return {value[6:0], 1'b0} ^ (value[7] ? 8'h1b : 8'h00);
+  endfunction
+
+  // Tell the last round, which skips MixColumns
+  function automatic logic last_round(logic [ROUND_W-1:0] round);
+    return round == ROUND_W'(ROUNDS);
   endfunction
 
   // Round constant of round 1 to 10
