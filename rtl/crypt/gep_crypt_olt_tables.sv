@@ -388,7 +388,7 @@ module gep_crypt_olt_tables
           end
         end
         REG_EXPIRED: begin
-          cfg_now_rdata = {!expfifo_empty, 21'd0, 10'(expfifo_queue)};
+          cfg_now_rdata = expfifo_empty ? '0 : {1'b1, 21'd0, 10'(expfifo_queue)};
           cfg_now_err   = cfg_req.write;
           exp_pop       = !cfg_req.write && !expfifo_empty;
         end

@@ -152,7 +152,7 @@ module gep_crypt_olt_tx
   )'((last_offset >> 2) + 1'b1) : '0;
 
   // Build the first stage
-  stage_t stage[3];
+  stage_t stage[2];
   stage_t stage_in;
 
   always_comb begin
@@ -170,7 +170,7 @@ module gep_crypt_olt_tx
   end
 
   // Carry the sideband with the Start word and put in the preamble code
-  tx_meta_t meta_stage[3];
+  tx_meta_t meta_stage[2];
   tx_meta_t meta_in;
 
   always_comb begin
@@ -183,7 +183,7 @@ module gep_crypt_olt_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int index = 0; index < 3; index++) begin
+      for (int index = 0; index < 2; index++) begin
         stage[index]      <= '0;
         stage[index].word <= XGMII_IDLE_WORD;
         meta_stage[index] <= '0;
@@ -191,7 +191,7 @@ module gep_crypt_olt_tx
     end else begin
       stage[0]      <= stage_in;
       meta_stage[0] <= meta_in;
-      for (int index = 1; index < 3; index++) begin
+      for (int index = 1; index < 2; index++) begin
         stage[index]      <= stage[index-1];
         meta_stage[index] <= meta_stage[index-1];
       end
@@ -206,7 +206,7 @@ module gep_crypt_olt_tx
   logic       [31:0] key_word;
   gep_xgmii_t        out_word;
 
-  assign xs = stage[2];
+  assign xs = stage[1];
   assign need = xs.span && xs.encrypt && xs.data_lanes_any;
   assign late = need && !head_ready;
   assign key_word = head_block[BLOCK_W-1-32*xs.sub_word-:32];
@@ -245,7 +245,7 @@ module gep_crypt_olt_tx
       if (xs.frame_end) spoiled <= 1'b0;
       else if (late) spoiled <= 1'b1;
       tx_out      <= out_word;
-      tx_out_meta <= meta_stage[2];
+      tx_out_meta <= meta_stage[1];
     end
   end
 

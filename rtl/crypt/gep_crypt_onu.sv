@@ -43,7 +43,7 @@ module gep_crypt_onu
 
   localparam int unsigned WORD_IDX_W = 10;
   localparam int unsigned SPAN_WORD = 5;
-  localparam int unsigned STAGES = CRYPT_RX_DELAY - 1;
+  localparam int unsigned STAGES = CRYPT_RX_DELAY - 2;
   localparam int unsigned IV_MARGIN = 1024;
   localparam int unsigned CARRIED_W = 14;
 
