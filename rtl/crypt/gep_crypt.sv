@@ -105,9 +105,7 @@ module gep_crypt
         .head_ready   (head_ready)
     );
 
-    gep_crypt_ks #(
-        .START_DEADLINE(CRYPT_RX_DELAY + 3)
-    ) u_ks (
+    gep_crypt_ks u_ks (
         .clk          (clk),
         .rst_n        (rst_n),
         .alloc        (alloc),
@@ -188,7 +186,6 @@ module gep_crypt
     );
 
     gep_crypt_ks #(
-        .START_DEADLINE  (CRYPT_TX_LATENCY + 3),
         .START_LEAD      (7),
         .NEXT_AFTER_NOW  (5),
         .NEXT_AFTER_START(21)

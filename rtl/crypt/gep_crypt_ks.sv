@@ -4,7 +4,6 @@ module gep_crypt_ks
   import gep_pkg::*;
   import gep_crypt_pkg::*;
 #(
-    parameter int unsigned START_DEADLINE = 7,  // start stamp to block 0 at the XOR
     parameter int unsigned START_LEAD = 7,  // allocation to the earliest start stamp
     parameter int unsigned NEXT_AFTER_NOW = 5,  // earliest start of a frame behind one in progress
     parameter int unsigned NEXT_AFTER_START = 21  // start to start of two frames
@@ -72,8 +71,10 @@ module gep_crypt_ks
   logic       [CTXS-1:0] ctx_blank;
   logic       [CTXS-1:0] ctx_started;
   logic       [CTXS-1:0] ctx_finished;
-  stamp_t                ctx_alloc_stamp[CTXS];
+  stamp_t                ctx_lead       [CTXS];
+  stamp_t                ctx_lead_next  [CTXS];
   stamp_t                ctx_start_stamp[CTXS];
+  stamp_t                ctx_start_next [CTXS];
   block_idx_t            ctx_issued     [CTXS];
   block_idx_t            ctx_popped     [CTXS];
   gep_block_t            ctx_key        [CTXS];
@@ -266,17 +267,40 @@ module gep_crypt_ks
   assign next_llid    = ctx_llid[ctx_start];
 
   // Bound the start of a frame not yet started, from its allocation, the
-  // clock and the frame ahead of it
+  // clock and the frame ahead of it. Every sum with a constant is kept in a
+  // register of its own, so only comparisons remain on the path.
   function automatic stamp_t later(stamp_t left, stamp_t right);
     stamp_t difference;
     difference = right - left;
     return difference[STAMP_W-1] ? left : right;
   endfunction
 
-  stamp_t start_bound[2];
-  stamp_t deadline   [2];
-  ctx_t   cand_ctx   [2];
-  logic   cand_ok    [2];
+  stamp_t stamp_soon;
+  stamp_t stamp_behind;
+  stamp_t stamp_soon_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_soon      <= STAMP_W'(1);
+      stamp_behind    <= STAMP_W'(NEXT_AFTER_NOW);
+      stamp_soon_next <= STAMP_W'(1 + NEXT_AFTER_START);
+    end else begin
+      stamp_soon      <= stamp_soon + 1'b1;
+      stamp_behind    <= stamp_behind + 1'b1;
+      stamp_soon_next <= stamp_soon_next + 1'b1;
+    end
+  end
+
+  stamp_t     bound_head;
+  stamp_t     bound_head_next;
+  stamp_t     bound_second;
+  ctx_t       cand_ctx        [2];
+  logic       cand_ok         [2];
+  block_idx_t cand_issued     [2];
+  stamp_t     deadline_gap;
+  logic       prefer_second;
+  logic       issue_go;
+  ctx_t       issue_ctx;
 
   assign cand_ctx[0] = ctx_head;
   assign cand_ctx[1] = ctx_head + 1'b1;
@@ -284,48 +308,55 @@ module gep_crypt_ks
   always_comb begin
     // Head context
     if (ctx_started[cand_ctx[0]]) begin
-      start_bound[0] = ctx_start_stamp[cand_ctx[0]];
+      bound_head      = ctx_start_stamp[cand_ctx[0]];
+      bound_head_next = ctx_start_next[cand_ctx[0]];
     end else begin
-      start_bound[0] = later(ctx_alloc_stamp[cand_ctx[0]] + STAMP_W'(START_LEAD), stamp + 1'b1);
+      bound_head      = later(ctx_lead[cand_ctx[0]], stamp_soon);
+      bound_head_next = later(ctx_lead_next[cand_ctx[0]], stamp_soon_next);
     end
 
     // Context behind it, which waits for the head frame when it is not finished
     if (ctx_started[cand_ctx[1]]) begin
-      start_bound[1] = ctx_start_stamp[cand_ctx[1]];
+      bound_second = ctx_start_stamp[cand_ctx[1]];
     end else if (!ctx_finished[cand_ctx[0]] && ctx_valid[cand_ctx[0]]) begin
-      start_bound[1] = later(
-        later(
-          ctx_alloc_stamp[cand_ctx[1]] + STAMP_W'(START_LEAD), stamp + STAMP_W'(NEXT_AFTER_NOW)
-        ),
-        start_bound[0] + STAMP_W'(NEXT_AFTER_START)
-      );
+      bound_second = later(later(ctx_lead[cand_ctx[1]], stamp_behind), bound_head_next);
     end else begin
-      start_bound[1] = later(ctx_alloc_stamp[cand_ctx[1]] + STAMP_W'(START_LEAD), stamp + 1'b1);
+      bound_second = later(ctx_lead[cand_ctx[1]], stamp_soon);
     end
 
+    // Count the block issued in this clock
     for (int cand = 0; cand < 2; cand++) begin
-      deadline[cand] = start_bound[cand] + STAMP_W'(START_DEADLINE) +
-          STAMP_W'({ctx_issued[cand_ctx[cand]], 2'b00});
+      cand_issued[cand] = ctx_issued[cand_ctx[cand]] +
+          $bits(gep_block_idx_t)'(issue_go && (issue_ctx == cand_ctx[cand]));
+    end
+    deadline_gap = (bound_second + STAMP_W'({cand_issued[1], 2'b00})) -
+        (bound_head + STAMP_W'({cand_issued[0], 2'b00}));
+
+    for (int cand = 0; cand < 2; cand++) begin
       cand_ok[cand] = ctx_valid[cand_ctx[cand]] && ctx_encrypt[cand_ctx[cand]] &&
           !ctx_finished[cand_ctx[cand]] &&
-          (ctx_issued[cand_ctx[cand]] - ctx_popped[cand_ctx[cand]] < $bits(gep_block_idx_t)'(SLOTS))
-          && !(cancel && (cand_ctx[cand] == ctx_cancel)) &&
+          (ctx_issued[cand_ctx[cand]] - ctx_popped[cand_ctx[cand]] <
+           $bits(gep_block_idx_t)'(SLOTS)) && !(cancel && (cand_ctx[cand] == ctx_cancel)) &&
           !(fill && !fill_encrypt && (cand_ctx[cand] == ctx_fill)) &&
           !(release_ctx && (cand_ctx[cand] == ctx_head)) &&
           !(finish && (cand_ctx[cand] == ctx_finish)) && (ctx_issued[cand_ctx[cand]] != '1);
     end
   end
 
-  // Pick the earlier deadline, the head on a tie
-  stamp_t deadline_gap;
-  logic pick_second;
-  logic issue_go;
-  ctx_t issue_ctx;
-  logic [$clog2(ENGINES)-1:0] free_engine;
-  logic engine_free;
+  // Compare the deadlines a clock ahead of their use, which keeps the
+  // comparison off the issue path. After a release the head is preferred
+  // for that one clock, because both candidates move up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prefer_second <= 1'b0;
+    else prefer_second <= deadline_gap[STAMP_W-1] && !release_ctx;
+  end
 
-  assign deadline_gap = deadline[1] - deadline[0];
-  assign pick_second = cand_ok[1] && (!cand_ok[0] || deadline_gap[STAMP_W-1]);
+  // Pick the earlier deadline, the head on a tie
+  logic                       pick_second;
+  logic [$clog2(ENGINES)-1:0] free_engine;
+  logic                       engine_free;
+
+  assign pick_second = cand_ok[1] && (!cand_ok[0] || prefer_second);
   assign issue_ctx = pick_second ? cand_ctx[1] : cand_ctx[0];
   assign issue_go = (cand_ok[0] || cand_ok[1]) && engine_free;
 
@@ -409,8 +440,10 @@ module gep_crypt_ks
 
   always_ff @(posedge clk) begin
     if (alloc) begin
-      ctx_alloc_stamp[ctx_tail] <= stamp;
+      ctx_lead[ctx_tail]        <= stamp + STAMP_W'(START_LEAD);
+      ctx_lead_next[ctx_tail]   <= stamp + STAMP_W'(START_LEAD + NEXT_AFTER_START);
       ctx_start_stamp[ctx_tail] <= stamp;
+      ctx_start_next[ctx_tail]  <= stamp + STAMP_W'(NEXT_AFTER_START);
     end
     if (fill) begin
       ctx_key[ctx_fill]   <= fill_key;
@@ -418,7 +451,10 @@ module gep_crypt_ks
       ctx_llid[ctx_fill]  <= fill_llid;
       ctx_index[ctx_fill] <= fill_index;
     end
-    if (start) ctx_start_stamp[ctx_start] <= stamp;
+    if (start) begin
+      ctx_start_stamp[ctx_start] <= stamp;
+      ctx_start_next[ctx_start]  <= stamp + STAMP_W'(NEXT_AFTER_START);
+    end
   end
 
 `ifndef SYNTHESIS
