@@ -279,11 +279,13 @@ module gep_crypt_ks
   stamp_t stamp_behind;
   stamp_t stamp_soon_next;
 
+  // The bounds are registered for use in the next clock, so each stamp runs
+  // one clock ahead of its name
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stamp_soon      <= STAMP_W'(1);
-      stamp_behind    <= STAMP_W'(NEXT_AFTER_NOW);
-      stamp_soon_next <= STAMP_W'(1 + NEXT_AFTER_START);
+      stamp_soon      <= STAMP_W'(2);
+      stamp_behind    <= STAMP_W'(1 + NEXT_AFTER_NOW);
+      stamp_soon_next <= STAMP_W'(2 + NEXT_AFTER_START);
     end else begin
       stamp_soon      <= stamp_soon + 1'b1;
       stamp_behind    <= stamp_behind + 1'b1;
@@ -294,13 +296,24 @@ module gep_crypt_ks
   stamp_t     bound_head;
   stamp_t     bound_head_next;
   stamp_t     bound_second;
-  ctx_t       cand_ctx        [2];
-  logic       cand_ok         [2];
-  block_idx_t cand_issued     [2];
+  stamp_t     bound_head_q;
+  stamp_t     bound_second_q;
+  logic       release_q;
+  ctx_t       cand_ctx             [2];
+  logic       cand_ok              [2];
+  block_idx_t cand_issued          [2];
   stamp_t     deadline_gap;
+  stamp_t     gap_second_issued;
+  stamp_t     gap_head_issued;
+  logic       prefer_plain;
+  logic       prefer_second_issued;
+  logic       prefer_head_issued;
+  logic       issued_second;
+  logic       issued_head;
   logic       prefer_second;
   logic       issue_go;
   ctx_t       issue_ctx;
+  logic       pick_second;
 
   assign cand_ctx[0] = ctx_head;
   assign cand_ctx[1] = ctx_head + 1'b1;
@@ -324,13 +337,15 @@ module gep_crypt_ks
       bound_second = later(ctx_lead[cand_ctx[1]], stamp_soon);
     end
 
-    // Count the block issued in this clock
-    for (int cand = 0; cand < 2; cand++) begin
-      cand_issued[cand] = ctx_issued[cand_ctx[cand]] +
-          $bits(gep_block_idx_t)'(issue_go && (issue_ctx == cand_ctx[cand]));
-    end
-    deadline_gap = (bound_second + STAMP_W'({cand_issued[1], 2'b00})) -
-        (bound_head + STAMP_W'({cand_issued[0], 2'b00}));
+    // Compare with and without the block issued in this clock, which is
+    // chosen only after the comparison
+    for (int cand = 0; cand < 2; cand++) cand_issued[cand] = ctx_issued[cand_ctx[cand]];
+    deadline_gap = (bound_second_q + STAMP_W'({cand_issued[1], 2'b00})) -
+        (bound_head_q + STAMP_W'({cand_issued[0], 2'b00}));
+    gap_second_issued = (bound_second_q + STAMP_W'({cand_issued[1], 2'b00}) + STAMP_W'(4)) -
+        (bound_head_q + STAMP_W'({cand_issued[0], 2'b00}));
+    gap_head_issued = (bound_second_q + STAMP_W'({cand_issued[1], 2'b00})) -
+        (bound_head_q + STAMP_W'({cand_issued[0], 2'b00}) + STAMP_W'(4));
 
     for (int cand = 0; cand < 2; cand++) begin
       cand_ok[cand] = ctx_valid[cand_ctx[cand]] && ctx_encrypt[cand_ctx[cand]] &&
@@ -343,16 +358,37 @@ module gep_crypt_ks
     end
   end
 
-  // Compare the deadlines a clock ahead of their use, which keeps the
-  // comparison off the issue path. After a release the head is preferred
-  // for that one clock, because both candidates move up.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) prefer_second <= 1'b0;
-    else prefer_second <= deadline_gap[STAMP_W-1] && !release_ctx;
+  // Bound the starts in one clock and compare the deadlines in the next, a
+  // clock ahead of their use, which keeps both off the issue path. For two
+  // clocks after a release the head is preferred, because both candidates
+  // have moved up.
+  always_ff @(posedge clk) begin
+    bound_head_q   <= bound_head;
+    bound_second_q <= bound_second;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q            <= 1'b0;
+      prefer_plain         <= 1'b0;
+      prefer_second_issued <= 1'b0;
+      prefer_head_issued   <= 1'b0;
+      issued_second        <= 1'b0;
+      issued_head          <= 1'b0;
+    end else begin
+      release_q            <= release_ctx;
+      prefer_plain         <= deadline_gap[STAMP_W-1] && !release_ctx && !release_q;
+      prefer_second_issued <= gap_second_issued[STAMP_W-1] && !release_ctx && !release_q;
+      prefer_head_issued   <= gap_head_issued[STAMP_W-1] && !release_ctx && !release_q;
+      issued_second        <= issue_go && pick_second;
+      issued_head          <= issue_go && !pick_second;
+    end
+  end
+
+  assign prefer_second = issued_second ? prefer_second_issued :
+      (issued_head ? prefer_head_issued : prefer_plain);
+
   // Pick the earlier deadline, the head on a tie
-  logic                       pick_second;
   logic [$clog2(ENGINES)-1:0] free_engine;
   logic                       engine_free;
 
