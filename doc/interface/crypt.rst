@@ -74,7 +74,7 @@ bytes    contents
 ======== ==================================================
 
 Byte i of the encrypted span (frame byte 12 + i) is XORed with byte i mod 16
-of keystream block i div 16. Because byte 12 is lane 0 of the sixth word
+of keystream block i div 16. Because byte 12 is lane 0 of the fifth word
 after the Start word, every keystream block covers exactly four XGMII words.
 A key is written as 16 bytes, byte 0 first, in the order FIPS-197 uses for
 the cipher key.
@@ -117,9 +117,10 @@ data frame in the sideband that comes with its Start word (``tx_meta.data``),
 and every such frame must match the head of the announcement FIFO.
 
 The keystream is computed by three interleaved AES-128 engines of one round a
-clock, each expanding its key beside its rounds, into a keystream FIFO ahead
-of the frame. Line rate needs one block every four clocks, and the three
-engines give three blocks every 11 clocks.
+clock, each expanding its key beside its rounds. An engine folds the first
+key addition into its first round, so a block takes exactly 10 clocks and the
+three engines give three blocks every 10 clocks, where line rate needs one
+every four.
 
 The budget of the 24-cycle downstream latency on an empty queue, counted from
 the cycle in which the first AXI beat is accepted, is then as follows.
@@ -127,28 +128,87 @@ the cycle in which the first AXI beat is accepted, is then as follows.
 =====  ============================================================
 cycle  step
 =====  ============================================================
-7      ``rd_req`` and announcement from gep_dss
-8      announcement taken, key state and keys read
-11     key and state registered, first block enters an engine
+7      ``rd_req`` and announcement from gep_dss, announcement taken,
+       key state and key row read
+8      key state and key row registered, engine chosen
+9      first block enters an engine
 16     gep_mac takes sof
 17     Start word enters gep_crypt
+18     last round of the first block, written to its bank
 21     Start word leaves gep_crypt
-22     XGMII Start at the pins (unicast, 21 for broadcast)
-22     first keystream block in the keystream FIFO, frame byte 12
-       enters gep_crypt
+22     XGMII Start at the pins (unicast, 21 for broadcast), frame
+       byte 12 enters gep_crypt
 25     frame byte 12 XORed in the last stage of gep_crypt
 =====  ============================================================
 
 So encryption adds 4 cycles to the latency, which was measured at 18 cycles
-for unicast and 17 for broadcast before encryption. gep_crypt asserts that
-the keystream block is in the FIFO when the word that needs it reaches the
-XOR stage.
+for unicast and 17 for broadcast before encryption, and the first block is
+ready 6 cycles before it is needed.
+
+Keystream scheduling
+~~~~~~~~~~~~~~~~~~~~
+
+The length of a frame is not known at its announcement, frames follow each
+other at the minimum gap, and the next frame can be announced while the
+engines still work on the current one. gep_crypt therefore schedules blocks
+by deadline.
+
+Each announcement taken opens one of four contexts, in announcement order.
+A context holds the frame's key, IV time, LLID and key index, and counts the
+blocks issued for it. Only the two oldest contexts issue blocks, and a
+context stops when the Terminate of its frame enters gep_crypt. Each has a
+bank of six blocks,
+and a block is issued only while its context has fewer than six blocks issued
+and not yet used. The two banks alternate between contexts. An engine writes
+its block into the bank as it computes the last round, so a block issued in
+clock L can be XORed from clock L + 10.
+
+In every clock in which an engine is free, the next block goes to whichever
+of the two contexts needs its next block first. Block j of a frame whose
+Start word entered gep_crypt in clock S is XORed in clock S + 8 + 4j. For a
+frame that has not started, gep_crypt takes the earliest Start the rest of
+the OLT allows:
+
+* 6 clocks after its announcement, which is the next frame of the same queue
+  (4 clocks of gep_dsq from the request to the first beat, one of gep_dss's
+  selection and one of gep_mac);
+* 4 clocks after the current clock while the frame ahead has not ended,
+  because the Terminate of that frame and three idle words must come first;
+* 21 clocks after the Start of the frame ahead, one less than a 64-byte
+  frame with its preamble and minimum gap.
+
+The comparison is made one clock ahead of its use. When the Terminate of a
+frame enters gep_crypt, its block count is known, the blocks beyond it are
+stopped and their engines are free a clock later. The bank of a frame is
+cleared when its Terminate leaves the XOR stage.
+
+The worst case is a frame announced 6 clocks before its Start word enters,
+right behind a frame whose blocks hold all three engines. Its block 0 is
+needed 14 clocks after the announcement. The earliest issue is 2 clocks after
+the announcement, so the block must find an engine within 2 clocks. Blocks of
+the current frame that lie beyond its end are stopped at its Terminate, which
+comes at least 4 clocks before the next Start, and the deadline order gives
+the next frame's first blocks the engines ahead of any block of the current
+frame that is needed later. During design a cycle model of this policy ran
+6,300 random sequences of 30 frames (64 to 2,000 bytes, minimum and random
+gaps, every announcement 6 clocks before its Start or earlier) without a late
+block, with a smallest margin of 0 clocks. With four blocks a bank it was late
+by up to 5 clocks, and with five by 1.
+
+gep_crypt asserts that the block is in its bank whenever a word of the
+encrypted span reaches the XOR stage (a_keystream_never_late). Should a block
+ever be missing, the rest of the frame is sent as a blanked frame (see Expired
+keys), so neither plaintext nor a wrong keystream leaves. You must keep every
+announcement at least 6 clocks ahead of its Start word at gep_crypt. In a
+quick simulation of gep_crypt alone at the minimum gap, the first late block
+appeared with announcements 3 clocks ahead.
 
 Expired keys
 ~~~~~~~~~~~~
 
 The age of the active key is the unsigned 32-bit difference of the local
-time and its activation time. The key expires once its age reaches
+time and its activation time. At an announcement the local time is the
+frame's IV time. The key expires once its age reaches
 CRYPT_LIFETIME, which is at most 2^31 TQ. Expiry is found in two places:
 
 * when a frame of the queue is announced;
@@ -159,7 +219,8 @@ CRYPT_LIFETIME, which is at most 2^31 TQ. Expiry is found in two places:
 On finding an enabled queue's active key expired, gep_crypt sets its expired
 flag, pushes the queue index into the expiry FIFO (8 entries) and raises the
 CRYPT interrupt. A full FIFO drops the event and counts it in
-CRYPT_EXP_LOST. The flag stays set until a switch to a loaded key.
+CRYPT_EXP_LOST. The flag stays set until the queue is enabled again or
+switched to a loaded key, or the queue is retired.
 
 A frame whose key has expired is sent with its encrypted span replaced by
 zeros and its Terminate replaced by an Error character (0xFE), with 0x55 in
@@ -221,10 +282,16 @@ switch of a queue that is not enabled                refused
 switch to a slot that is not loaded                  refused, including the active slot
 disable of a queue that is not enabled               accepted, no effect
 command with a queue above the LLID count            refused
+command with operation 3                             refused
+read of table 0 (keys)                               zero, refused above the LLID count
+read of CRYPT_CMD                                    zero
+write to CRYPT_STATUS, CRYPT_EXPIRED, CRYPT_EXP_LOST refused
+access to an offset not listed                       refused
 CRYPT_LIFETIME write of 0 or above 2^31              refused
 write to table 1                                     refused
 load of the local time while any queue is enabled    refused by gep_mpcp (gep_mpcp page)
 expired key                                          frames blanked and counted, see Expired keys
+data frame with no announcement                      frame blanked, not counted, assertion fails
 key switch with frames in flight                     announced frames keep the old key
 disable in mid-traffic                               frames announced before it stay encrypted,
                                                      later frames leave in clear
@@ -234,9 +301,10 @@ core reset in mid-frame                              every key zeroed, every que
 ===================================================  ===============================================
 
 A core reset cuts the frame in flight. gep_crypt sends idle from the reset
-until the first Start word that enters it after the reset, then writes both
-tables to zero, which takes LLID count + 1 clocks. Until init_done is set
-every configuration access is answered with an error.
+until the first Start word that enters it after the reset. From the reset it
+writes both tables to zero, which takes LLID count + 1 clocks. Until init_done
+is set every configuration access is answered with an error, and
+announcements wait.
 
 OLT registers
 ~~~~~~~~~~~~~
@@ -251,7 +319,8 @@ offset  name             type  reset       fields
 0x008   CRYPT_CMD        WO    0           [9:0] queue (LLID, or the LLID count for broadcast),
                                            [17:16] operation (0 disable, 1 enable, 2 switch, 3 refused),
                                            [20] slot
-0x00C   CRYPT_EXPIRED    RC    0           [31] valid, [9:0] queue, pops the expiry FIFO
+0x00C   CRYPT_EXPIRED    RC    0           [31] valid, [9:0] queue, pops the expiry FIFO,
+                                           reads zero when the FIFO is empty
 0x010   CRYPT_EXP_LOST   RC    0           [7:0] expiry events lost at a full FIFO, saturating,
                                            cleared by the read
 ======  ===============  ====  ==========  ==============================================================
@@ -307,21 +376,25 @@ for LLIDs at or above the counter table's row count).
 
 gep_crypt delays every received word by CRYPT_RX_DELAY = 12 clocks, enough
 for the key selection and the engines to produce the first block before byte
-12. gep_rs marks the DA arrival before that delay, and gep_mac adds the delay
+12. A frame whose Start word enters in clock S opens its context in S + 1,
+its first block enters an engine in S + 3 and is in its bank from S + 13, and
+byte 12 is XORed in S + 16. The blocks are scheduled as on the OLT, with every
+deadline known from the Start word. gep_rs marks the DA arrival before that delay, and gep_mac adds the delay
 to the arrival time of every received frame, so the time adoption and the
 receive timestamps stay exact.
 
 The IV time is rebuilt from the 14 carried bits c and the ONU's local TQ t in
-the clock in which the DA's first byte was at the receive pins, as the value
-with low bits c in the window from t - 2^14 + 1,025 to t + 1,024:
+the clock in which the frame's Start word enters gep_crypt, as the value with
+low bits c in the window from t - 2^14 + 1,025 to t + 1,024:
 
   IV = (t + 1,024) - ((t + 1,024 - c) mod 2^14)
 
 This is exact while the OLT's delay stays below 15,360 TQ and the ONU's time
-error below 1,024 TQ.
+error below 1,024 TQ. The Start word enters gep_crypt a few clocks after the
+DA was at the receive pins, which the margin of 1,024 TQ covers.
 
-After decrypting a frame, gep_crypt records its key index as the last index
-of the frame's class. When the index differs from the one recorded before, or
+When gep_crypt starts to decrypt a frame, at its Start word, it records the
+key index as the last index of the frame's class. When the index differs from the one recorded before, or
 is the first since reset, it raises the CRYPT interrupt, which tells you the
 OLT has switched and the old slot may be rewritten. When gep_mpcp
 deregisters, both unicast key enables are cleared.
@@ -350,7 +423,8 @@ offset          name              type  reset  fields
 0x040 to 0x04C  CRYPT_BKEY1_0..3  WO    0      broadcast key 1
 ==============  ================  ====  =====  ==============================================
 
-A core reset clears every ONU key and register.
+A core reset clears every ONU key and register. A write to CRYPT_STATUS or
+CRYPT_ONU_LAST, an offset not listed and every table access are refused.
 
 Interrupt and counters
 ----------------------
