@@ -255,7 +255,7 @@ module gep_crypt_olt_tables
     if (ann_q) fresh_queue_q <= queue_of(ann_llid);
   end
 
-  assign ann_age          = now.tq - ann_state.act_time;
+  assign ann_age          = ann_tq - ann_state.act_time;
   assign ann_fresh_expiry = ann_state.enable && !ann_state.expired && (ann_age >= lifetime);
 
   assign fill             = ann_q;
