@@ -79,6 +79,14 @@ module gep_crypt_engine
   a_load_when_free :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) load |-> !busy);
 
+  // Compare the S-box with the reference table once
+  initial begin
+    for (int value = 0; value < 256; value++) begin
+      if (sub_byte(8'(value)) != sub_byte_reference(8'(value)))
+        $error("S-box differs at %0d", value);
+    end
+  end
+
   a_round_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !last_round(round));
 `endif

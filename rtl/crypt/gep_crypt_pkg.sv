@@ -49,11 +49,85 @@ package gep_crypt_pkg;
 
   /* verilator coverage_on */
 
+  // Reference S-box, used by the simulation check of sub_byte only
   localparam logic [255:0][7:0] SBOX = sbox_table();
 
-  // Look up one byte
-  function automatic gep_byte_t sub_byte(gep_byte_t value);
+  function automatic gep_byte_t sub_byte_reference(gep_byte_t value);
     return SBOX[value];
+  endfunction
+
+  // Substitute in GF((2^4)^2), y^2 + y + 8 over GF(2^4) modulo x^4 + x + 1,
+  // which takes about a third of the cells of a lookup table. The two basis
+  // changes are constant tables printed by sbox_maps.py in this folder, the
+  // second with the affine map folded in. Column i is the image of bit i.
+  localparam logic [7:0][7:0] TO_COMPOSITE = {
+    8'he5, 8'h34, 8'hd5, 8'h3c, 8'h4c, 8'h46, 8'h20, 8'h01
+  };
+  localparam logic [7:0][7:0] FROM_COMPOSITE = {
+    8'h60, 8'h65, 8'h3e, 8'h52, 8'h36, 8'hab, 8'hb2, 8'h1f
+  };
+  localparam logic [3:0] LAMBDA = 4'h8;
+
+  function automatic gep_byte_t map_basis(logic [7:0][7:0] columns, gep_byte_t value);
+    gep_byte_t mapped;
+    mapped = '0;
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      if (value[bit_index]) mapped = mapped ^ columns[bit_index];
+    end
+    return mapped;
+  endfunction
+
+  // Multiply in GF(2^4) modulo x^4 + x + 1
+  function automatic logic [3:0] nibble_mul(logic [3:0] left, logic [3:0] right);
+    logic [6:0] product;
+    product = '0;
+    for (int bit_index = 0; bit_index < 4; bit_index++) begin
+      if (right[bit_index]) product = product ^ (7'(left) << bit_index);
+    end
+    for (int bit_index = 6; bit_index >= 4; bit_index--) begin
+      if (product[bit_index]) product = product ^ (7'b0010011 << (bit_index - 4));
+    end
+    return product[3:0];
+  endfunction
+
+  // Invert in GF(2^4), a constant table printed by sbox_maps.py
+  function automatic logic [3:0] nibble_inverse(logic [3:0] value);
+    case (value)
+      4'h1: return 4'h1;
+      4'h2: return 4'h9;
+      4'h3: return 4'he;
+      4'h4: return 4'hd;
+      4'h5: return 4'hb;
+      4'h6: return 4'h7;
+      4'h7: return 4'h6;
+      4'h8: return 4'hf;
+      4'h9: return 4'h2;
+      4'ha: return 4'hc;
+      4'hb: return 4'h5;
+      4'hc: return 4'ha;
+      4'hd: return 4'h4;
+      4'he: return 4'h3;
+      4'hf: return 4'h8;
+      default: return 4'h0;
+    endcase
+  endfunction
+
+  // Substitute one byte
+  function automatic gep_byte_t sub_byte(gep_byte_t value);
+    gep_byte_t mapped;
+    logic [3:0] high;
+    logic [3:0] low;
+    logic [3:0] norm;
+    logic [3:0] norm_inverse;
+    mapped = map_basis(TO_COMPOSITE, value);
+    high = mapped[7:4];
+    low = mapped[3:0];
+    norm = nibble_mul(nibble_mul(high, high), LAMBDA) ^ nibble_mul(high, low) ^
+        nibble_mul(low, low);
+    norm_inverse = nibble_inverse(norm);
+    return map_basis(
+        FROM_COMPOSITE, {nibble_mul(high, norm_inverse), nibble_mul(high ^ low, norm_inverse)}
+    ) ^ 8'h63;
   endfunction
 
   // Multiply by x
