@@ -197,6 +197,8 @@ module gep_crypt_ks
 
   // Write each finished block into the bank of its context. Blocks finish in
   // issue order, at most one a clock, because every engine takes ten clocks.
+  // A block stopped in its last round is still written, which keeps the stop
+  // off the write path. The bank has room for it, and it is never read.
   logic       [       1:0] bank_write;
   gep_block_t              done_block;
   logic                    done_valid;
@@ -211,7 +213,7 @@ module gep_crypt_ks
     done_bank  = 1'b0;
     done_block = engine_result[0];
     for (int engine = 0; engine < ENGINES; engine++) begin
-      if (engine_final[engine] && engine_tag[engine].valid && !engine_kill[engine]) begin
+      if (engine_final[engine] && engine_tag[engine].valid) begin
         done_valid = 1'b1;
         done_bank  = engine_tag[engine].ctx[0];
         done_block = engine_result[engine];

@@ -470,6 +470,15 @@ module gep_crypt_olt_tables
     end
   end
 
+  // Register the local time for the sequencer, whose ages and activation
+  // times may lag by a clock
+  gep_time_t now_tq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now_tq <= '0;
+    else now_tq <= now.tq;
+  end
+
   // Run one read-modify-write at a time: read, register, decide, write
   typedef enum logic [2:0] {
     S_IDLE,
@@ -543,7 +552,7 @@ module gep_crypt_olt_tables
       row_key   <= key_rdata;
       row_state <= state_rdata;
     end
-    if (seq_state == S_DECIDE) row_age <= now.tq - row_state.act_time;
+    if (seq_state == S_DECIDE) row_age <= now_tq - row_state.act_time;
   end
 
   // Decide the outcome from the registered rows
@@ -578,7 +587,7 @@ module gep_crypt_olt_tables
                 seq_enabled_up                 <= (seq_cmd == CMD_ENABLE);
                 seq_state_row.enable           <= 1'b1;
                 seq_state_row.active           <= seq_slot;
-                seq_state_row.act_time         <= now.tq;
+                seq_state_row.act_time         <= now_tq;
                 seq_state_row.expired          <= 1'b0;
                 seq_state_row.loaded[seq_slot] <= 1'b0;
               end
