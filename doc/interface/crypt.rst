@@ -241,7 +241,8 @@ You install and switch keys as follows:
 
 #. Write the key into a slot (table 0). The slot is loaded.
 #. Enable the queue with that slot (CRYPT_CMD). The slot becomes active with
-   activation time ``now.tq``.
+   activation time ``now.tq``, taken in a clock between the request and its
+   answer.
 #. To switch, write the new key into the other slot, then switch to it. The
    old slot can then be rewritten.
 
