@@ -134,11 +134,15 @@ module gep_crypt_ks
   logic                     load_from_fill;
 
   // Load the engine chosen a clock earlier, from the fill port for a context
-  // opened in that clock
+  // opened in that clock. A block whose context stops in the same clock is
+  // loaded anyway without a tag and stopped in the next clock, which keeps
+  // the stop off the path into the first round.
+  logic                     load_doomed;
+
   assign load_from_fill = fill && (issue_q.ctx == ctx_fill);
-  assign load_go = issue_q.valid && (!load_from_fill || fill_encrypt) &&
-      !(finish && (issue_q.ctx == ctx_finish) && (issue_q.block >= finish_blocks)) &&
-      !(cancel && (issue_q.ctx == ctx_cancel)) && !(release_ctx && (issue_q.ctx == ctx_head));
+  assign load_go = issue_q.valid && (!load_from_fill || fill_encrypt);
+  assign load_doomed = (finish && (issue_q.ctx == ctx_finish) && (issue_q.block >= finish_blocks)) ||
+      (cancel && (issue_q.ctx == ctx_cancel)) || (release_ctx && (issue_q.ctx == ctx_head));
 
   always_comb begin
     if (load_from_fill) begin
@@ -163,11 +167,12 @@ module gep_crypt_ks
   always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
       engine_load[engine] = load_go && (issue_q.engine == engine[$clog2(ENGINES)-1:0]);
-      engine_kill[engine] = engine_tag[engine].valid &&
-          ((finish && (engine_tag[engine].ctx == ctx_finish) &&
-            (engine_tag[engine].block >= finish_blocks)) ||
-           (cancel && (engine_tag[engine].ctx == ctx_cancel)) ||
-           (release_ctx && (engine_tag[engine].ctx == ctx_head)));
+      engine_kill[engine] = (engine_busy[engine] && !engine_tag[engine].valid) ||
+          (engine_tag[engine].valid &&
+           ((finish && (engine_tag[engine].ctx == ctx_finish) &&
+             (engine_tag[engine].block >= finish_blocks)) ||
+            (cancel && (engine_tag[engine].ctx == ctx_cancel)) ||
+            (release_ctx && (engine_tag[engine].ctx == ctx_head))));
     end
   end
 
@@ -188,7 +193,7 @@ module gep_crypt_ks
       if (!rst_n) begin
         engine_tag[engine] <= '0;
       end else if (engine_load[engine]) begin
-        engine_tag[engine] <= '{valid: 1'b1, ctx: issue_q.ctx, block: issue_q.block};
+        engine_tag[engine] <= '{valid: !load_doomed, ctx: issue_q.ctx, block: issue_q.block};
       end else if (engine_kill[engine] || engine_final[engine]) begin
         engine_tag[engine] <= '0;
       end
