@@ -39,7 +39,39 @@ ONU build      64    122.1                  8,512                25     37,896  
 ``gep_host``   512   362.3                  2,735                25     56,093            ``make synth UNIT=host``
 ``gep_ogate``  512   155.3                  1,307                2      550               ``make synth UNIT=ogate``
 ``gep_orpt``   512   66.1                   2,798                12     28,207            ``make synth UNIT=orpt``
+``gep_crypt``  512   19.8                   4,576                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
+
+The OLT build and ONU build rows were measured before ``gep_crypt`` was in
+the file lists. ``gep_crypt`` is synthesized alone in its OLT configuration.
+Its key table (513 x 256 bits) takes two ``fakeram7_256x256`` and one
+``fakeram7_64x256``, and its key-state table (513 x 37 bits) four
+``fakeregfile_128x64`` and one ``fakeregfile_32x46``. Its worst path runs from
+the registered key state of an announcement through the key selection and
+the first AES round into a keystream bank. Of its cells, 3,261 µm² are the
+three engines with their contexts and banks, 980 µm² the tables and the
+command sequencer, and 267 µm² the transmit path.
+
+Encryption engine
+~~~~~~~~~~~~~~~~~
+
+One AES-128 engine (``gep_crypt_engine``, one round and its key step between
+registers) was synthesized alone before the rest of ``gep_crypt``, to confirm
+that a round fits the clock.
+
+============================= ========== ============ ========== ==============================
+S-box                         Slack (ps) Cells (µm²)  Registers  Measured by
+============================= ========== ============ ========== ==============================
+GF((2^4)^2) inverse           1,970.2    707          260        ``make synth UNIT=crypt_engine``
+lookup table (replaced)       1,515.4    975          260        ``make synth UNIT=crypt_engine``
+============================= ========== ============ ========== ==============================
+
+The slack is ``internal_wns_ps``, the worst path between the engine's own
+registers. The engine hands its result to the keystream bank straight from
+the last round, so alone it also has a path from the ``load`` port to the
+``result`` port through one round, which fails the two 40 % port budgets
+(-542.3 ps) and does not exist in ``gep_crypt``, where both ends are
+registers. The lookup-table row was measured on the earlier RTL.
 
 Macro tiling
 ~~~~~~~~~~~~
@@ -116,6 +148,7 @@ Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured
 ``gep_host``   362.3         674.2         437.2          718.2         ``make synth UNIT=host``
 ``gep_ogate``  155.3                                      367.7         ``make synth UNIT=ogate``
 ``gep_orpt``   66.1                                       122.1         ``make synth UNIT=orpt``
+``gep_crypt``  19.8                                                     ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,
