@@ -84,8 +84,17 @@ module gep_crypt_olt_tables
     return (llid == LLID_BCAST) ? QW'(CFG.llids) : QW'(llid);
   endfunction
 
+  // Signals used ahead of the step that drives them
+  logic   [COUNT_W-1:0] count_enabled;
+  logic                 seq_write_needed;
+  logic                 seq_leave;
+  state_t               seq_state_out;
+  logic                 expfifo_empty;
+  queue_t               expfifo_queue;
+  logic   [ LOST_W-1:0] exp_lost;
+
   // Walk both tables to zero after reset
-  queue_t init_index;
+  queue_t               init_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -488,20 +497,19 @@ module gep_crypt_olt_tables
     S_WRITE
   } seq_state_e;
 
-  seq_state_e               seq_state;
-  op_e                      seq_op;
-  logic                     seq_slot;
-  cmd_e                     seq_cmd;
-  gep_block_t               seq_key;
-  logic       [      255:0] row_key;
-  state_t                   row_state;
-  gep_time_t                row_age;
-  logic                     seq_refuse;
-  logic                     seq_do_write;
-  logic                     seq_expire;
-  logic                     seq_enabled_up;
-  logic                     seq_enabled_down;
-  logic       [COUNT_W-1:0] count_enabled;
+  seq_state_e         seq_state;
+  op_e                seq_op;
+  logic               seq_slot;
+  cmd_e               seq_cmd;
+  gep_block_t         seq_key;
+  logic       [255:0] row_key;
+  state_t             row_state;
+  gep_time_t          row_age;
+  logic               seq_refuse;
+  logic               seq_do_write;
+  logic               seq_expire;
+  logic               seq_enabled_up;
+  logic               seq_enabled_down;
 
   assign seq_idle  = (seq_state == S_IDLE);
   assign seq_read  = (seq_state == S_READ) && init_done;
@@ -612,11 +620,8 @@ module gep_crypt_olt_tables
   end
 
   // Expire from the age, one stage after it is formed
-  logic   seq_write_needed;
-  logic   seq_leave;
-  logic   seq_from_cfg;
-  logic   retire_ack_now;
-  state_t seq_state_out;
+  logic seq_from_cfg;
+  logic retire_ack_now;
 
   assign seq_expire = (seq_op == OP_CHECK) && seq_state_row.enable && !seq_state_row.expired &&
       (row_age >= lifetime);
@@ -646,12 +651,9 @@ module gep_crypt_olt_tables
   end
 
   // Keep the expiry events for software
-  logic                expfifo_empty;
-  logic                expfifo_full;
-  queue_t              expfifo_queue;
-  logic   [       3:0] expfifo_count;
-  logic                exp_push;
-  logic   [LOST_W-1:0] exp_lost;
+  logic       expfifo_full;
+  logic [3:0] expfifo_count;
+  logic       exp_push;
 
   assign exp_push = seq_leave && seq_expire;
 
