@@ -357,6 +357,47 @@ writer (step 17), a non-empty message that links an LLID already listed (step
 10), an MPCPDU that yields to a host frame (step 3), and a sweep that does not
 wait for a visit's write-back to its entry (step 18).
 
+Downstream encryption
+---------------------
+
+The harness ``formal_crypt_tables`` drives the announcement side of
+gep_crypt (``gep_crypt_olt_tables``) with 4 LLIDs and the broadcast queue.
+Announcements are free, with any LLID, once the tables are walked and while
+fewer than four wait for their context. Whether a context is free is a free
+input, and local time stands or moves on by one TQ in any clock, which is
+faster than the real one TQ in five. The configuration bus and retirement are
+idle. A reference queue keeps the announced LLIDs in order. Every context
+opened must carry the LLID at the head of that queue, no two contexts may
+carry the same IV time, and no two announcements may be taken in one TQ. The
+same rules run in simulation as the concurrent assertions
+``a_one_announcement_per_tq`` and ``a_announcement_matches_frame`` of
+gep_crypt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 12 22 8 8
+
+   * - property
+     - unit
+     - kind
+     - result
+     - run time
+   * - Contexts open in announcement order, each with its own IV time, and
+       at most one announcement is taken in a TQ
+     - gep_crypt
+     - bounded, depth 20
+     - pass
+     - 28 s CPU, 27 s
+
+The depth of 20 clocks holds the 5-clock table walk and 15 clocks of
+announcements, enough for the four waiting places to fill and drain more than
+once. Each step past 17 took about twice as long as the one before with ABC's
+BMC, and depth 24 had not finished after 4 minutes, so the proof stops at 20.
+The ``cover`` task reaches a second context at step 10. The harness fails on
+a take that ignores the TQ (step 8) and on a take that names the newest
+announcement instead of the oldest waiting one (step 10). These times come
+from ``sby -f tables.sby`` run alone, not from the timed run below.
+
 Run times
 ---------
 

@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 20
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL gep_pkg.sv gep_fifo.sv gep_ram_sp.sv gep_crypt_pkg.sv gep_crypt_olt_tables.sv formal_crypt_tables.sv --top formal_crypt_tables
+prep -top formal_crypt_tables
+
+[files]
+../../rtl/common/gep_pkg.sv
+../../rtl/common/gep_fifo.sv
+../../rtl/common/gep_ram_sp.sv
+../../rtl/crypt/gep_crypt_pkg.sv
+../../rtl/crypt/gep_crypt_olt_tables.sv
+formal_crypt_tables.sv
