@@ -392,7 +392,9 @@ gep_crypt.
 The depth of 20 clocks holds the 5-clock table walk and 15 clocks of
 announcements, enough for the four waiting places to fill and drain more than
 once. Each step past 17 took about twice as long as the one before with ABC's
-BMC, and depth 24 had not finished after 4 minutes, so the proof stops at 20.
+BMC, and a run to depth 24 was stopped at step 21 after 2 minutes, so the
+proof stops at 20. The SMT engine with yices was slower still (step 19 after
+1 minute).
 The ``cover`` task reaches a second context at step 10. The harness fails on
 a take that ignores the TQ (step 8) and on a take that names the newest
 announcement instead of the oldest waiting one (step 10). These times come
