@@ -541,6 +541,11 @@ module gep_crypt_ks
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     bank_count[0] <= SLOT_W'(SLOTS) && bank_count[1] <= SLOT_W'(SLOTS));
 
+  a_bank_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    bank_rd[0] < SLOT_W'(SLOTS) && bank_rd[1] < SLOT_W'(SLOTS) &&
+    bank_wr[0] < SLOT_W'(SLOTS) && bank_wr[1] < SLOT_W'(SLOTS));
+
   a_one_block_done :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) $onehot0(
       engine_final & {engine_tag[2].valid, engine_tag[1].valid, engine_tag[0].valid}

@@ -747,6 +747,19 @@ module gep_crypt_olt_tables
   a_retire_after_init :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) retire.valid |-> init_done);
 
+  // Count the clocks from a retirement request to its answer
+  logic [4:0] retire_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retire_age <= '0;
+    else if (retire.valid) retire_age <= 5'd1;
+    else if (retire_ack.valid) retire_age <= '0;
+    else if (retire_age != '0 && retire_age != '1) retire_age <= retire_age + 1'b1;
+  end
+
+  a_retire_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) retire_age <= 5'd16);
+
   a_enabled_count_range :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) 32'(count_enabled) <= QUEUES);
 `endif
