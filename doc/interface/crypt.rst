@@ -424,7 +424,9 @@ offset          name              type  reset  fields
 0x040 to 0x04C  CRYPT_BKEY1_0..3  WO    0      broadcast key 1
 ==============  ================  ====  =====  ==============================================
 
-A core reset clears every ONU key and register. A write to CRYPT_STATUS or
+A core reset clears every ONU key and register, and ``init_done`` rises in the
+first clock after the reset, because the ONU keeps no table. A write to
+CRYPT_STATUS or
 CRYPT_ONU_LAST, an offset not listed and every table access are refused.
 
 Interrupt and counters

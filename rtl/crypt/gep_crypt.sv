@@ -136,11 +136,13 @@ module gep_crypt
         .idle         (ks_idle)
     );
 
-    // Tie off the transmit side
+    // Keep no tables, so be ready from the first clock after reset
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) init_done <= 1'b1;
+      if (!rst_n) init_done <= 1'b0;
       else init_done <= 1'b1;
     end
+
+    // Tie off the transmit side
 
     assign tx_out        = XGMII_IDLE_WORD;
     assign tx_out_meta   = '0;
