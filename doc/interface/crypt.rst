@@ -153,15 +153,14 @@ other at the minimum gap, and the next frame can be announced while the
 engines still work on the current one. gep_crypt therefore schedules blocks
 by deadline.
 
-Each announcement taken opens one of four contexts, in announcement order.
-A context holds the frame's key, IV time, LLID and key index, and counts the
-blocks issued for it. Only the two oldest contexts issue blocks, and a
-context stops when the Terminate of its frame enters gep_crypt. Each has a
-bank of six blocks,
-and a block is issued only while its context has fewer than six blocks issued
-and not yet used. The two banks alternate between contexts. An engine writes
-its block into the bank as it computes the last round, so a block issued in
-clock L can be XORed from clock L + 10.
+Each announcement taken opens one of four contexts, in announcement order. A
+context holds the frame's key, IV time, LLID and key index, and counts the
+blocks issued for it. Only the two oldest contexts issue blocks, and a context
+stops when the Terminate of its frame enters gep_crypt. Each has a bank of six
+blocks, and a block is issued only while its context has fewer than six blocks
+issued and not yet used. The two banks alternate between contexts. An engine
+writes its block into the bank as it computes the last round, so a block
+issued in clock L can be XORed from clock L + 10.
 
 In every clock in which an engine is free, the next block goes to whichever
 of the two contexts needs its next block first. Block j of a frame whose
@@ -375,14 +374,14 @@ into idle from its Start through its Terminate, so gep_mac never sees it.
 CNT_CRYPT_DISCARD is counted in the row of the frame's LLID (the global row
 for LLIDs at or above the counter table's row count).
 
-gep_crypt delays every received word by CRYPT_RX_DELAY = 12 clocks, enough
-for the key selection and the engines to produce the first block before byte
-12. A frame whose Start word enters in clock S opens its context in S + 1,
-its first block enters an engine in S + 3 and is in its bank from S + 13, and
-byte 12 is XORed in S + 16. The blocks are scheduled as on the OLT, with every
-deadline known from the Start word. gep_rs marks the DA arrival before that delay, and gep_mac adds the delay
-to the arrival time of every received frame, so the time adoption and the
-receive timestamps stay exact.
+gep_crypt delays every received word by CRYPT_RX_DELAY = 12 clocks, enough for
+the key selection and the engines to produce the first block before byte 12. A
+frame whose Start word enters in clock S opens its context in S + 1, its first
+block enters an engine in S + 3 and is in its bank from S + 13, and byte 12 is
+XORed in S + 16. The blocks are scheduled as on the OLT, with every deadline
+known from the Start word. gep_rs marks the DA arrival before that delay, and
+gep_mac adds the delay to the arrival time of every received frame, so the
+time adoption and the receive timestamps stay exact.
 
 The IV time is rebuilt from the 14 carried bits c and the ONU's local TQ t in
 the clock in which the frame's Start word enters gep_crypt, as the value with
@@ -395,10 +394,10 @@ error below 1,024 TQ. The Start word enters gep_crypt a few clocks after the
 DA was at the receive pins, which the margin of 1,024 TQ covers.
 
 When gep_crypt starts to decrypt a frame, at its Start word, it records the
-key index as the last index of the frame's class. When the index differs from the one recorded before, or
-is the first since reset, it raises the CRYPT interrupt, which tells you the
-OLT has switched and the old slot may be rewritten. When gep_mpcp
-deregisters, both unicast key enables are cleared.
+key index as the last index of the frame's class. When the index differs from
+the one recorded before, or is the first since reset, it raises the CRYPT
+interrupt, which tells you the OLT has switched and the old slot may be
+rewritten. When gep_mpcp deregisters, both unicast key enables are cleared.
 
 ONU registers
 ~~~~~~~~~~~~~
@@ -426,8 +425,8 @@ offset          name              type  reset  fields
 
 A core reset clears every ONU key and register, and ``init_done`` rises in the
 first clock after the reset, because the ONU keeps no table. A write to
-CRYPT_STATUS or
-CRYPT_ONU_LAST, an offset not listed and every table access are refused.
+CRYPT_STATUS or CRYPT_ONU_LAST, an offset not listed and every table access
+are refused.
 
 Interrupt and counters
 ----------------------
