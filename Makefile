@@ -16,7 +16,7 @@ all: lint test elab
 
 # Self-checking unit and top-level tests of one build, after the models' own checks
 test:
-	python3 -m pytest -q dv/tests/upstream/test_models.py dv/tests/upstream/test_loopback.py
+	python3 -m pytest -q dv/tests/upstream/test_models.py dv/tests/upstream/test_loopback.py dv/tests/crypt/test_crypt_model.py
 	python3 dv/run_suite.py --variant $(VARIANT) --seed $(SEED) --jobs $(JOBS)
 
 # Verilator -Wall and slang on each shipped build
