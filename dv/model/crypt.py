@@ -1,5 +1,6 @@
 # Encryption reference model
 
+import zlib
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -24,6 +25,8 @@ EXPIRY_FIFO_DEPTH = 8
 LOST_MAX = 0xFF
 RETIRE_CLOCKS = 16
 CFG_CLOCKS = 24
+CRYPT_TX_LATENCY = 4
+CRYPT_RX_DELAY = 12
 
 # OLT register word indexes and tables
 REG_STATUS = 0
@@ -83,6 +86,11 @@ def xor_span(frame, key, iv_time, llid, key_index):
     return frame[:SPAN_START] + bytes(a ^ b for a, b in zip(span, stream))
 
 
+def fcs_ok(frame):
+    frame = bytes(frame)
+    return zlib.crc32(frame[:-4]).to_bytes(4, "little") == frame[-4:]
+
+
 def blank_span(frame):
     frame = bytes(frame)
     return frame[:SPAN_START] + bytes(len(frame) - SPAN_START)
@@ -118,6 +126,7 @@ class Queue:
     expired: bool = False
     loaded: list = field(default_factory=lambda: [False, False])
     keys: list = field(default_factory=lambda: [bytes(16), bytes(16)])
+    cleared: bool = True        # as after a reset or retirement, every field zero
 
 
 @dataclass
@@ -158,6 +167,7 @@ class OltCrypt:
         self.lifetime = MAX_LIFETIME
         self.fifo = deque()
         self.lost = 0
+        self.lost_total = 0
         self.pushed = []
         self.last_taken = None
 
@@ -213,6 +223,7 @@ class OltCrypt:
             self.pushed.append(queue)
         else:
             self.lost = min(self.lost + 1, LOST_MAX)
+            self.lost_total += 1
 
     def sweep(self, now):
         """Expire every key whose age has reached the lifetime, as the sweep would."""
@@ -261,6 +272,7 @@ class OltCrypt:
         if not state.loaded[slot]:
             return False, 0
         state.enabled = True
+        state.cleared = False
         state.active = slot
         state.loaded[slot] = False
         state.expired = False

@@ -1,0 +1,770 @@
+"""Testbench for gep_crypt: XGMII word drivers, configuration bus and the encryption model."""
+
+import copy
+import dataclasses
+import zlib
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge, Timer
+
+from env.unit_bench import CLOCK_PS, CycleBench, val
+from model import crypt
+from model.crypt import BCAST_LLID, TIME_MOD, OltCrypt, OnuCrypt
+
+START = 0xFB
+TERM = 0xFD
+ERROR = 0xFE
+IDLE = 0x07
+IDLE_WORD = (0x07070707, 0xF)
+PREAMBLE = [START, 0x55, 0x55, 0x55, 0x55, 0x55, 0x55, 0xD5]
+CNT_CRYPT_BLANKED = 27
+CNT_CRYPT_DISCARD = 21
+ANN_LEAD = 10
+
+OLT_INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write", "cfg_wdata",
+              "ann_valid", "ann_llid", "tx_in_llid", "tx_in_is_data", "retire_valid",
+              "retire_llid", "rx_in_llid", "rx_in_mode", "rx_in_burst_first", "rx_in_rejected",
+              "rx_in_realigned", "rx_in_pre45", "registered")
+
+FIPS_KEY = bytes.fromhex("000102030405060708090a0b0c0d0e0f")
+
+
+def make_frame(rng, length, da=None, ethertype=0x88B5):
+    """Frame from the DA through the FCS, length bytes in all."""
+    da = da if da is not None else bytes([0x02]) + rng.randbytes(5)
+    sa = bytes([0x02, 0x00, 0x5E]) + rng.randbytes(3)
+    body = da + sa + ethertype.to_bytes(2, "big") + rng.randbytes(length - 18)
+    return body + zlib.crc32(body).to_bytes(4, "little")
+
+
+def frame_lanes(frame, preamble=PREAMBLE, end=TERM):
+    """(byte, is_control) lanes from the Start through the end character, padded with idle."""
+    lanes = [(preamble[0], True)] + [(b, False) for b in preamble[1:]]
+    lanes += [(b, False) for b in frame] + [(end, True)]
+    while len(lanes) % 4:
+        lanes.append((IDLE, True))
+    return lanes
+
+
+def pack(lanes):
+    words = []
+    for i in range(0, len(lanes), 4):
+        data = ctrl = 0
+        for lane, (byte, is_ctrl) in enumerate(lanes[i:i + 4]):
+            data |= byte << (8 * lane)
+            ctrl |= int(is_ctrl) << lane
+        words.append((data, ctrl))
+    return words
+
+
+def gap_words(frame_len, gap_bytes=12):
+    """Idle words after the Terminate word so that the gap is at least gap_bytes."""
+    idle_in_last = 3 - ((8 + frame_len) % 4)
+    needed = gap_bytes - 1 - idle_in_last
+    return max(0, -(-needed // 4))
+
+
+def word_str(word):
+    return f"{word[0]:08x}/{word[1]:x}"
+
+
+@dataclass
+class TxFrame:
+    frame: bytes
+    llid: int
+    is_data: bool
+    words: list
+    start: int = 0
+    ann_cycle: int = None
+    decision: object = None
+    options: list = field(default_factory=list)
+    expected: list = None
+
+
+@dataclass
+class Access:
+    index: int
+    write: bool
+    wdata: int
+    table: object
+    expect_err: object = None
+    start: int = 0
+    start_tq: int = 0
+    done: Event = field(default_factory=Event)
+    err: int = 0
+    rdata: int = 0
+    cycles: int = 0
+
+
+class CryptBench(CycleBench):
+    """Common drivers: local time, configuration accesses with their model, reset."""
+
+    limit = crypt.CFG_CLOCKS
+
+    def __init__(self, dut, tq=0x1000):
+        super().__init__(dut)
+        self.tq0 = tq
+        self.cycle0 = 0
+        self.accesses = []
+        self.current = None
+        self.idle_after = 0
+        self.irqs = []
+        self.cnt_events = []
+        self.in_reset = False
+        self.hold_cfg = False
+
+    def check(self, cond, msg):
+        if cond:
+            return
+        self.errors.append(msg)
+        if len(self.errors) <= 40:
+            self.log.error(msg)
+        elif len(self.errors) == 41:
+            self.log.error("further check failures are counted but not shown")
+
+    def tq_at(self, cycle):
+        return (self.tq0 + (cycle - self.cycle0) // 5) % TIME_MOD
+
+    def phase_at(self, cycle):
+        return (cycle - self.cycle0) % 5
+
+    @property
+    def tq(self):
+        return self.tq_at(self.cycle)
+
+    def set_time(self, tq):
+        """Restart the local time at tq, phase 0, from the next cycle."""
+        self.tq0 = tq
+        self.cycle0 = self.cycle + 1
+
+    async def start(self, watchdog_cycles=200000):
+        self.dut.now_tq.value = self.tq0
+        self.dut.now_phase.value = 0
+        self.dut.registered.value = 1
+        self.dut.tx_in_data.value = IDLE_WORD[0]
+        self.dut.tx_in_ctrl.value = IDLE_WORD[1]
+        self.dut.rx_in_data.value = IDLE_WORD[0]
+        self.dut.rx_in_ctrl.value = IDLE_WORD[1]
+        self.dut.tx_in_pre45.value = crypt.PRE45_CLEAR
+        await self.power_up([n for n in OLT_INPUTS if n not in ("registered", "rx_in_pre45")],
+                            watchdog_cycles)
+        self.llids = int(self.dut.LLIDS.value)
+
+    # Configuration bus
+
+    async def access(self, index, write=False, wdata=0, table=None, expect_err=None):
+        """One configuration access, checked against the model when it is answered."""
+        request = Access(index, write, wdata, table, expect_err)
+        self.accesses.append(request)
+        await request.done.wait()
+        return request
+
+    async def reg_write(self, index, value, expect_err=None):
+        return await self.access(index, True, value, None, expect_err)
+
+    async def reg_read(self, index, expect_err=None):
+        return await self.access(index, False, 0, None, expect_err)
+
+    def _drive_cfg(self):
+        dut = self.dut
+        if self.current is not None:
+            return
+        dut.cfg_valid.value = 0
+        if self.idle_after > 0:
+            self.idle_after -= 1
+            return
+        if not self.accesses or self.hold_cfg:
+            return
+        request = self.accesses.pop(0)
+        request.start = self.cycle
+        request.start_tq = self.tq
+        dut.cfg_valid.value = 1
+        dut.cfg_is_table.value = 0 if request.table is None else 1
+        dut.cfg_table_id.value = request.table or 0
+        dut.cfg_index.value = request.index
+        dut.cfg_write.value = int(request.write)
+        dut.cfg_wdata.value = request.wdata
+        self.current = request
+
+    def _sample_cfg(self):
+        """Returns the access answered in this cycle, if any."""
+        request = self.current
+        if request is None or self.in_reset:
+            return None
+        request.cycles = self.cycle - request.start
+        if not val(self.dut.cfg_ack):
+            self.check(request.cycles < 4 * self.limit,
+                       f"cycle {self.cycle}: access to index {request.index} unanswered "
+                       f"after {request.cycles} clocks")
+            if request.cycles >= 4 * self.limit:
+                self.current = None
+                request.err = None
+                request.done.set()
+            return None
+        request.err = val(self.dut.cfg_err)
+        request.rdata = val(self.dut.cfg_rdata)
+        self.check(request.cycles <= self.limit,
+                   f"access to index {request.index} answered after {request.cycles} clocks, "
+                   f"bound {self.limit}")
+        if request.expect_err is not None:
+            self.check(request.err == int(request.expect_err),
+                       f"cycle {self.cycle}: {self.describe(request)} err {request.err}, "
+                       f"expected {int(request.expect_err)}")
+        self.current = None
+        self.idle_after = 1
+        return request
+
+    def describe(self, request):
+        kind = f"table {request.table}" if request.table is not None else "register"
+        rw = f"write {request.wdata:#x}" if request.write else "read"
+        return f"{kind} index {request.index} {rw}"
+
+    def _sample_common(self):
+        if val(self.dut.irq_crypt):
+            self.irqs.append((self.cycle, self.tq))
+        if val(self.dut.cnt_valid):
+            self.cnt_events.append((self.cycle, val(self.dut.cnt_id), val(self.dut.cnt_llid)))
+
+    async def core_reset(self, clocks=3, first=None):
+        """Pull rst_n low for a few clocks, then offer first in the first cycle after it."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        await Timer(CLOCK_PS // 4, unit="ps")
+        self.in_reset = True
+        dut.rst_n.value = 0
+        self.log.info(f"core reset at cycle {self.cycle}")
+        for _ in range(clocks):
+            await RisingEdge(dut.clk)
+        await Timer(CLOCK_PS // 4, unit="ps")
+        dut.rst_n.value = 1
+        self.in_reset = False
+        self.current = None
+        self.idle_after = 0
+        self.reset_release = self.cycle
+        self._after_reset()
+        if first is not None:
+            first.start, first.start_tq = self.cycle, self.tq
+            dut.cfg_valid.value = 1
+            dut.cfg_is_table.value = 0 if first.table is None else 1
+            dut.cfg_table_id.value = first.table or 0
+            dut.cfg_index.value = first.index
+            dut.cfg_write.value = int(first.write)
+            dut.cfg_wdata.value = first.wdata
+            self.current = first
+        await self.wait_for(lambda: val(dut.init_done) == 1, 4 * (self.llids + 1) + 64,
+                            "init_done after the core reset")
+        self.log.info(f"init_done {self.cycle - self.reset_release} clocks after the reset")
+        return first
+
+    def _after_reset(self):
+        pass
+
+
+class OltBench(CryptBench):
+    """Transmit stimulus with announcements, the model of key state, and the output check."""
+
+    def __init__(self, dut, tq=0x1000):
+        super().__init__(dut, tq)
+        self.plan = {}
+        self.anns = {}
+        self.next_free = 0
+        self.inputs = {}
+        self.frames = []
+        self.model = None
+        self.retires = []
+        self.retire_current = None
+        self.out_frame = None
+        self.alt_lanes_seen = 0
+        self.expiry_events = []
+        self.check_from = 0
+        self.idle_until_start = None
+        self.checked_words = 0
+        self.lead = ANN_LEAD
+        self.init_ok = True
+        self.ann_now = None
+
+    async def start(self, watchdog_cycles=200000):
+        self.model = OltCrypt(int(self.dut.LLIDS.value))
+        await super().start(watchdog_cycles)
+        self.sweep_tq = ((self.llids + 1) * crypt.SWEEP_CLOCKS + 4) // 5 + 4
+        self.log.info(f"OLT gep_crypt at {self.llids} LLIDs, sweep bound {self.sweep_tq} TQ")
+
+    # Stimulus
+
+    def send(self, frame, llid, is_data=True, gap_bytes=12, lead=None):
+        """Queue a frame on tx_in at the next free word, announced lead clocks ahead."""
+        adjust = lead is None
+        lead = self.lead if lead is None else lead
+        first = max(self.next_free, self.cycle + lead + 3)
+        # Keep announcements off phase 4, where the spec leaves the TQ open
+        if is_data and adjust and self.phase_at(first - lead) == 4:
+            lead += 1
+        words = pack(frame_lanes(frame))
+        item = TxFrame(bytes(frame), llid, is_data, words, start=first)
+        for index, word in enumerate(words):
+            self.plan[first + index] = (word, item, index)
+        if is_data:
+            item.ann_cycle = first - lead
+            self.check(item.ann_cycle not in self.anns, f"two announcements in cycle {item.ann_cycle}")
+            self.anns[item.ann_cycle] = item
+        else:
+            item.expected = words
+        self.next_free = first + len(words) + gap_words(len(frame), gap_bytes)
+        self.frames.append(item)
+        return item
+
+    def busy(self):
+        return bool(self.plan) or self.cycle < self.next_free + crypt.CFG_CLOCKS
+
+    async def drain(self, extra=12):
+        await self.wait_for(lambda: not self.plan and self.cycle > self.next_free + extra,
+                            400000, "the transmit plan to drain")
+
+    async def retire(self, llid):
+        self.retires.append(llid)
+        await self.wait_for(lambda: not self.retires and self.retire_current is None, 100,
+                            f"retirement of LLID {llid}")
+
+    def _drive(self):
+        dut = self.dut
+        dut.now_tq.value = self.tq
+        dut.now_phase.value = self.phase_at(self.cycle)
+        self._drive_cfg()
+
+        # Word and sideband
+        entry = self.plan.pop(self.cycle, None)
+        if entry is None:
+            word, item, index = IDLE_WORD, None, 0
+        else:
+            word, item, index = entry
+        dut.tx_in_data.value = word[0]
+        dut.tx_in_ctrl.value = word[1]
+        if item is not None and index == 0:
+            dut.tx_in_llid.value = item.llid
+            dut.tx_in_is_data.value = int(item.is_data)
+            dut.tx_in_pre45.value = crypt.PRE45_CLEAR
+        self.inputs[self.cycle] = (word, item, index)
+
+        # Announcement
+        ann = self.anns.pop(self.cycle, None)
+        dut.ann_valid.value = 1 if ann is not None else 0
+        if ann is not None:
+            dut.ann_llid.value = ann.llid
+        self.ann_now = ann
+
+        # Retirement request
+        dut.retire_valid.value = 0
+        if self.retire_current is None and self.retires:
+            llid = self.retires.pop(0)
+            self.retire_current = (llid, self.cycle)
+            dut.retire_valid.value = 1
+            dut.retire_llid.value = llid
+
+    def _sample(self):
+        if self.in_reset:
+            return
+        self._sample_common()
+        answered = self._sample_cfg()
+        if answered is not None:
+            answered.done.set()
+            if not self.init_ok:
+                self.check(answered.err == 1, f"cycle {self.cycle}: {self.describe(answered)} "
+                                              f"accepted before init_done")
+                answered = None
+        self.init_ok = bool(val(self.dut.init_done))
+        ann = self.ann_now
+        if ann is not None:
+            self._announce(ann, answered)
+        if answered is not None:
+            self._apply(answered, self.model)
+        self._sample_retire()
+        self._sweep()
+        self._check_output()
+
+    def _after_reset(self):
+        self.model.reset()
+        self.anns.clear()
+        self.retires.clear()
+        self.retire_current = None
+        self.idle_until_start = self.cycle
+        self.init_ok = False
+
+    # Model side
+
+    def _announce(self, item, answered):
+        tq = self.tq
+        options = []
+        if answered is not None:
+            # An access answered in the announcement's own cycle may come before or after it
+            other = copy.deepcopy(self.model)
+            self._apply(copy.copy(answered), other, check=False)
+            options.append(other.announce(item.llid, tq))
+        before = len(self.model.pushed), self.model.lost_total
+        item.decision = self.model.announce(item.llid, tq)
+        self._note_expiry(before, tq)
+        if self.phase_at(self.cycle) == 4:
+            # Taken in the next clock, the announcement would carry the next TQ
+            options.append(dataclasses.replace(item.decision, iv_time=(tq + 1) % TIME_MOD))
+        if item.decision.either:
+            options.append(crypt.TxDecision(item.decision.queue, item.llid, item.decision.iv_time,
+                                            "blank"))
+        item.options = [item.decision] + [o for o in options if o.pre45 != item.decision.pre45]
+        item.expected = expected_words(item.frame, item.decision)
+
+    def _note_expiry(self, before, tq):
+        pushed, lost = before
+        for _ in range(len(self.model.pushed) - pushed + self.model.lost_total - lost):
+            self.expiry_events.append(tq)
+
+    def _apply(self, request, model, check=True):
+        """Run an answered access through the model and compare the answer."""
+        late = self.tq
+        if request.table == crypt.TBL_KEY:
+            if request.write:
+                ok, rdata = model.key_write(request.index, request.wdata.to_bytes(16, "big"))
+            else:
+                ok, rdata = model.key_read(request.index)
+        elif request.table == crypt.TBL_KEY_STATE:
+            if request.write:
+                ok, rdata = False, 0
+            elif request.index <= self.llids:
+                ok, rdata = True, model.key_state(request.index)
+            else:
+                return
+        elif request.table is not None:
+            return
+        elif request.write:
+            if request.index not in (crypt.REG_LIFETIME, crypt.REG_CMD):
+                return
+            ok, rdata = model.write_register(request.index, request.wdata, request.start_tq, late)
+        else:
+            if request.index > crypt.REG_EXP_LOST:
+                return
+            ok, rdata = model.read_register(request.index)
+        if not check:
+            return
+        self.check(request.err == int(not ok),
+                   f"cycle {self.cycle}: {self.describe(request)} answered err {request.err}, "
+                   f"model {'accepts' if ok else 'refuses'} it")
+        if request.write or request.err:
+            return
+        if request.table == crypt.TBL_KEY_STATE:
+            self._check_key_state(request, model)
+        else:
+            self.check(request.rdata == rdata,
+                       f"cycle {self.cycle}: {self.describe(request)} gave {request.rdata:#x}, "
+                       f"model {rdata:#x}")
+
+    def _check_key_state(self, request, model):
+        state = model.queues[request.index]
+        got = request.rdata
+        fields = (got >> 32) & 0x1F
+        want = model.key_state(request.index) >> 32
+        # Active index and expiry are defined only while enabled, or after a reset or retirement
+        mask = 0x1F if state.enabled or state.cleared else 0x19
+        self.check(fields & mask == want & mask,
+                   f"cycle {self.cycle}: key state of queue {request.index} bits 36:32 "
+                   f"{fields:05b}, model {want:05b}")
+        if state.enabled:
+            early, late = state.activated
+            activated = got & 0xFFFFFFFF
+            self.check(crypt.age(activated, early) <= crypt.age(late, early),
+                       f"cycle {self.cycle}: activation time {activated:#x} of queue "
+                       f"{request.index} outside {early:#x} to {late:#x}")
+
+    def _sample_retire(self):
+        dut = self.dut
+        if self.retire_current is None:
+            self.check(not val(dut.retire_ack_valid), f"cycle {self.cycle}: retire_ack without a request")
+            return
+        llid, cycle = self.retire_current
+        if val(dut.retire_ack_valid):
+            self.check(val(dut.retire_ack_llid) == llid,
+                       f"retire_ack for LLID {val(dut.retire_ack_llid)}, request for {llid}")
+            self.check(self.cycle - cycle <= crypt.RETIRE_CLOCKS,
+                       f"retire_ack after {self.cycle - cycle} clocks, bound {crypt.RETIRE_CLOCKS}")
+            self.model.retire(llid)
+            self.retire_current = None
+        elif self.cycle - cycle > 4 * crypt.RETIRE_CLOCKS:
+            self.check(False, f"no retire_ack for LLID {llid}")
+            self.retire_current = None
+
+    def _sweep(self):
+        """Expire in the model every key the sweep must have found by now."""
+        now = self.tq
+        model = self.model
+        for queue, state in enumerate(model.queues):
+            if state.enabled and not state.expired:
+                if crypt.age(now, state.activated[0]) >= model.lifetime + self.sweep_tq:
+                    before = len(model.pushed), model.lost_total
+                    model._check_age(queue, now)
+                    self._note_expiry(before, now)
+
+    # Output check
+
+    def _check_output(self):
+        dut = self.dut
+        got = (val(dut.tx_out_data), val(dut.tx_out_ctrl))
+        source = self.inputs.pop(self.cycle - crypt.CRYPT_TX_LATENCY, None)
+        if source is None or self.cycle < self.check_from:
+            return
+        word, item, index = source
+        if self.idle_until_start is not None:
+            if item is not None and index == 0 and self.cycle - crypt.CRYPT_TX_LATENCY >= self.idle_until_start:
+                self.idle_until_start = None
+            else:
+                self.check(got == IDLE_WORD, f"cycle {self.cycle}: {word_str(got)} after the core "
+                                             f"reset, idle expected until the next Start")
+                return
+        self.checked_words += 1
+        if item is None:
+            self.check(got == IDLE_WORD, f"cycle {self.cycle}: {word_str(got)} where idle went in")
+            return
+        if item.expected is None:
+            self.check(False, f"cycle {self.cycle}: frame to LLID {item.llid} has no decision, "
+                              f"its announcement was never made")
+            return
+        if index == 0 and len(item.options) > 1:
+            self._choose(item)
+        ok = got == item.expected[index]
+        if not ok and index in (0, 1):
+            # Bytes 4 and 5 may be written into the lanes as well as into the sideband
+            pre45 = item.decision.pre45
+            data, ctrl = item.expected[index]
+            lane, byte = (3, pre45 & 0xFF) if index == 0 else (0, pre45 >> 8)
+            if got == ((data & ~(0xFF << (8 * lane))) | (byte << (8 * lane)), ctrl):
+                ok = True
+                self.alt_lanes_seen += 1
+        self.check(ok, f"cycle {self.cycle}: word {index} of the frame to LLID {item.llid:#x} "
+                       f"({item.decision.action if item.decision else 'clear'}) is {word_str(got)}, "
+                       f"expected {word_str(item.expected[index])}")
+        if index == 0:
+            self._check_meta(item)
+
+    def _choose(self, item):
+        """Take the allowed outcome whose preamble code the frame carries."""
+        pre45 = val(self.dut.tx_out_pre45)
+        for option in item.options:
+            if option.pre45 == pre45:
+                item.decision = option
+                item.expected = expected_words(item.frame, option)
+                return
+
+    def _check_meta(self, item):
+        dut = self.dut
+        llid, is_data, pre45 = val(dut.tx_out_llid), val(dut.tx_out_is_data), val(dut.tx_out_pre45)
+        self.check(llid == item.llid and is_data == int(item.is_data),
+                   f"cycle {self.cycle}: tx_out_meta LLID {llid:#x} data {is_data}, "
+                   f"expected {item.llid:#x} {int(item.is_data)}")
+        allowed = [o.pre45 for o in item.options] if item.decision else [crypt.PRE45_CLEAR]
+        self.check(pre45 in allowed, f"cycle {self.cycle}: tx_out_meta pre45 {pre45:#06x} for the "
+                                     f"frame to LLID {item.llid:#x}, expected "
+                                     f"{' or '.join(f'{p:#06x}' for p in allowed)}")
+
+    # End of test
+
+    def finish(self):
+        self._check_counters()
+        self._check_irqs()
+        if self.alt_lanes_seen:
+            self.log.info(f"{self.alt_lanes_seen} preamble words carried bytes 4 and 5 in their lanes")
+        self.log.info(f"{self.checked_words} output words checked, "
+                      f"{sum(1 for f in self.frames if f.decision and f.decision.action == 'encrypt')} "
+                      f"frames encrypted, "
+                      f"{sum(1 for f in self.frames if f.decision and f.decision.action == 'blank')} "
+                      f"blanked")
+        super().finish()
+
+    def _check_counters(self):
+        blanked = {}
+        for item in self.frames:
+            if item.decision is not None and item.decision.action == "blank":
+                row = item.llid if item.llid < self.llids else "global"
+                blanked[row] = blanked.get(row, 0) + 1
+        counted = {}
+        for cycle, ident, llid in self.cnt_events:
+            self.check(ident == CNT_CRYPT_BLANKED, f"cycle {cycle}: counter event id {ident}")
+            row = llid if llid < self.llids else "global"
+            counted[row] = counted.get(row, 0) + 1
+        self.check(counted == blanked, f"blanked-frame counts per row {counted}, model {blanked}")
+
+    def _check_irqs(self):
+        pushed, lost = len(self.model.pushed), self.model.lost_total
+        self.check(pushed <= len(self.irqs) <= pushed + lost,
+                   f"{len(self.irqs)} CRYPT interrupts, model {pushed} expiry events pushed "
+                   f"and {lost} lost")
+        for index, tq in enumerate(self.expiry_events[:len(self.irqs)]):
+            irq_tq = self.irqs[index][1]
+            self.check(crypt.age(tq, irq_tq) < crypt.MAX_LIFETIME,
+                       f"expiry event {index}: interrupt at TQ {irq_tq:#x}, after the model's "
+                       f"latest TQ {tq:#x}")
+
+
+def expected_words(frame, decision):
+    out = decision.frame_out(frame)
+    end = ERROR if decision.action == "blank" else TERM
+    return pack(frame_lanes(out, end=end))
+
+
+class OnuBench(CryptBench):
+    """Receive stimulus as gep_rs hands it over, and the decryption check."""
+
+    def __init__(self, dut, tq=0x1000):
+        super().__init__(dut, tq)
+        self.plan = {}
+        self.next_free = 0
+        self.inputs = {}
+        self.frames = []
+        self.model = OnuCrypt()
+        self.discards = {}
+        self.irq_frames = []
+        self.checked_words = 0
+        self.words = {}
+
+    async def start(self, watchdog_cycles=200000):
+        await super().start(watchdog_cycles)
+        self.log.info("ONU gep_crypt")
+
+    def send(self, frame, llid, mode, pre45, rejected=False, realigned=False, gap_bytes=12):
+        first = max(self.next_free, self.cycle + 3)
+        item = TxFrame(bytes(frame), llid, False, [], start=first)
+        item.mode, item.pre45, item.rejected, item.realigned = mode, pre45, rejected, realigned
+        self.plan[first] = item
+        self.next_free = first + len(pack(frame_lanes(frame))) + gap_words(len(frame), gap_bytes)
+        self.frames.append(item)
+        return item
+
+    async def drain(self, extra=8):
+        await self.wait_for(lambda: not self.plan and not self.words and
+                            self.cycle > self.next_free + crypt.CRYPT_RX_DELAY + extra, 400000,
+                            "the receive plan to drain")
+
+    def _drive(self):
+        dut = self.dut
+        dut.now_tq.value = self.tq
+        dut.now_phase.value = self.phase_at(self.cycle)
+        self._drive_cfg()
+
+        # Start a frame: decide it now, with the keys as they are when its Start arrives
+        item = self.plan.pop(self.cycle, None)
+        if item is not None:
+            self._start_frame(item)
+        entry = self.words.pop(self.cycle, None)
+        if entry is None:
+            word, item, index = IDLE_WORD, None, 0
+        else:
+            word, item, index = entry
+        dut.rx_in_data.value = word[0]
+        dut.rx_in_ctrl.value = word[1]
+        if item is not None and index == 0:
+            dut.rx_in_llid.value = item.llid
+            dut.rx_in_mode.value = item.mode
+            dut.rx_in_burst_first.value = 0
+            dut.rx_in_rejected.value = int(item.rejected)
+            dut.rx_in_realigned.value = int(item.realigned)
+            dut.rx_in_pre45.value = item.pre45
+        self.inputs[self.cycle] = (word, item, index)
+
+    def _start_frame(self, item):
+        code = crypt.pre45_code(item.pre45)
+        restore = val(self.dut.decrypt_en) and code in (crypt.CODE_KEY0, crypt.CODE_KEY1)
+        byte4, byte5 = (0x55, 0x55) if restore else (item.pre45 & 0xFF, item.pre45 >> 8)
+        preamble = [START, 0x55, 0x55, byte4, byte5, 0x55, 0x55, 0xD5]
+        item.words = pack(frame_lanes(item.frame, preamble))
+        for index, word in enumerate(item.words):
+            self.words[self.cycle + index] = (word, item, index)
+        # Local TQ when the DA's first byte was at the pins, nine clocks ahead of gep_rs's output
+        arrival = self.tq_at(self.cycle + 2 - 9 - int(item.realigned))
+        item.decision = self.model.receive(item.frame, item.pre45, item.mode, item.llid, arrival,
+                                           item.rejected)
+        item.arrival = arrival
+        if item.decision.action == "discard":
+            item.expected = [IDLE_WORD] * len(item.words)
+            row = item.llid
+            self.discards[row] = self.discards.get(row, 0) + 1
+        else:
+            item.expected = pack(frame_lanes(item.decision.frame, preamble))
+        if item.decision.irq:
+            self.irq_frames.append(self.cycle)
+
+    def _sample(self):
+        if self.in_reset:
+            return
+        self._sample_common()
+        answered = self._sample_cfg()
+        if answered is not None:
+            answered.done.set()
+            self._apply(answered)
+        self._check_output()
+
+    def _apply(self, request):
+        model = self.model
+        if request.table is not None or getattr(request, "after_reset", False):
+            return
+        if request.write:
+            if request.index not in (crypt.REG_ONU_CTRL,) and not (
+                    crypt.REG_ONU_KEYS <= request.index < crypt.REG_ONU_KEYS + 16):
+                return
+            ok, _ = model.write_register(request.index, request.wdata & 0xFFFFFFFF)
+        else:
+            if request.index > crypt.REG_ONU_KEYS + 15 or request.index == 3:
+                return
+            ok, rdata = model.read_register(request.index)
+            if not request.err:
+                self.check(request.rdata & 0xFFFFFFFF == rdata,
+                           f"cycle {self.cycle}: ONU register {request.index} read {request.rdata:#x}, "
+                           f"model {rdata:#x}")
+        self.check(request.err == int(not ok), f"cycle {self.cycle}: {self.describe(request)} "
+                                               f"answered err {request.err}")
+
+    def _check_output(self):
+        dut = self.dut
+        got = (val(dut.rx_out_data), val(dut.rx_out_ctrl))
+        source = self.inputs.pop(self.cycle - crypt.CRYPT_RX_DELAY, None)
+        if source is None:
+            return
+        self.checked_words += 1
+        word, item, index = source
+        if item is None:
+            self.check(got == IDLE_WORD, f"cycle {self.cycle}: {word_str(got)} where idle went in")
+            return
+        self.check(got == item.expected[index],
+                   f"cycle {self.cycle}: word {index} of the frame to LLID {item.llid:#x} mode "
+                   f"{item.mode} pre45 {item.pre45:#06x} ({item.decision.action}) is {word_str(got)}, "
+                   f"expected {word_str(item.expected[index])}")
+        if index == 0 and item.decision.action != "discard":
+            meta = (val(dut.rx_out_llid), val(dut.rx_out_mode), val(dut.rx_out_rejected),
+                    val(dut.rx_out_realigned))
+            want = (item.llid, item.mode, int(item.rejected), int(item.realigned))
+            self.check(meta == want, f"cycle {self.cycle}: rx_out_meta {meta}, expected {want}")
+            pre45 = val(dut.rx_out_pre45)
+            allowed = {item.pre45}
+            if item.decision.action == "decrypt":
+                allowed.add(crypt.PRE45_CLEAR)
+            self.check(pre45 in allowed, f"cycle {self.cycle}: rx_out_meta pre45 {pre45:#06x}, "
+                                         f"expected {item.pre45:#06x}")
+
+    def finish(self):
+        counted = {}
+        for cycle, ident, llid in self.cnt_events:
+            self.check(ident == CNT_CRYPT_DISCARD, f"cycle {cycle}: counter event id {ident}")
+            counted[llid] = counted.get(llid, 0) + 1
+        self.check(counted == self.discards, f"discard counts per LLID {counted}, model {self.discards}")
+        self.check(len(self.irqs) == len(self.irq_frames),
+                   f"{len(self.irqs)} CRYPT interrupts, model {len(self.irq_frames)}")
+        for start, (pulse, _) in zip(self.irq_frames, self.irqs):
+            self.check(start <= pulse <= start + crypt.CRYPT_RX_DELAY + 400,
+                       f"interrupt at cycle {pulse} for the frame that entered at {start}")
+        self.log.info(f"{self.checked_words} output words checked, "
+                      + ", ".join(f"{sum(1 for f in self.frames if f.decision and f.decision.action == a)} {a}"
+                                  for a in ("pass", "decrypt", "discard")))
+        super().finish()
+
+    # Register helpers
+
+    async def set_key(self, key_class, index, key):
+        slot = crypt.ONU_KEY_SLOTS.index((key_class, index))
+        for word in range(4):
+            await self.reg_write(crypt.REG_ONU_KEYS + 4 * slot + word,
+                                 int.from_bytes(key[4 * word:4 * word + 4], "big"), expect_err=False)

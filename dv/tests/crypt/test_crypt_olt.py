@@ -1,0 +1,382 @@
+"""Unit tests of gep_crypt in the OLT build."""
+
+import cocotb
+
+from crypt_env import FIPS_KEY, Access, OltBench, make_frame, val
+from model import crypt
+from model.crypt import (OP_DISABLE, OP_ENABLE, OP_REFUSED, OP_SWITCH, REG_CMD, REG_EXP_LOST,
+                         REG_EXPIRED, REG_LIFETIME, REG_STATUS, TBL_KEY, TBL_KEY_STATE)
+
+
+async def bench_up(dut, tq=0x1000, watchdog=200000):
+    bench = OltBench(dut, tq)
+    await bench.start(watchdog_cycles=watchdog)
+    return bench
+
+
+def key_word(key):
+    return int.from_bytes(key, "big")
+
+
+async def load_key(bench, queue, slot, key, expect_err=False):
+    return await bench.access(2 * queue + slot, True, key_word(key), TBL_KEY, expect_err)
+
+
+async def command(bench, queue, op, slot=0, expect_err=False):
+    return await bench.reg_write(REG_CMD, bench.model.command_word(queue, op, slot), expect_err)
+
+
+async def enable(bench, queue, key, slot=0):
+    await load_key(bench, queue, slot, key)
+    await command(bench, queue, OP_ENABLE, slot)
+
+
+async def key_state(bench, queue):
+    return await bench.access(queue, False, 0, TBL_KEY_STATE, expect_err=False)
+
+
+def random_key(rng):
+    return rng.randbytes(16)
+
+
+@cocotb.test()
+async def test_crypt_olt_known_answer(dut):
+    """A frame under the FIPS-197 key leaves encrypted as the model's AES gives it."""
+    bench = await bench_up(dut)
+    status = await bench.reg_read(REG_STATUS, expect_err=False)
+    bench.check(status.rdata & 0xFFFFFFFF == 1, f"CRYPT_STATUS {status.rdata:#x} after reset")
+    lifetime = await bench.reg_read(REG_LIFETIME, expect_err=False)
+    bench.check(lifetime.rdata & 0xFFFFFFFF == 0x80000000, f"CRYPT_LIFETIME {lifetime.rdata:#x}")
+    for queue in (0, 3, bench.llids):
+        await key_state(bench, queue)
+    bench.check(val(dut.any_enabled) == 0, "any_enabled set after reset")
+
+    bench.log.info("queue 3 under the FIPS-197 key, slot 0")
+    await enable(bench, 3, FIPS_KEY)
+    bench.check(val(dut.any_enabled) == 1, "any_enabled clear with queue 3 enabled")
+    await bench.reg_read(REG_STATUS, expect_err=False)
+    await key_state(bench, 3)
+    block = crypt.aes_block(FIPS_KEY, crypt.counter_block(0x1234, 3, 0, 0))
+    bench.log.info(f"first keystream block at IV 0x1234: {block.hex()}")
+    for length in (64, 65, 127, 1518):
+        bench.send(make_frame(bench.rng, length), 3)
+    bench.send(make_frame(bench.rng, 64), 7)
+    await bench.drain()
+    first = bench.frames[0].decision
+    bench.check(first.action == "encrypt" and first.key == FIPS_KEY, "first frame not under the FIPS key")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_line_rate(dut):
+    """Back-to-back frames of several queues, broadcast and clear traffic at line rate."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    encrypted = [1, 2, 5, 9, bench.llids]
+    for queue in encrypted:
+        await enable(bench, queue, random_key(rng), slot=rng.randrange(2))
+    llids = [1, 2, 5, 9, crypt.BCAST_LLID, 4, 11]
+
+    bench.log.info("60 frames of 64 bytes back to back")
+    for _ in range(60):
+        bench.send(make_frame(rng, 64), rng.choice(llids))
+    bench.log.info("20 frames of 1518 bytes")
+    for _ in range(20):
+        bench.send(make_frame(rng, 1518), rng.choice(llids))
+    bench.log.info("120 frames of random size with control frames among them")
+    for index in range(120):
+        if index % 10 == 3:
+            bench.send(make_frame(rng, rng.randint(64, 200), ethertype=0x8808), rng.choice(llids),
+                       is_data=False)
+        bench.send(make_frame(rng, rng.randint(64, 1518)), rng.choice(llids))
+    await bench.drain()
+    encrypted_frames = sum(1 for f in bench.frames if f.decision and f.decision.action == "encrypt")
+    bench.check(encrypted_frames > 100, f"only {encrypted_frames} frames encrypted")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_one_announcement_per_tq(dut):
+    """A second announcement in one TQ carries the next TQ, and phase 4 announcements."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    await enable(bench, 6, random_key(rng))
+    for round_index in range(12):
+        await bench.drain(extra=4)
+        # Line the first announcement up with phase 0, the second three clocks later
+        first = bench.cycle + 20
+        while bench.phase_at(first - bench.lead) != round_index % 2:
+            first += 1
+        bench.next_free = first
+        bench.send(make_frame(rng, 64), 6)
+        bench.send(make_frame(rng, 64), 6, lead=bench.lead + 18)
+        bench.log.info(f"round {round_index}: announcements at cycles "
+                       f"{bench.frames[-2].ann_cycle} and {bench.frames[-1].ann_cycle}")
+    await bench.drain()
+    bench.log.info("announcements at phase 4")
+    for _ in range(6):
+        first = bench.next_free + 5
+        while bench.phase_at(first - bench.lead) != 4:
+            first += 1
+        bench.next_free = first
+        bench.send(make_frame(rng, 100), 6, lead=bench.lead)
+    await bench.drain()
+    late = sum(1 for f in bench.frames[-6:] if f.decision.iv_time != bench.tq_at(f.ann_cycle))
+    bench.log.info(f"{late} of 6 phase 4 announcements took the next TQ")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_commands_meet_traffic(dut):
+    """Key writes, switches and the sweep meet announcements on one queue."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    queue = 2
+    await bench.reg_write(REG_LIFETIME, 300, expect_err=False)
+    await enable(bench, queue, random_key(rng), slot=0)
+
+    async def traffic():
+        for _ in range(260):
+            bench.send(make_frame(rng, rng.choice([64, 64, 100, 300, 700])), queue, gap_bytes=rng.choice([12, 12, 40, 200]))
+            while len(bench.plan) > 200:
+                await bench.clocks(10)
+
+    feeder = cocotb.start_soon(traffic())
+    switches = 0
+    while not feeder.done():
+        await bench.clocks(rng.randint(50, 1800))
+        active = bench.model.queues[queue].active
+        await load_key(bench, queue, 1 - active, random_key(rng))
+        if rng.random() < 0.2:
+            await load_key(bench, queue, active, random_key(rng), expect_err=True)
+        await bench.clocks(rng.randint(0, 30))
+        await command(bench, queue, OP_SWITCH, 1 - active)
+        switches += 1
+        if rng.random() < 0.3:
+            await key_state(bench, queue)
+    await bench.drain()
+    bench.log.info(f"{switches} switches, {len(bench.model.pushed)} expiry events")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_disable_in_traffic(dut):
+    """Disable and enable again with a new key while frames of two queues flow."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    await enable(bench, 1, random_key(rng))
+    await enable(bench, 8, random_key(rng), slot=1)
+
+    async def traffic():
+        for _ in range(200):
+            bench.send(make_frame(rng, rng.randint(64, 600)), rng.choice([1, 8]))
+            while len(bench.plan) > 150:
+                await bench.clocks(10)
+
+    feeder = cocotb.start_soon(traffic())
+    toggles = 0
+    while not feeder.done():
+        await bench.clocks(rng.randint(100, 900))
+        await command(bench, 1, OP_DISABLE)
+        await bench.clocks(rng.randint(0, 400))
+        await load_key(bench, 1, toggles % 2, random_key(rng))
+        await command(bench, 1, OP_ENABLE, toggles % 2)
+        toggles += 1
+    await bench.drain()
+    clear = sum(1 for f in bench.frames if f.llid == 1 and f.decision.action == "clear")
+    bench.log.info(f"{toggles} disable and enable rounds, {clear} frames of queue 1 in clear")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_expiry(dut):
+    """Expired keys blank frames, the sweep finds idle queues, the FIFO keeps 8 events."""
+    bench = await bench_up(dut, watchdog=300000)
+    rng = bench.rng
+    lifetime = 200
+    await bench.reg_write(REG_LIFETIME, lifetime, expect_err=False)
+
+    bench.log.info("queue 1 with traffic through its expiry, queue 2 idle")
+    await enable(bench, 1, random_key(rng))
+    for _ in range(40):
+        bench.send(make_frame(rng, rng.randint(64, 1518)), 1, gap_bytes=60)
+    # Enable queue 2 later than the sweep bound so that the two events come in a known order
+    await bench.clocks(5 * (bench.sweep_tq + 20))
+    await enable(bench, 2, random_key(rng))
+    await bench.drain()
+    await bench.clocks(5 * (lifetime + bench.sweep_tq + 10))
+    blanked = sum(1 for f in bench.frames if f.decision.action == "blank")
+    bench.check(blanked > 5, f"only {blanked} frames blanked")
+    for queue in (1, 2):
+        await key_state(bench, queue)
+    for _ in range(3):
+        await bench.reg_read(REG_EXPIRED, expect_err=False)
+
+    bench.log.info("switch queue 1 to a fresh key clears the expiry")
+    await load_key(bench, 1, 1, random_key(rng))
+    await command(bench, 1, OP_SWITCH, 1)
+    await key_state(bench, 1)
+    for _ in range(5):
+        bench.send(make_frame(rng, 200), 1)
+    await bench.drain()
+
+    bench.log.info("ten idle queues expire one after another, two events are lost")
+    await command(bench, 1, OP_DISABLE)
+    await bench.reg_write(REG_LIFETIME, 100, expect_err=False)
+    for queue in range(3, 13):
+        await enable(bench, queue, random_key(rng))
+        await bench.clocks(5 * (bench.sweep_tq + 20))
+    await bench.clocks(5 * (100 + 2 * bench.sweep_tq))
+    for _ in range(10):
+        await bench.reg_read(REG_EXPIRED, expect_err=False)
+    await bench.reg_read(REG_EXP_LOST, expect_err=False)
+    await bench.reg_read(REG_EXP_LOST, expect_err=False)
+    await bench.reg_read(REG_STATUS, expect_err=False)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_age_unsigned(dut):
+    """Age is the unsigned difference, across the time wrap and at the longest lifetime."""
+    bench = await bench_up(dut, tq=0xFFFFFF00)
+    rng = bench.rng
+    await bench.reg_write(REG_LIFETIME, 400, expect_err=False)
+    await enable(bench, 5, random_key(rng))
+    bench.log.info("key activated before the wrap expires after it")
+    for _ in range(60):
+        bench.send(make_frame(rng, rng.randint(64, 1518)), 5, gap_bytes=80)
+    await bench.drain()
+    await bench.reg_read(REG_EXPIRED, expect_err=False)
+
+    bench.log.info("lifetime 2^31: the key lives 2^31 - 1 TQ and expires at 2^31")
+    await bench.reg_write(REG_LIFETIME, 1 << 31, expect_err=False)
+    await load_key(bench, 5, 1, random_key(rng))
+    await command(bench, 5, OP_SWITCH, 1)
+    activated = bench.model.queues[5].activated[1]
+    bench.set_time((activated + (1 << 31) - 60) % crypt.TIME_MOD)
+    await bench.clocks(2)
+    for _ in range(40):
+        bench.send(make_frame(rng, 300), 5)
+    await bench.drain()
+    await key_state(bench, 5)
+    await bench.reg_read(REG_EXPIRED, expect_err=False)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_retire(dut):
+    """Retirement disables the queue, zeroes both keys and clears loaded bits and expiry."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    await enable(bench, 4, random_key(rng))
+    await load_key(bench, 4, 1, random_key(rng))
+    await bench.reg_write(REG_LIFETIME, 150, expect_err=False)
+    await enable(bench, 6, random_key(rng))
+    await bench.clocks(5 * (150 + bench.sweep_tq + 5))
+    await key_state(bench, 6)
+    for queue in (4, 6, 7):
+        bench.log.info(f"retire LLID {queue}")
+        await bench.retire(queue)
+        await key_state(bench, queue)
+    await bench.reg_read(REG_STATUS, expect_err=False)
+    await command(bench, 4, OP_ENABLE, 1, expect_err=True)
+    await command(bench, 6, OP_SWITCH, 1, expect_err=True)
+    bench.check(val(dut.any_enabled) == 0, "any_enabled set after every queue was retired")
+    for _ in range(6):
+        bench.send(make_frame(rng, 128), rng.choice([4, 6]))
+    await bench.drain()
+
+    bench.log.info("the new owner of LLID 4 installs its own key")
+    await enable(bench, 4, random_key(rng), slot=1)
+    for _ in range(6):
+        bench.send(make_frame(rng, 128), 4)
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_reset_in_frame(dut):
+    """A core reset cuts the frame in flight, zeroes every key and refuses access until init_done."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    await enable(bench, 3, random_key(rng))
+    await enable(bench, bench.llids, random_key(rng))
+    for _ in range(8):
+        bench.send(make_frame(rng, rng.randint(64, 400)), rng.choice([3, crypt.BCAST_LLID]))
+    bench.send(make_frame(rng, 1518), 3)
+    await bench.wait_for(lambda: bench.cycle > bench.frames[-1].start + 100, 20000, "the long frame")
+
+    # Keep the rest of the cut frame on tx_in, as gep_mac would not, to see it blanked to idle
+    first = Access(REG_STATUS, False, 0, None, expect_err=True)
+    await bench.core_reset(clocks=3, first=first)
+    bench.check(first.err == 1, f"CRYPT_STATUS read in the first cycle after reset answered "
+                                f"err {first.err}")
+    await bench.drain()
+    await bench.reg_read(REG_STATUS, expect_err=False)
+    for queue in (3, bench.llids):
+        await key_state(bench, queue)
+    await command(bench, 3, OP_ENABLE, 0, expect_err=True)
+    await key_state(bench, 3)
+    bench.check(val(dut.any_enabled) == 0, "any_enabled set after the core reset")
+    for _ in range(4):
+        bench.send(make_frame(rng, 100), 3)
+    await bench.drain()
+    await enable(bench, 3, random_key(rng))
+    for _ in range(4):
+        bench.send(make_frame(rng, 100), 3)
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_refusals(dut):
+    """Every refusal of the errors table, each without effect."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    top = bench.llids
+    await load_key(bench, 2, 0, random_key(rng))
+    await command(bench, 2, OP_ENABLE, 0)
+
+    bench.log.info("key writes")
+    await load_key(bench, 2, 0, random_key(rng), expect_err=True)
+    await bench.access(2 * (top + 1), True, key_word(random_key(rng)), TBL_KEY, expect_err=True)
+    await bench.access(2 * (top + 1) + 1, True, key_word(random_key(rng)), TBL_KEY, expect_err=True)
+    await load_key(bench, top, 1, random_key(rng))
+    read = await bench.access(2 * 2 + 1, False, 0, TBL_KEY, expect_err=False)
+
+    bench.log.info("commands")
+    await command(bench, 5, OP_ENABLE, 0, expect_err=True)
+    await command(bench, 2, OP_ENABLE, 1, expect_err=True)
+    await load_key(bench, 2, 1, random_key(rng))
+    await command(bench, 2, OP_ENABLE, 1, expect_err=True)
+    await command(bench, 5, OP_SWITCH, 0, expect_err=True)
+    await command(bench, 2, OP_SWITCH, 0, expect_err=True)
+    await command(bench, 7, OP_DISABLE, 0, expect_err=False)
+    await command(bench, top + 1, OP_DISABLE, 0, expect_err=True)
+    await command(bench, top + 1, OP_ENABLE, 0, expect_err=True)
+    await command(bench, 2, OP_REFUSED, 1, expect_err=True)
+    await command(bench, top, OP_REFUSED, 1, expect_err=True)
+    await key_state(bench, 2)
+    await command(bench, 2, OP_SWITCH, 1, expect_err=False)
+    await command(bench, 2, OP_SWITCH, 1, expect_err=True)
+    await command(bench, 2, OP_SWITCH, 0, expect_err=True)
+    await key_state(bench, 2)
+
+    bench.log.info("lifetime and table 1")
+    for value in (0, (1 << 31) + 1, 0xFFFFFFFF):
+        await bench.reg_write(REG_LIFETIME, value, expect_err=True)
+    await bench.reg_read(REG_LIFETIME, expect_err=False)
+    await bench.reg_write(REG_LIFETIME, 1, expect_err=False)
+    await bench.reg_write(REG_LIFETIME, 1 << 31, expect_err=False)
+    await bench.access(2, True, (1 << 32) | 5, TBL_KEY_STATE, expect_err=True)
+    await bench.access(9, True, 1 << 35, TBL_KEY_STATE, expect_err=True)
+    for queue in (2, 9, top):
+        await key_state(bench, queue)
+    await bench.reg_read(REG_STATUS, expect_err=False)
+    bench.check(read.rdata == 0, f"key table read returned {read.rdata:#x}")
+
+    bench.log.info("traffic after the refusals")
+    for _ in range(10):
+        bench.send(make_frame(rng, rng.randint(64, 300)), rng.choice([2, crypt.BCAST_LLID]))
+    await bench.drain()
+    bench.finish()
