@@ -427,6 +427,82 @@ cover point                          test                              condition
 ``onu_crc8_corrupted``               test_onu_crc8_checking            corrupted CRC-8 discarded
 ===================================  ================================  ======================================
 
+Downstream encryption
+---------------------
+
+gep_crypt has a unit testbench of its own, ``dv/tb/tb_crypt.sv``, which
+flattens the unit's struct ports and builds either variant (``-GVARIANT=0``
+with ``-GLLIDS=16`` for the OLT, ``-GVARIANT=1`` for the ONU). The tests in
+``dv/tests/crypt`` drive XGMII words as gep_mac and gep_rs hand them over, a
+local time of one TQ per five clocks, the configuration bus, the
+announcements and the retirement requests. Every expected value comes from
+``dv/model/crypt.py``, which is written from the gep_crypt page alone. It
+encrypts counter blocks with the AES of the ``cryptography`` package and
+holds the key state, the commands and their refusals, expiry with the
+unsigned age, the expiry FIFO, retirement and the ONU's decryption rules.
+Its pytest, ``dv/tests/crypt/test_crypt_model.py``, ties that AES to FIPS-197
+Appendix C.1 and to the four blocks of NIST SP 800-38A F.5.1
+(CTR-AES128.Encrypt), and ``make test`` runs it before the suite.
+
+The OLT bench compares every word of ``tx_out`` with the model's word for the
+word that entered exactly CRYPT_TX_LATENCY clocks earlier, and the sideband
+of every Start word. The ONU bench does the same at CRYPT_RX_DELAY. The
+benches also check the counter events, the CRYPT interrupt, ``any_enabled``,
+``decrypt_en``, the answer bound of every configuration access (24 clocks)
+and of ``retire_ack`` (16 clocks), and every read against the model.
+
+Where the specification leaves an outcome open, the bench accepts each
+allowed outcome and no other. A command answered in the same clock as an
+announcement may come before or after it. A key whose activation time lies
+inside the access's answer window may be found expired or not by a frame at
+the boundary. The sweep may find an expired idle key at any time up to
+(LLID count + 1) x 64 clocks after its age reaches the lifetime, so the
+tests space their expiries further apart than that and read the expiry FIFO
+only after the bound. Random announcements stay off phase 4, and one
+directed test puts them there and accepts either TQ.
+
+==========================================  ===================================================
+test                                        checks
+==========================================  ===================================================
+test_crypt_olt_known_answer                 a frame under the FIPS-197 key, registers and key
+                                            state after reset, ``any_enabled``
+test_crypt_olt_line_rate                    200 back-to-back frames of 64, 1,518 and random
+                                            sizes on four encrypted queues, broadcast, clear
+                                            queues and control frames, announced 10 clocks
+                                            ahead of the Start word
+test_crypt_olt_one_announcement_per_tq      two announcements in one TQ, and announcements at
+                                            phase 4
+test_crypt_olt_commands_meet_traffic        key writes and switches at random times against
+                                            steady traffic on one queue, lifetime 300 TQ, so
+                                            that commands, announcements and the sweep meet
+test_crypt_olt_disable_in_traffic           disable and enable with a new key while frames
+                                            of two queues flow
+test_crypt_olt_expiry                       blanked frames, an idle key found by the sweep,
+                                            the switch that clears expiry, ten expiries into
+                                            the 8-entry FIFO and CRYPT_EXP_LOST
+test_crypt_olt_age_unsigned                 expiry across the time wrap, and a lifetime of
+                                            2^31 reached by a step of the local time
+test_crypt_olt_retire                       retirement of an enabled, an expired and an idle
+                                            queue, and a new key after it
+test_crypt_olt_reset_in_frame               core reset in mid-frame, an access in the first
+                                            clock after it, idle until the next Start, zeroed
+                                            tables
+test_crypt_olt_refusals                     every refusal of the errors table, each followed
+                                            by key-state reads that show no effect
+test_crypt_onu_decrypt_off                  bytes 4 and 5 of any value pass unaltered, no
+                                            frame discarded, keys enabled but decryption off
+test_crypt_onu_codes                        codes 01, 10, 11 and 00 in both classes, disabled
+                                            keys, a multicast LLID, a rejected frame, a wrong
+                                            key that leaves a bad FCS
+test_crypt_onu_iv_rebuild                   IV times across 2^14 boundaries, across the 2^32
+                                            wrap and 15,000 TQ old
+test_crypt_onu_last_index                   CRYPT_ONU_LAST and the interrupt over a sequence
+                                            of indexes in both classes
+test_crypt_onu_deregister                   deregistration clears both unicast enables only
+test_crypt_onu_reset                        core reset clears every key and register, an
+                                            access in the first clock after it
+==========================================  ===================================================
+
 Results
 -------
 

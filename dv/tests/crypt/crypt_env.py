@@ -254,7 +254,8 @@ class CryptBench(CycleBench):
             self.current = first
         await self.wait_for(lambda: val(dut.init_done) == 1, 4 * (self.llids + 1) + 64,
                             "init_done after the core reset")
-        self.log.info(f"init_done {self.cycle - self.reset_release} clocks after the reset")
+        self.init_clocks = self.cycle - self.reset_release
+        self.log.info(f"init_done {self.init_clocks} clocks after the reset")
         return first
 
     def _after_reset(self):
@@ -449,10 +450,16 @@ class OltBench(CryptBench):
                    f"model {'accepts' if ok else 'refuses'} it")
         if request.write or request.err:
             return
+        got = request.rdata
         if request.table == crypt.TBL_KEY_STATE:
             self._check_key_state(request, model)
-        else:
-            self.check(request.rdata == rdata,
+            return
+        if request.table is None:
+            # Registers use bits 31:0, and an empty expiry FIFO defines only the valid bit
+            got &= 0xFFFFFFFF
+            if request.index == crypt.REG_EXPIRED and not rdata >> 31:
+                got &= 1 << 31
+        self.check(got == rdata,
                        f"cycle {self.cycle}: {self.describe(request)} gave {request.rdata:#x}, "
                        f"model {rdata:#x}")
 
@@ -463,6 +470,9 @@ class OltBench(CryptBench):
         want = model.key_state(request.index) >> 32
         # Active index and expiry are defined only while enabled, or after a reset or retirement
         mask = 0x1F if state.enabled or state.cleared else 0x19
+        # The sweep may already have found a key that has reached its lifetime
+        if state.enabled and not state.expired and crypt.age(self.tq, state.activated[0]) >= model.lifetime:
+            mask &= ~0x4
         self.check(fields & mask == want & mask,
                    f"cycle {self.cycle}: key state of queue {request.index} bits 36:32 "
                    f"{fields:05b}, model {want:05b}")
@@ -681,12 +691,15 @@ class OnuBench(CryptBench):
         item.arrival = arrival
         if item.decision.action == "discard":
             item.expected = [IDLE_WORD] * len(item.words)
-            row = item.llid
+            row = self.row(item.llid)
             self.discards[row] = self.discards.get(row, 0) + 1
         else:
             item.expected = pack(frame_lanes(item.decision.frame, preamble))
         if item.decision.irq:
             self.irq_frames.append(self.cycle)
+
+    def row(self, llid):
+        return llid if llid < self.llids else "global"
 
     def _sample(self):
         if self.in_reset:
@@ -749,7 +762,8 @@ class OnuBench(CryptBench):
         counted = {}
         for cycle, ident, llid in self.cnt_events:
             self.check(ident == CNT_CRYPT_DISCARD, f"cycle {cycle}: counter event id {ident}")
-            counted[llid] = counted.get(llid, 0) + 1
+            row = self.row(llid)
+            counted[row] = counted.get(row, 0) + 1
         self.check(counted == self.discards, f"discard counts per LLID {counted}, model {self.discards}")
         self.check(len(self.irqs) == len(self.irq_frames),
                    f"{len(self.irqs)} CRYPT interrupts, model {len(self.irq_frames)}")

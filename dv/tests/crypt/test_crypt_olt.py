@@ -311,6 +311,8 @@ async def test_crypt_olt_reset_in_frame(dut):
     await bench.core_reset(clocks=3, first=first)
     bench.check(first.err == 1, f"CRYPT_STATUS read in the first cycle after reset answered "
                                 f"err {first.err}")
+    bench.check(bench.init_clocks <= bench.llids + 1 + 8,
+                f"init_done {bench.init_clocks} clocks after the reset, tables take {bench.llids + 1}")
     await bench.drain()
     await bench.reg_read(REG_STATUS, expect_err=False)
     for queue in (3, bench.llids):

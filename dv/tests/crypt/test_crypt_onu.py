@@ -6,7 +6,7 @@ from crypt_env import FIPS_KEY, Access, OnuBench, make_frame, val
 from model import crypt
 from model.crypt import BCAST_LLID, REG_ONU_CTRL, REG_ONU_KEYS, REG_ONU_LAST, REG_STATUS
 
-OWN_LLID = 0x0123
+OWN_LLID = 0x0023
 KEYS = {
     ("unicast", 0): FIPS_KEY,
     ("unicast", 1): bytes.fromhex("2b7e151628aed2a6abf7158809cf4f3c"),
