@@ -5,12 +5,11 @@ import dataclasses
 import zlib
 from dataclasses import dataclass, field
 
-import cocotb
 from cocotb.triggers import Event, RisingEdge, Timer
 
 from env.unit_bench import CLOCK_PS, CycleBench, val
 from model import crypt
-from model.crypt import BCAST_LLID, TIME_MOD, OltCrypt, OnuCrypt
+from model.crypt import TIME_MOD, OltCrypt, OnuCrypt
 
 START = 0xFB
 TERM = 0xFD
