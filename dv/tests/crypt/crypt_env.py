@@ -276,7 +276,8 @@ class OltBench(CryptBench):
         self.retire_current = None
         self.out_frame = None
         self.alt_lanes_seen = 0
-        self.expiry_events = []
+        self.awaiting = []
+        self.optional_irqs = 0
         self.check_from = 0
         self.idle_until_start = None
         self.checked_words = 0
@@ -379,6 +380,7 @@ class OltBench(CryptBench):
         if answered is not None:
             self._apply(answered, self.model)
         self._sample_retire()
+        self._match_irq()
         self._sweep()
         self._check_output()
 
@@ -389,6 +391,8 @@ class OltBench(CryptBench):
         self.retire_current = None
         self.idle_until_start = self.cycle
         self.init_ok = False
+        self.awaiting.clear()
+        self.optional_irqs = 0
 
     # Model side
 
@@ -413,9 +417,41 @@ class OltBench(CryptBench):
         item.expected = expected_words(item.frame, item.decision)
 
     def _note_expiry(self, before, tq):
+        """Await an interrupt for each event the model pushed, and allow one for each it lost."""
         pushed, lost = before
-        for _ in range(len(self.model.pushed) - pushed + self.model.lost_total - lost):
-            self.expiry_events.append(tq)
+        for _ in range(len(self.model.pushed) - pushed):
+            # The page gives no latency from finding an expiry to the interrupt, so allow 5 TQ
+            self.awaiting.append((tq + 5) % TIME_MOD)
+        self.optional_irqs += self.model.lost_total - lost
+
+    def _match_irq(self):
+        """Pair each CRYPT interrupt with an expiry event of the model."""
+        now = self.tq
+        if self.awaiting and 0 < crypt.age(now, self.awaiting[0]) < crypt.MAX_LIFETIME:
+            self.check(False, f"cycle {self.cycle}: no CRYPT interrupt by TQ {self.awaiting[0]:#x} "
+                              f"for an expiry event")
+            self.awaiting.pop(0)
+        if not val(self.dut.irq_crypt):
+            return
+        if self.awaiting:
+            self.awaiting.pop(0)
+            return
+        # The sweep found a key that the model holds as due but not yet expired
+        model = self.model
+        due = [q for q, state in enumerate(model.queues) if state.enabled and not state.expired
+               and crypt.age(now, state.activated[0]) >= model.lifetime]
+        if due:
+            before = len(model.pushed), model.lost_total
+            model._expire(min(due, key=lambda q: model.queues[q].activated[0]))
+            self._note_expiry(before, now)
+            if self.awaiting:
+                self.awaiting.pop(0)
+            else:
+                self.optional_irqs -= 1
+        elif self.optional_irqs > 0:
+            self.optional_irqs -= 1
+        else:
+            self.check(False, f"cycle {self.cycle}: CRYPT interrupt with no expiry due")
 
     def _apply(self, request, model, check=True):
         """Run an answered access through the model and compare the answer."""
@@ -599,15 +635,9 @@ class OltBench(CryptBench):
         self.check(counted == blanked, f"blanked-frame counts per row {counted}, model {blanked}")
 
     def _check_irqs(self):
-        pushed, lost = len(self.model.pushed), self.model.lost_total
-        self.check(pushed <= len(self.irqs) <= pushed + lost,
-                   f"{len(self.irqs)} CRYPT interrupts, model {pushed} expiry events pushed "
-                   f"and {lost} lost")
-        for index, tq in enumerate(self.expiry_events[:len(self.irqs)]):
-            irq_tq = self.irqs[index][1]
-            self.check(crypt.age(tq, irq_tq) < crypt.MAX_LIFETIME,
-                       f"expiry event {index}: interrupt at TQ {irq_tq:#x}, after the model's "
-                       f"latest TQ {tq:#x}")
+        self.check(not self.awaiting, f"{len(self.awaiting)} expiry events without a CRYPT interrupt")
+        self.log.info(f"{len(self.irqs)} CRYPT interrupts, {len(self.model.pushed)} expiry events "
+                      f"pushed and {self.model.lost_total} lost")
 
 
 def expected_words(frame, decision):

@@ -382,3 +382,75 @@ async def test_crypt_olt_refusals(dut):
         bench.send(make_frame(rng, rng.randint(64, 300)), rng.choice([2, crypt.BCAST_LLID]))
     await bench.drain()
     bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_command_race(dut):
+    """Switches and disables answered around an announcement, and the old slot rewritten at once."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    queue = 7
+    await enable(bench, queue, random_key(rng))
+    for offset in range(-30, 10):
+        await bench.drain(extra=4)
+        state = bench.model.queues[queue]
+        active = state.active
+        await load_key(bench, queue, 1 - active, random_key(rng))
+        bench.next_free = bench.cycle + 80
+        item = bench.send(make_frame(rng, 1518 if offset % 3 == 0 else 128), queue)
+        await bench.wait_for(lambda: bench.cycle >= item.ann_cycle + offset - 1, 200, "the command slot")
+        if offset % 2:
+            request = await command(bench, queue, OP_DISABLE)
+            await load_key(bench, queue, active, random_key(rng))
+            await command(bench, queue, OP_ENABLE, 1 - active)
+        else:
+            request = await command(bench, queue, OP_SWITCH, 1 - active)
+            # Rewrite the old slot while the frame announced under it may still be in flight
+            await load_key(bench, queue, active, random_key(rng))
+        bench.send(make_frame(rng, 100), queue)
+        await bench.wait_for(lambda: item.decision is not None and bench.cycle > item.start + 4, 200,
+                             "the frame's decision")
+        answered = request.start + request.cycles - item.ann_cycle
+        bench.log.info(f"command answered {answered:+d} clocks from the announcement: "
+                       f"frame {item.decision.action} under index {item.decision.key_index}, "
+                       f"old index {active}")
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_sweep_race(dut):
+    """Switches and announcements land on the sweep visit that finds the key expired."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    queue = 9
+    period = (bench.llids + 1) * crypt.SWEEP_CLOCKS
+    await bench.reg_write(REG_LIFETIME, 300, expect_err=False)
+    await enable(bench, queue, random_key(rng))
+    await load_key(bench, queue, 1, random_key(rng))
+    await bench.wait_for(lambda: bench.irqs, 5 * (300 + bench.sweep_tq + 20), "the first expiry")
+    visit = bench.irqs[-1][0]
+    bench.log.info(f"sweep found queue {queue} at cycle {visit}, period {period} clocks")
+    await bench.wait_for(lambda: bench.cycle >= visit + 100, 200, "the first switch")
+    await command(bench, queue, OP_SWITCH, 1)
+
+    for round_index, offset in enumerate(range(-12, 13)):
+        visit += 2 * period
+        active = bench.model.queues[queue].active
+        await load_key(bench, queue, 1 - active, random_key(rng))
+        if round_index % 2:
+            # An announcement of the queue at the visit, the switch well after it
+            bench.next_free = max(bench.next_free, visit + offset + bench.lead)
+            bench.send(make_frame(rng, 100), queue, lead=bench.lead)
+            switch_at = visit + 60
+        else:
+            switch_at = visit + offset
+        await bench.wait_for(lambda: bench.cycle >= switch_at - 1, 3 * period, "the switch slot")
+        await command(bench, queue, OP_SWITCH, 1 - active)
+        await bench.clocks(20)
+        await key_state(bench, queue)
+        bench.send(make_frame(rng, 80), queue)
+        bench.log.info(f"round {round_index}: {'announcement' if round_index % 2 else 'switch'} "
+                       f"{offset:+d} clocks from the expected visit, {len(bench.irqs)} interrupts")
+    await bench.drain()
+    bench.finish()
