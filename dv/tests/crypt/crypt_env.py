@@ -20,6 +20,7 @@ PREAMBLE = [START, 0x55, 0x55, 0x55, 0x55, 0x55, 0x55, 0xD5]
 CNT_CRYPT_BLANKED = 27
 CNT_CRYPT_DISCARD = 21
 ANN_LEAD = 10
+WRITE_SLACK = 2
 
 OLT_INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write", "cfg_wdata",
               "ann_valid", "ann_llid", "tx_in_llid", "tx_in_is_data", "retire_valid",
@@ -660,6 +661,8 @@ class OnuBench(CryptBench):
         self.irq_frames = []
         self.checked_words = 0
         self.words = {}
+        self.started = []
+        self.last_write = None
 
     async def start(self, watchdog_cycles=200000):
         await super().start(watchdog_cycles)
@@ -714,18 +717,38 @@ class OnuBench(CryptBench):
         for index, word in enumerate(item.words):
             self.words[self.cycle + index] = (word, item, index)
         # Local TQ when the DA's first byte was at the pins, nine clocks ahead of gep_rs's output
-        arrival = self.tq_at(self.cycle + 2 - 9 - int(item.realigned))
-        item.decision = self.model.receive(item.frame, item.pre45, item.mode, item.llid, arrival,
-                                           item.rejected)
-        item.arrival = arrival
-        if item.decision.action == "discard":
-            item.expected = [IDLE_WORD] * len(item.words)
+        item.arrival = self.tq_at(self.cycle + 2 - 9 - int(item.realigned))
+        item.preamble = preamble
+        item.decision = self._decide(item, self.model)
+        item.options = [item.decision]
+        # A register write answered next to the Start word may act on this frame or not
+        if self.last_write is not None and self.cycle - self.last_write[0] <= WRITE_SLACK:
+            self._add_option(item, self.last_write[1])
+        self.started = [i for i in self.started if i.start >= self.cycle - WRITE_SLACK] + [item]
+
+    def _decide(self, item, model):
+        decision = model.receive(item.frame, item.pre45, item.mode, item.llid, item.arrival,
+                                 item.rejected)
+        if decision.action == "discard":
+            decision.words = [IDLE_WORD] * len(item.words)
+        else:
+            decision.words = pack(frame_lanes(decision.frame, item.preamble))
+        return decision
+
+    def _add_option(self, item, model):
+        option = self._decide(item, copy.deepcopy(model))
+        if option.words != item.decision.words:
+            item.options.append(option)
+
+    def _settle(self, item, decision):
+        """Count the outcome the frame took."""
+        item.decision = decision
+        item.expected = decision.words
+        if decision.action == "discard":
             row = self.row(item.llid)
             self.discards[row] = self.discards.get(row, 0) + 1
-        else:
-            item.expected = pack(frame_lanes(item.decision.frame, preamble))
-        if item.decision.irq:
-            self.irq_frames.append(self.cycle)
+        if decision.irq:
+            self.irq_frames.append(item.start)
 
     def row(self, llid):
         return llid if llid < self.llids else "global"
@@ -744,6 +767,7 @@ class OnuBench(CryptBench):
         model = self.model
         if request.table is not None or getattr(request, "after_reset", False):
             return
+        before = copy.deepcopy(model)
         if request.write:
             if request.index not in (crypt.REG_ONU_CTRL,) and not (
                     crypt.REG_ONU_KEYS <= request.index < crypt.REG_ONU_KEYS + 16):
@@ -759,6 +783,11 @@ class OnuBench(CryptBench):
                            f"model {rdata:#x}")
         self.check(request.err == int(not ok), f"cycle {self.cycle}: {self.describe(request)} "
                                                f"answered err {request.err}")
+        if request.write:
+            for item in self.started:
+                if item.start >= self.cycle - WRITE_SLACK:
+                    self._add_option(item, model)
+            self.last_write = (self.cycle, copy.deepcopy(before))
 
     def _check_output(self):
         dut = self.dut
@@ -771,10 +800,21 @@ class OnuBench(CryptBench):
         if item is None:
             self.check(got == IDLE_WORD, f"cycle {self.cycle}: {word_str(got)} where idle went in")
             return
-        self.check(got == item.expected[index],
-                   f"cycle {self.cycle}: word {index} of the frame to LLID {item.llid:#x} mode "
-                   f"{item.mode} pre45 {item.pre45:#06x} ({item.decision.action}) is {word_str(got)}, "
-                   f"expected {word_str(item.expected[index])}")
+        if item.expected is None:
+            matching = [o for o in item.options if o.words[index] == got]
+            self.check(bool(matching),
+                       f"cycle {self.cycle}: word {index} of the frame to LLID {item.llid:#x} mode "
+                       f"{item.mode} pre45 {item.pre45:#06x} ({item.decision.action}) is "
+                       f"{word_str(got)}, expected {word_str(item.decision.words[index])}")
+            item.options = matching or item.options[:1]
+            item.decision = item.options[0]
+            if len(item.options) == 1 or index == len(item.words) - 1:
+                self._settle(item, item.options[0])
+        else:
+            self.check(got == item.expected[index],
+                       f"cycle {self.cycle}: word {index} of the frame to LLID {item.llid:#x} mode "
+                       f"{item.mode} pre45 {item.pre45:#06x} ({item.decision.action}) is "
+                       f"{word_str(got)}, expected {word_str(item.expected[index])}")
         if index == 0 and item.decision.action != "discard":
             meta = (val(dut.rx_out_llid), val(dut.rx_out_mode), val(dut.rx_out_rejected),
                     val(dut.rx_out_realigned))

@@ -210,3 +210,26 @@ async def test_crypt_onu_reset(dut):
     bench.send(frame, llid, mode, pre45)
     await bench.drain()
     bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_onu_ctrl_race(dut):
+    """Key enables written around the Start word of a frame that needs them."""
+    bench = await bench_up(dut)
+    await install_keys(bench)
+    plain, frame, llid, mode, pre45 = encrypted_frame(bench, 100, "unicast", 0)
+    bench.send(frame, llid, mode, pre45).plain = plain
+    await bench.drain()
+    for offset in range(-12, 9):
+        ctrl = bench.model.ctrl ^ 0x2
+        plain, frame, llid, mode, pre45 = encrypted_frame(bench, 200, "unicast", 0)
+        bench.next_free = bench.cycle + 40
+        item = bench.send(frame, llid, mode, pre45)
+        await bench.wait_for(lambda: bench.cycle >= item.start + offset - 1, 100, "the write slot")
+        request = await bench.reg_write(REG_ONU_CTRL, ctrl, expect_err=False)
+        await bench.drain()
+        answered = request.start + request.cycles - item.start
+        bench.log.info(f"CTRL write answered {answered:+d} clocks from the Start word: frame "
+                       f"{item.decision.action} with unicast key 0 "
+                       f"{'enabled' if ctrl & 0x2 else 'disabled'} by the write")
+    bench.finish()
