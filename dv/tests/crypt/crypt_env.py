@@ -107,6 +107,7 @@ class CryptBench(CycleBench):
         self.tq0 = tq
         self.cycle0 = 0
         self.accesses = []
+        self.answered = []
         self.current = None
         self.idle_after = 0
         self.irqs = []
@@ -204,6 +205,7 @@ class CryptBench(CycleBench):
             return None
         request.err = val(self.dut.cfg_err)
         request.rdata = val(self.dut.cfg_rdata)
+        self.answered.append(request)
         self.check(request.cycles <= self.limit,
                    f"access to index {request.index} answered after {request.cycles} clocks, "
                    f"bound {self.limit}")
@@ -285,6 +287,7 @@ class OltBench(CryptBench):
         self.lead = ANN_LEAD
         self.init_ok = True
         self.ann_now = None
+        self.last_ann = -1
 
     async def start(self, watchdog_cycles=200000):
         self.model = OltCrypt(int(self.dut.LLIDS.value))
@@ -294,30 +297,29 @@ class OltBench(CryptBench):
 
     # Stimulus
 
-    def send(self, frame, llid, is_data=True, gap_bytes=12, lead=None):
+    def send(self, frame, llid, is_data=True, gap_bytes=12, lead=None, exact=False):
         """Queue a frame on tx_in at the next free word, announced lead clocks ahead."""
-        adjust = lead is None
         lead = self.lead if lead is None else lead
         first = max(self.next_free, self.cycle + lead + 3)
-        # Keep announcements off phase 4, where the spec leaves the TQ open
-        if is_data and adjust and self.phase_at(first - lead) == 4:
-            lead += 1
+        if is_data:
+            # Announce in frame order, and off phase 4 where the page leaves the TQ open
+            lead = max(self.lead, min(lead, first - self.last_ann - 1))
+            if not exact and self.phase_at(first - lead) == 4:
+                lead += 1 if lead == self.lead else -1
         words = pack(frame_lanes(frame))
         item = TxFrame(bytes(frame), llid, is_data, words, start=first)
         for index, word in enumerate(words):
             self.plan[first + index] = (word, item, index)
         if is_data:
             item.ann_cycle = first - lead
-            self.check(item.ann_cycle not in self.anns, f"two announcements in cycle {item.ann_cycle}")
+            self.check(item.ann_cycle > self.last_ann, f"announcement at cycle {item.ann_cycle} out of order")
             self.anns[item.ann_cycle] = item
+            self.last_ann = item.ann_cycle
         else:
             item.expected = words
         self.next_free = first + len(words) + gap_words(len(frame), gap_bytes)
         self.frames.append(item)
         return item
-
-    def busy(self):
-        return bool(self.plan) or self.cycle < self.next_free + crypt.CFG_CLOCKS
 
     async def drain(self, extra=12):
         await self.wait_for(lambda: not self.plan and self.cycle > self.next_free + extra,
@@ -388,6 +390,7 @@ class OltBench(CryptBench):
     def _after_reset(self):
         self.model.reset()
         self.anns.clear()
+        self.last_ann = self.cycle
         self.retires.clear()
         self.retire_current = None
         self.idle_until_start = self.cycle

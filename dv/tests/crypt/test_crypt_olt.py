@@ -96,6 +96,46 @@ async def test_crypt_olt_line_rate(dut):
 
 
 @cocotb.test()
+async def test_crypt_olt_busy_tables(dut):
+    """Early announcements at line rate while software and a retirement use the tables."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    queues = [1, 2, 3, 4, bench.llids]
+    for queue in queues:
+        await enable(bench, queue, random_key(rng))
+    llids = [1, 2, 3, 4, crypt.BCAST_LLID, 5]
+
+    async def traffic():
+        for _ in range(250):
+            length = rng.choice([64, 64, 64, rng.randint(65, 600)])
+            bench.send(make_frame(rng, length), rng.choice(llids), lead=rng.randint(10, 45))
+            while len(bench.plan) > 120:
+                await bench.clocks(4)
+
+    feeder = cocotb.start_soon(traffic())
+    accesses = 0
+    while not feeder.done():
+        choice = rng.randrange(5)
+        queue = rng.choice(queues)
+        if choice == 0:
+            await load_key(bench, queue, 1 - bench.model.queues[queue].active, random_key(rng))
+        elif choice == 1:
+            await key_state(bench, rng.randrange(bench.llids + 1))
+        elif choice == 2:
+            await bench.reg_read(rng.choice([REG_STATUS, REG_LIFETIME, REG_EXPIRED]), expect_err=False)
+        elif choice == 3:
+            await load_key(bench, 12, rng.randrange(2), random_key(rng))
+            await bench.retire(12)
+        else:
+            await bench.access(2 * rng.randrange(bench.llids + 1), False, 0, TBL_KEY, expect_err=False)
+        accesses += 1
+    await bench.drain()
+    worst = max(r.cycles for r in bench.answered) if bench.answered else 0
+    bench.log.info(f"{accesses} accesses during traffic, slowest answer {worst} clocks")
+    bench.finish()
+
+
+@cocotb.test()
 async def test_crypt_olt_one_announcement_per_tq(dut):
     """A second announcement in one TQ carries the next TQ, and phase 4 announcements."""
     bench = await bench_up(dut)
@@ -109,7 +149,7 @@ async def test_crypt_olt_one_announcement_per_tq(dut):
             first += 1
         bench.next_free = first
         bench.send(make_frame(rng, 64), 6)
-        bench.send(make_frame(rng, 64), 6, lead=bench.lead + 18)
+        bench.send(make_frame(rng, 64), 6, lead=bench.lead + 18, exact=True)
         bench.log.info(f"round {round_index}: announcements at cycles "
                        f"{bench.frames[-2].ann_cycle} and {bench.frames[-1].ann_cycle}")
     await bench.drain()
@@ -119,7 +159,7 @@ async def test_crypt_olt_one_announcement_per_tq(dut):
         while bench.phase_at(first - bench.lead) != 4:
             first += 1
         bench.next_free = first
-        bench.send(make_frame(rng, 100), 6, lead=bench.lead)
+        bench.send(make_frame(rng, 100), 6, lead=bench.lead, exact=True)
     await bench.drain()
     late = sum(1 for f in bench.frames[-6:] if f.decision.iv_time != bench.tq_at(f.ann_cycle))
     bench.log.info(f"{late} of 6 phase 4 announcements took the next TQ")
@@ -232,6 +272,16 @@ async def test_crypt_olt_expiry(dut):
     await bench.reg_read(REG_EXP_LOST, expect_err=False)
     await bench.reg_read(REG_EXP_LOST, expect_err=False)
     await bench.reg_read(REG_STATUS, expect_err=False)
+
+    bench.log.info("the broadcast queue expires idle, then blanks its frames")
+    await enable(bench, bench.llids, random_key(rng))
+    await bench.clocks(5 * (100 + bench.sweep_tq + 10))
+    for _ in range(4):
+        bench.send(make_frame(rng, rng.randint(64, 300)), crypt.BCAST_LLID)
+    await bench.drain()
+    await bench.reg_read(REG_EXPIRED, expect_err=False)
+    await bench.reg_read(REG_EXPIRED, expect_err=False)
+    await key_state(bench, bench.llids)
     bench.finish()
 
 
@@ -441,7 +491,7 @@ async def test_crypt_olt_sweep_race(dut):
         if round_index % 2:
             # An announcement of the queue at the visit, the switch well after it
             bench.next_free = max(bench.next_free, visit + offset + bench.lead)
-            bench.send(make_frame(rng, 100), queue, lead=bench.lead)
+            bench.send(make_frame(rng, 100), queue, lead=bench.lead, exact=True)
             switch_at = visit + 60
         else:
             switch_at = visit + offset
