@@ -452,14 +452,26 @@ benches also check the counter events, the CRYPT interrupt, ``any_enabled``,
 and of ``retire_ack`` (16 clocks), and every read against the model.
 
 Where the specification leaves an outcome open, the bench accepts each
-allowed outcome and no other. A command answered in the same clock as an
-announcement may come before or after it. A key whose activation time lies
-inside the access's answer window may be found expired or not by a frame at
-the boundary. The sweep may find an expired idle key at any time up to
-(LLID count + 1) x 64 clocks after its age reaches the lifetime, so the
-tests space their expiries further apart than that and read the expiry FIFO
-only after the bound. Random announcements stay off phase 4, and one
-directed test puts them there and accepts either TQ.
+allowed outcome and no other:
+
+* A command answered in the same clock as an announcement may act before or
+  after it. A command answered earlier must act on the frame, and one
+  answered later must not.
+* A key whose age reaches the lifetime inside the answer window of the
+  command that activated it may be found expired or not by a frame at that
+  boundary.
+* The sweep may find an expired idle key at any time up to (LLID count + 1)
+  x 64 clocks after its age reaches the lifetime. The tests space their
+  expiries further apart than that and read the expiry FIFO only after the
+  bound.
+* The CRYPT interrupt of an expiry may follow the clock in which it was
+  found by up to 5 TQ, and an event lost at a full FIFO may raise it or not.
+* At the ONU, a register write answered from two clocks before to one clock
+  after the clock in which a Start word enters may act on that frame or not.
+* An announcement at phase 4 may carry that TQ or the next. Random
+  announcements stay off phase 4, and one directed test puts them there.
+* The preamble lanes of ``tx_out`` may carry bytes 4 and 5 of the sideband
+  or 0x55.
 
 ==========================================  ===================================================
 test                                        checks
@@ -470,6 +482,12 @@ test_crypt_olt_line_rate                    200 back-to-back frames of 64, 1,518
                                             sizes on four encrypted queues, broadcast, clear
                                             queues and control frames, announced 10 clocks
                                             ahead of the Start word
+test_crypt_olt_cut_frames                   frames cut by gep_mac's underrun word (Error,
+                                            Terminate, idle) at any word, on encrypted, clear
+                                            and expired queues, and the frames behind them
+test_crypt_olt_busy_tables                  250 frames announced 10 to 45 clocks ahead while
+                                            software reads and writes the tables without a
+                                            pause and an idle LLID is retired
 test_crypt_olt_one_announcement_per_tq      two announcements in one TQ, and announcements at
                                             phase 4
 test_crypt_olt_commands_meet_traffic        key writes and switches at random times against
@@ -479,16 +497,25 @@ test_crypt_olt_disable_in_traffic           disable and enable with a new key wh
                                             of two queues flow
 test_crypt_olt_expiry                       blanked frames, an idle key found by the sweep,
                                             the switch that clears expiry, ten expiries into
-                                            the 8-entry FIFO and CRYPT_EXP_LOST
+                                            the 8-entry FIFO and CRYPT_EXP_LOST, the broadcast
+                                            queue in the global counter row
 test_crypt_olt_age_unsigned                 expiry across the time wrap, and a lifetime of
                                             2^31 reached by a step of the local time
 test_crypt_olt_retire                       retirement of an enabled, an expired and an idle
-                                            queue, and a new key after it
+                                            queue, a retirement while a frame announced under
+                                            the old key is in flight, and a new key after it
 test_crypt_olt_reset_in_frame               core reset in mid-frame, an access in the first
                                             clock after it, idle until the next Start, zeroed
                                             tables
 test_crypt_olt_refusals                     every refusal of the errors table, each followed
                                             by key-state reads that show no effect
+test_crypt_olt_command_race                 switches and disables answered from 24 clocks
+                                            before to 15 clocks after an announcement of the
+                                            same queue, and the old slot rewritten while the
+                                            frame is in flight
+test_crypt_olt_sweep_race                   switches and announcements placed from 12 clocks
+                                            before to 12 clocks after the sweep visit that
+                                            finds the key expired
 test_crypt_onu_decrypt_off                  bytes 4 and 5 of any value pass unaltered, no
                                             frame discarded, keys enabled but decryption off
 test_crypt_onu_codes                        codes 01, 10, 11 and 00 in both classes, disabled
@@ -501,7 +528,16 @@ test_crypt_onu_last_index                   CRYPT_ONU_LAST and the interrupt ove
 test_crypt_onu_deregister                   deregistration clears both unicast enables only
 test_crypt_onu_reset                        core reset clears every key and register, an
                                             access in the first clock after it
+test_crypt_onu_ctrl_race                    a key enable written from 11 clocks before to 9
+                                            clocks after the Start word of a frame that needs
+                                            the key
 ==========================================  ===================================================
+
+Every test of ``test_crypt_olt`` (14) and ``test_crypt_onu`` (7) passed at seed
+7 on the simulator and under Verilator from random initial state, run with
+``python3 dv/run_suite.py --variant olt --only test_crypt --seed 7`` and the
+same for ``onu``, each also with ``--sim verilator``. No other seed was run.
+Under load every configuration access was answered within 11 clocks.
 
 Results
 -------

@@ -20,6 +20,7 @@ PREAMBLE = [START, 0x55, 0x55, 0x55, 0x55, 0x55, 0x55, 0xD5]
 CNT_CRYPT_BLANKED = 27
 CNT_CRYPT_DISCARD = 21
 ANN_LEAD = 10
+UNDERRUN_END = (ERROR, TERM)
 WRITE_SLACK = 2
 
 OLT_INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write", "cfg_wdata",
@@ -38,10 +39,10 @@ def make_frame(rng, length, da=None, ethertype=0x88B5):
     return body + zlib.crc32(body).to_bytes(4, "little")
 
 
-def frame_lanes(frame, preamble=PREAMBLE, end=TERM):
-    """(byte, is_control) lanes from the Start through the end character, padded with idle."""
+def frame_lanes(frame, preamble=PREAMBLE, end=(TERM,)):
+    """(byte, is_control) lanes from the Start through the end characters, padded with idle."""
     lanes = [(preamble[0], True)] + [(b, False) for b in preamble[1:]]
-    lanes += [(b, False) for b in frame] + [(end, True)]
+    lanes += [(b, False) for b in frame] + [(b, True) for b in end]
     while len(lanes) % 4:
         lanes.append((IDLE, True))
     return lanes
@@ -297,7 +298,7 @@ class OltBench(CryptBench):
 
     # Stimulus
 
-    def send(self, frame, llid, is_data=True, gap_bytes=12, lead=None, exact=False):
+    def send(self, frame, llid, is_data=True, gap_bytes=12, lead=None, exact=False, end=(TERM,)):
         """Queue a frame on tx_in at the next free word, announced lead clocks ahead."""
         lead = self.lead if lead is None else lead
         first = max(self.next_free, self.cycle + lead + 3)
@@ -306,8 +307,9 @@ class OltBench(CryptBench):
             lead = max(self.lead, min(lead, first - self.last_ann - 1))
             if not exact and self.phase_at(first - lead) == 4:
                 lead += 1 if lead == self.lead else -1
-        words = pack(frame_lanes(frame))
+        words = pack(frame_lanes(frame, end=end))
         item = TxFrame(bytes(frame), llid, is_data, words, start=first)
+        item.end = end
         for index, word in enumerate(words):
             self.plan[first + index] = (word, item, index)
         if is_data:
@@ -418,7 +420,7 @@ class OltBench(CryptBench):
             options.append(crypt.TxDecision(item.decision.queue, item.llid, item.decision.iv_time,
                                             "blank"))
         item.options = [item.decision] + [o for o in options if o.pre45 != item.decision.pre45]
-        item.expected = expected_words(item.frame, item.decision)
+        item.expected = expected_words(item.frame, item.decision, item.end)
 
     def _note_expiry(self, before, tq):
         """Await an interrupt for each event the model pushed, and allow one for each it lost."""
@@ -597,7 +599,7 @@ class OltBench(CryptBench):
         for option in item.options:
             if option.pre45 == pre45:
                 item.decision = option
-                item.expected = expected_words(item.frame, option)
+                item.expected = expected_words(item.frame, option, item.end)
                 return
 
     def _check_meta(self, item):
@@ -644,9 +646,10 @@ class OltBench(CryptBench):
                       f"pushed and {self.model.lost_total} lost")
 
 
-def expected_words(frame, decision):
+def expected_words(frame, decision, end=(TERM,)):
     out = decision.frame_out(frame)
-    end = ERROR if decision.action == "blank" else TERM
+    if decision.action == "blank":
+        end = tuple(ERROR if b == TERM else b for b in end)
     return pack(frame_lanes(out, end=end))
 
 
@@ -675,6 +678,7 @@ class OnuBench(CryptBench):
         first = max(self.next_free, self.cycle + 3)
         item = TxFrame(bytes(frame), llid, False, [], start=first)
         item.mode, item.pre45, item.rejected, item.realigned = mode, pre45, rejected, realigned
+        item.burst_first = self.rng.random() < 0.3
         self.plan[first] = item
         self.next_free = first + len(pack(frame_lanes(frame))) + gap_words(len(frame), gap_bytes)
         self.frames.append(item)
@@ -705,7 +709,7 @@ class OnuBench(CryptBench):
         if item is not None and index == 0:
             dut.rx_in_llid.value = item.llid
             dut.rx_in_mode.value = item.mode
-            dut.rx_in_burst_first.value = 0
+            dut.rx_in_burst_first.value = int(item.burst_first)
             dut.rx_in_rejected.value = int(item.rejected)
             dut.rx_in_realigned.value = int(item.realigned)
             dut.rx_in_pre45.value = item.pre45
@@ -820,8 +824,9 @@ class OnuBench(CryptBench):
                        f"{word_str(got)}, expected {word_str(item.expected[index])}")
         if index == 0 and item.decision.action != "discard":
             meta = (val(dut.rx_out_llid), val(dut.rx_out_mode), val(dut.rx_out_rejected),
-                    val(dut.rx_out_realigned))
-            want = (item.llid, item.mode, int(item.rejected), int(item.realigned))
+                    val(dut.rx_out_realigned), val(dut.rx_out_burst_first))
+            want = (item.llid, item.mode, int(item.rejected), int(item.realigned),
+                    int(item.burst_first))
             self.check(meta == want, f"cycle {self.cycle}: rx_out_meta {meta}, expected {want}")
             pre45 = val(dut.rx_out_pre45)
             allowed = {item.pre45}

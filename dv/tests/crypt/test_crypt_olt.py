@@ -2,7 +2,7 @@
 
 import cocotb
 
-from crypt_env import FIPS_KEY, Access, OltBench, make_frame, val
+from crypt_env import FIPS_KEY, UNDERRUN_END, Access, OltBench, make_frame, val
 from model import crypt
 from model.crypt import (OP_DISABLE, OP_ENABLE, OP_REFUSED, OP_SWITCH, REG_CMD, REG_EXP_LOST,
                          REG_EXPIRED, REG_LIFETIME, REG_STATUS, TBL_KEY, TBL_KEY_STATE)
@@ -92,6 +92,34 @@ async def test_crypt_olt_line_rate(dut):
     await bench.drain()
     encrypted_frames = sum(1 for f in bench.frames if f.decision and f.decision.action == "encrypt")
     bench.check(encrypted_frames > 100, f"only {encrypted_frames} frames encrypted")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_cut_frames(dut):
+    """Frames that gep_mac cuts with its underrun word, and the frames behind them."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    bench.log.info("queue 2 expired, queues 1 and broadcast encrypted")
+    await bench.reg_write(REG_LIFETIME, 50, expect_err=False)
+    await enable(bench, 2, random_key(rng))
+    await bench.clocks(5 * (50 + bench.sweep_tq + 10))
+    await bench.reg_write(REG_LIFETIME, 1 << 31, expect_err=False)
+    for queue in (1, bench.llids):
+        await enable(bench, queue, random_key(rng))
+    for index in range(80):
+        frame = make_frame(rng, rng.randint(64, 1518))
+        llid = rng.choice([1, 2, 3, crypt.BCAST_LLID])
+        if index % 3 == 0:
+            # An underrun replaces a whole word with Error, Terminate and idle
+            cut = 4 * rng.randint(3, (len(frame) + 8) // 4 - 1) - 8
+            item = bench.send(frame[:cut], llid, end=UNDERRUN_END, gap_bytes=16)
+        else:
+            item = bench.send(frame, llid)
+        if index < 6:
+            bench.log.info(f"frame {index} to LLID {llid:#x}: {len(item.frame)} bytes from cycle "
+                           f"{item.start}{', cut' if index % 3 == 0 else ''}")
+    await bench.drain()
     bench.finish()
 
 
@@ -335,6 +363,15 @@ async def test_crypt_olt_retire(dut):
     for _ in range(6):
         bench.send(make_frame(rng, 128), rng.choice([4, 6]))
     await bench.drain()
+
+    bench.log.info("retirement while a frame announced under the old key is in flight")
+    await enable(bench, 5, random_key(rng))
+    item = bench.send(make_frame(rng, 1518), 5)
+    await bench.wait_for(lambda: bench.cycle > item.ann_cycle + 2, 100, "the announcement")
+    await bench.retire(5)
+    bench.send(make_frame(rng, 200), 5)
+    await bench.drain()
+    bench.check(item.decision.action == "encrypt", "frame in flight at retirement not encrypted")
 
     bench.log.info("the new owner of LLID 4 installs its own key")
     await enable(bench, 4, random_key(rng), slot=1)

@@ -78,7 +78,7 @@ async def test_crypt_onu_codes(dut):
         key_class = rng.choice(["unicast", "broadcast"])
         plain, frame, llid, mode, pre45 = encrypted_frame(bench, rng.randint(64, 1518), key_class,
                                                           rng.randrange(2), -rng.randint(5, 900))
-        item = bench.send(frame, llid, mode, pre45)
+        item = bench.send(frame, llid, mode, pre45, realigned=rng.random() < 0.2)
         item.plain = plain
     bench.log.info("clear frames with code 01, reserved code, a multicast LLID")
     for pre45 in (0x5555, 0x4000, 0x7FFF, 0x6ABC):
