@@ -528,13 +528,17 @@ test_crypt_onu_last_index                   CRYPT_ONU_LAST and the interrupt ove
 test_crypt_onu_deregister                   deregistration clears both unicast enables only
 test_crypt_onu_reset                        core reset clears every key and register, an
                                             access in the first clock after it
+test_crypt_onu_line_errors                  encrypted frames ended early by an Error
+                                            character, as gep_rs passes a line error up, and
+                                            the frames behind them (fails, known issues)
 test_crypt_onu_ctrl_race                    a key enable written from 11 clocks before to 9
                                             clocks after the Start word of a frame that needs
                                             the key
 ==========================================  ===================================================
 
-Every test of ``test_crypt_olt`` (14) and ``test_crypt_onu`` (7) passed at seed
-7 on the simulator and under Verilator from random initial state, run with
+Every test of ``test_crypt_olt`` (14) and ``test_crypt_onu`` (8) but
+``test_crypt_onu_line_errors`` passed at seed 7 on the simulator and under
+Verilator from random initial state, run with
 ``python3 dv/run_suite.py --variant olt --only test_crypt --seed 7`` and the
 same for ``onu``, each also with ``--sim verilator``. No other seed was run.
 Under load every configuration access was answered within 11 clocks.

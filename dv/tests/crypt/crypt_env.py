@@ -674,13 +674,15 @@ class OnuBench(CryptBench):
         await super().start(watchdog_cycles)
         self.log.info("ONU gep_crypt")
 
-    def send(self, frame, llid, mode, pre45, rejected=False, realigned=False, gap_bytes=12):
+    def send(self, frame, llid, mode, pre45, rejected=False, realigned=False, gap_bytes=12,
+             end=(TERM,)):
         first = max(self.next_free, self.cycle + 3)
         item = TxFrame(bytes(frame), llid, False, [], start=first)
+        item.end = end
         item.mode, item.pre45, item.rejected, item.realigned = mode, pre45, rejected, realigned
         item.burst_first = self.rng.random() < 0.3
         self.plan[first] = item
-        self.next_free = first + len(pack(frame_lanes(frame))) + gap_words(len(frame), gap_bytes)
+        self.next_free = first + len(pack(frame_lanes(frame, end=end))) + gap_words(len(frame), gap_bytes)
         self.frames.append(item)
         return item
 
@@ -720,7 +722,7 @@ class OnuBench(CryptBench):
         restore = val(self.dut.decrypt_en) and code in (crypt.CODE_KEY0, crypt.CODE_KEY1)
         byte4, byte5 = (0x55, 0x55) if restore else (item.pre45 & 0xFF, item.pre45 >> 8)
         preamble = [START, 0x55, 0x55, byte4, byte5, 0x55, 0x55, 0xD5]
-        item.words = pack(frame_lanes(item.frame, preamble))
+        item.words = pack(frame_lanes(item.frame, preamble, item.end))
         for index, word in enumerate(item.words):
             self.words[self.cycle + index] = (word, item, index)
         # Local TQ when the DA's first byte was at the pins, nine clocks ahead of gep_rs's output
@@ -739,7 +741,7 @@ class OnuBench(CryptBench):
         if decision.action == "discard":
             decision.words = [IDLE_WORD] * len(item.words)
         else:
-            decision.words = pack(frame_lanes(decision.frame, item.preamble))
+            decision.words = pack(frame_lanes(decision.frame, item.preamble, item.end))
         return decision
 
     def _add_option(self, item, model):

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from crypt_env import FIPS_KEY, Access, OnuBench, make_frame, val
+from crypt_env import ERROR, FIPS_KEY, Access, OnuBench, make_frame, val
 from model import crypt
 from model.crypt import BCAST_LLID, REG_ONU_CTRL, REG_ONU_KEYS, REG_ONU_LAST, REG_STATUS
 
@@ -232,4 +232,31 @@ async def test_crypt_onu_ctrl_race(dut):
         bench.log.info(f"CTRL write answered {answered:+d} clocks from the Start word: frame "
                        f"{item.decision.action} with unicast key 0 "
                        f"{'enabled' if ctrl & 0x2 else 'disabled'} by the write")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_onu_line_errors(dut):
+    """Encrypted frames that a line error ends early, and the frames behind them."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    await install_keys(bench)
+    for index in range(60):
+        key_class = rng.choice(["unicast", "broadcast"])
+        plain, frame, llid, mode, pre45 = encrypted_frame(bench, rng.randint(64, 600), key_class,
+                                                          rng.randrange(2), -rng.randint(5, 300))
+        if index % 3 == 0:
+            # gep_rs passes the frame up to the first control character, here an Error
+            cut = rng.randint(4, len(frame) - 1)
+            item = bench.send(frame[:cut], llid, mode, pre45, end=(ERROR,), gap_bytes=16)
+        else:
+            item = bench.send(frame, llid, mode, pre45)
+            item.plain = plain
+        if index < 4:
+            bench.log.info(f"frame {index} to LLID {llid:#x}: {len(item.frame)} bytes from cycle "
+                           f"{item.start}{', cut by an Error' if index % 3 == 0 else ''}")
+    await bench.drain()
+    for item in bench.frames:
+        if hasattr(item, "plain"):
+            bench.check(item.decision.frame == item.plain, "model did not recover a plaintext")
     bench.finish()
