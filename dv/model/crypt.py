@@ -181,7 +181,8 @@ class OltCrypt:
 
     def take_time(self, tq):
         """TQ at which an announcement offered in TQ tq is taken, one per TQ."""
-        if self.last_taken is not None and age(self.last_taken, tq) < MAX_LIFETIME:
+        # A held announcement runs at most a few TQ ahead, so a larger lead is a step of the time
+        if self.last_taken is not None and age(self.last_taken, tq) < 16:
             tq = (self.last_taken + 1) % TIME_MOD
         self.last_taken = tq
         return tq

@@ -145,8 +145,8 @@ def test_olt_unsigned_age():
 
 def test_olt_one_announcement_per_tq():
     model = OltCrypt(16)
-    times = [model.announce(1, tq).iv_time for tq in (10, 10, 11, 13)]
-    assert times == [10, 11, 12, 13]
+    times = [model.announce(1, tq).iv_time for tq in (10, 10, 11, 13, 13 + (1 << 31) + 5)]
+    assert times == [10, 11, 12, 13, 13 + (1 << 31) + 5]
 
 
 def test_olt_retire():
