@@ -174,9 +174,6 @@ class OltCrypt:
     def queue_of(self, llid):
         return self.llids if llid == BCAST_LLID else llid
 
-    def llid_of(self, queue):
-        return BCAST_LLID if queue == self.llids else queue
-
     # Announcements
 
     def take_time(self, tq):
@@ -194,7 +191,7 @@ class OltCrypt:
         decision = TxDecision(queue, llid, iv_time, "clear")
         if not state.enabled:
             return decision
-        found = self._check_age(queue, iv_time)
+        found = self.check_age(queue, iv_time)
         decision.key = state.keys[state.active]
         decision.key_index = state.active
         if found is None:
@@ -202,7 +199,7 @@ class OltCrypt:
         decision.action = "blank" if state.expired else "encrypt"
         return decision
 
-    def _check_age(self, queue, now):
+    def check_age(self, queue, now):
         """Mark an expired key. True or False, or None where the activation window straddles it."""
         state = self.queues[queue]
         if not state.enabled:
@@ -213,11 +210,11 @@ class OltCrypt:
         oldest = age(now, early) >= self.lifetime
         youngest = age(now, late) >= self.lifetime
         if youngest:
-            self._expire(queue)
+            self.expire(queue)
             return True
         return None if oldest else False
 
-    def _expire(self, queue):
+    def expire(self, queue):
         self.queues[queue].expired = True
         if len(self.fifo) < EXPIRY_FIFO_DEPTH:
             self.fifo.append(queue)
@@ -229,12 +226,7 @@ class OltCrypt:
     def sweep(self, now):
         """Expire every key whose age has reached the lifetime, as the sweep would."""
         for queue in range(self.llids + 1):
-            self._check_age(queue, now)
-
-    def expiry_due(self, queue):
-        """Earliest and latest TQ at which the active key of queue reaches its lifetime."""
-        early, late = self.queues[queue].activated
-        return (early + self.lifetime) % TIME_MOD, (late + self.lifetime) % TIME_MOD
+            self.check_age(queue, now)
 
     # Configuration accesses, each returning (ok, read data)
 

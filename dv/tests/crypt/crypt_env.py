@@ -114,7 +114,6 @@ class CryptBench(CycleBench):
         self.irqs = []
         self.cnt_events = []
         self.in_reset = False
-        self.hold_cfg = False
 
     def check(self, cond, msg):
         if cond:
@@ -176,7 +175,7 @@ class CryptBench(CycleBench):
         if self.idle_after > 0:
             self.idle_after -= 1
             return
-        if not self.accesses or self.hold_cfg:
+        if not self.accesses:
             return
         request = self.accesses.pop(0)
         request.start = self.cycle
@@ -282,7 +281,6 @@ class OltBench(CryptBench):
         self.alt_lanes_seen = 0
         self.awaiting = []
         self.optional_irqs = 0
-        self.check_from = 0
         self.idle_until_start = None
         self.checked_words = 0
         self.lead = ANN_LEAD
@@ -448,7 +446,7 @@ class OltBench(CryptBench):
                and crypt.age(now, state.activated[0]) >= model.lifetime]
         if due:
             before = len(model.pushed), model.lost_total
-            model._expire(min(due, key=lambda q: model.queues[q].activated[0]))
+            model.expire(min(due, key=lambda q: model.queues[q].activated[0]))
             self._note_expiry(before, now)
             if self.awaiting:
                 self.awaiting.pop(0)
@@ -549,7 +547,7 @@ class OltBench(CryptBench):
             if state.enabled and not state.expired:
                 if crypt.age(now, state.activated[0]) >= model.lifetime + self.sweep_tq:
                     before = len(model.pushed), model.lost_total
-                    model._check_age(queue, now)
+                    model.check_age(queue, now)
                     self._note_expiry(before, now)
 
     # Output check
@@ -558,7 +556,7 @@ class OltBench(CryptBench):
         dut = self.dut
         got = (val(dut.tx_out_data), val(dut.tx_out_ctrl))
         source = self.inputs.pop(self.cycle - crypt.CRYPT_TX_LATENCY, None)
-        if source is None or self.cycle < self.check_from:
+        if source is None:
             return
         word, item, index = source
         if self.idle_until_start is not None:
