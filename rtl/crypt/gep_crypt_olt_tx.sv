@@ -40,73 +40,55 @@ module gep_crypt_olt_tx
   // Describe a word on its way through
   typedef struct packed {
     gep_xgmii_t word;
-    logic       data_lanes_any;
     logic [3:0] xor_lanes;
     logic [1:0] sub_word;
     logic       span;
     logic       block_end;
     logic       frame_end;
-    logic       has_ctx;
+    logic       end_ctx;
+    logic       end_blank;
     logic       encrypt;
     logic       blank;
   } stage_t;
 
-  // Find Start and Terminate in the arriving word
-  logic       in_start;
-  logic [3:0] in_term_lanes;
-  logic       in_term;
-
-  always_comb begin
-    in_start = tx_in.ctrl[0] && (tx_in.data[7:0] == XGMII_START);
-    for (int lane = 0; lane < 4; lane++) begin
-      in_term_lanes[lane] = tx_in.ctrl[lane] && (tx_in.data[8*lane+:8] == XGMII_TERM);
-    end
-    in_term = |in_term_lanes;
-  end
-
   // Register the input
-  gep_xgmii_t       word_q;
-  tx_meta_t         meta_q;
-  logic             start_q;
-  logic       [3:0] term_lanes_q;
-  logic             term_q;
+  gep_xgmii_t word_q;
+  tx_meta_t   meta_q;
+  logic       start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_q       <= XGMII_IDLE_WORD;
-      meta_q       <= '0;
-      start_q      <= 1'b0;
-      term_lanes_q <= '0;
-      term_q       <= 1'b0;
+      word_q  <= XGMII_IDLE_WORD;
+      meta_q  <= '0;
+      start_q <= 1'b0;
     end else begin
-      word_q       <= tx_in;
-      meta_q       <= tx_in_meta;
-      start_q      <= in_start;
-      term_lanes_q <= in_term_lanes;
-      term_q       <= in_term;
+      word_q  <= tx_in;
+      meta_q  <= tx_in_meta;
+      start_q <= tx_in.ctrl[0] && (tx_in.data[7:0] == XGMII_START);
     end
   end
 
-  // Follow the frame, and send idle after a reset until the first Start
+  // Follow the frame, and send idle after a reset until the first Start. A
+  // frame ends at the first word after its Start that holds any control
+  // character, so an underrun Error or a new Start also closes its context.
   logic                  synced;
   logic                  in_frame;
   logic                  frame_data;
   logic                  frame_ctx;
-  logic                  frame_ctx_now;
   logic                  frame_encrypt;
   logic                  frame_blank;
   logic [WORD_IDX_W-1:0] word_index;
+  logic                  end_q;
   logic [WORD_IDX_W-1:0] index_now;
-  logic                  frame_data_now;
   logic                  frame_encrypt_now;
   logic                  frame_blank_now;
-  logic                  in_frame_now;
+  logic                  start_ctx;
+  logic [           3:0] lead_lanes;
 
-  assign in_frame_now = start_q || in_frame;
+  assign end_q = in_frame && (word_q.ctrl != '0);
   assign index_now = start_q ? '0 : word_index;
-  assign frame_data_now = start_q ? meta_q.data : frame_data;
-  assign frame_ctx_now = start_q ? (meta_q.data && next_valid) : frame_ctx;
-  assign frame_encrypt_now = start_q ? (meta_q.data && next_valid && next_encrypt) : frame_encrypt;
+  assign start_ctx = meta_q.data && next_valid;
+  assign frame_encrypt_now = start_q ? (start_ctx && next_encrypt) : frame_encrypt;
 
   // A data frame without a context is blanked rather than sent in clear
   assign frame_blank_now = start_q ? (meta_q.data && (!next_valid || next_blank)) : frame_blank;
@@ -123,16 +105,23 @@ module gep_crypt_olt_tx
     end else begin
       if (start_q) synced <= 1'b1;
       if (start_q) begin
-        in_frame      <= !term_q;
+        in_frame      <= 1'b1;
         frame_data    <= meta_q.data;
-        frame_ctx     <= frame_ctx_now;
+        frame_ctx     <= start_ctx;
         frame_encrypt <= frame_encrypt_now;
         frame_blank   <= frame_blank_now;
         word_index    <= WORD_IDX_W'(1);
       end else if (in_frame) begin
-        if (term_q) in_frame <= 1'b0;
+        if (end_q) in_frame <= 1'b0;
         if (word_index != '1) word_index <= word_index + 1'b1;
       end
+    end
+  end
+
+  // Keep the data lanes ahead of the first control lane
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      lead_lanes[lane] = ((word_q.ctrl & 4'((1 << (lane + 1)) - 1)) == '0);
     end
   end
 
@@ -142,11 +131,11 @@ module gep_crypt_olt_tx
   logic [WORD_IDX_W-1:0] last_offset;
 
   assign span_offset = index_now - WORD_IDX_W'(SPAN_WORD);
-  assign last_data_word = term_lanes_q[0] ? index_now - 1'b1 : index_now;
+  assign last_data_word = word_q.ctrl[0] ? word_index - 1'b1 : word_index;
   assign last_offset = last_data_word - WORD_IDX_W'(SPAN_WORD);
 
-  assign start = start_q && meta_q.data && next_valid;
-  assign finish = in_frame_now && frame_ctx_now && term_q;
+  assign start = start_q && start_ctx;
+  assign finish = end_q && frame_ctx;
   assign finish_blocks = (last_data_word >= WORD_IDX_W'(SPAN_WORD)) ? $bits(
       gep_block_idx_t
   )'((last_offset >> 2) + 1'b1) : '0;
@@ -157,14 +146,13 @@ module gep_crypt_olt_tx
 
   always_comb begin
     stage_in.word = synced || start_q ? word_q : XGMII_IDLE_WORD;
-    stage_in.data_lanes_any = |(~word_q.ctrl);
-    stage_in.xor_lanes = ~word_q.ctrl;
+    stage_in.xor_lanes = lead_lanes;
     stage_in.sub_word = span_offset[1:0];
-    stage_in.span = in_frame_now && !start_q && frame_data_now &&
-        (index_now >= WORD_IDX_W'(SPAN_WORD));
-    stage_in.block_end = (span_offset[1:0] == 2'd3) && !term_q;
-    stage_in.frame_end = in_frame_now && frame_data_now && term_q;
-    stage_in.has_ctx = frame_ctx_now;
+    stage_in.span = in_frame && !start_q && frame_data && (word_index >= WORD_IDX_W'(SPAN_WORD));
+    stage_in.block_end = (span_offset[1:0] == 2'd3) && !end_q;
+    stage_in.frame_end = end_q;
+    stage_in.end_ctx = finish;
+    stage_in.end_blank = end_q && frame_blank;
     stage_in.encrypt = frame_encrypt_now;
     stage_in.blank = frame_blank_now;
   end
@@ -207,7 +195,7 @@ module gep_crypt_olt_tx
   gep_xgmii_t        out_word;
 
   assign xs = stage[1];
-  assign need = xs.span && xs.encrypt && xs.data_lanes_any;
+  assign need = xs.span && xs.encrypt && (xs.xor_lanes != '0);
   assign late = need && !head_ready;
   assign key_word = head_block[BLOCK_W-1-32*xs.sub_word-:32];
 
@@ -224,7 +212,7 @@ module gep_crypt_olt_tx
         end
       end
     end
-    if (xs.frame_end && (xs.blank || spoiled || late)) begin
+    if (xs.frame_end && (xs.end_blank || spoiled || late)) begin
       for (int lane = 0; lane < 4; lane++) begin
         if (xs.word.ctrl[lane] && (xs.word.data[8*lane+:8] == XGMII_TERM)) begin
           out_word.data[8*lane+:8] = XGMII_ERROR;
@@ -234,7 +222,7 @@ module gep_crypt_olt_tx
   end
 
   assign pop_block   = need && head_ready && xs.block_end;
-  assign release_ctx = xs.frame_end && xs.has_ctx;
+  assign release_ctx = xs.end_ctx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,6 +254,6 @@ module gep_crypt_olt_tx
   // Mark unused signals
   logic unused_tx;
 
-  assign unused_tx = ^{next_iv[TIME_W-1:14], term_lanes_q[3:1], span_offset[WORD_IDX_W-1:2]};
+  assign unused_tx = ^{next_iv[TIME_W-1:14], span_offset[WORD_IDX_W-1:2]};
 
 endmodule

@@ -128,38 +128,23 @@ module gep_crypt_onu
     end
   end
 
-  // Find the Terminate in the arriving word
-  logic [3:0] in_term_lanes;
-
-  always_comb begin
-    for (int lane = 0; lane < 4; lane++) begin
-      in_term_lanes[lane] = rx_in.ctrl[lane] && (rx_in.data[8*lane+:8] == XGMII_TERM);
-    end
-  end
-
   // Register the input with the local time of its clock
-  gep_xgmii_t       word_q;
-  rx_meta_t         meta_q;
-  gep_time_t        base_q;
-  logic             start_q;
-  logic       [3:0] term_lanes_q;
-  logic             term_q;
+  gep_xgmii_t word_q;
+  rx_meta_t   meta_q;
+  gep_time_t  base_q;
+  logic       start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_q       <= XGMII_IDLE_WORD;
-      meta_q       <= '0;
-      base_q       <= '0;
-      start_q      <= 1'b0;
-      term_lanes_q <= '0;
-      term_q       <= 1'b0;
+      word_q  <= XGMII_IDLE_WORD;
+      meta_q  <= '0;
+      base_q  <= '0;
+      start_q <= 1'b0;
     end else begin
-      word_q <= rx_in;
-      meta_q <= rx_in_meta;
-      base_q <= now.tq + TIME_W'(IV_MARGIN);
+      word_q  <= rx_in;
+      meta_q  <= rx_in_meta;
+      base_q  <= now.tq + TIME_W'(IV_MARGIN);
       start_q <= rx_in.ctrl[0] && (rx_in.data[7:0] == XGMII_START);
-      term_lanes_q <= in_term_lanes;
-      term_q <= |in_term_lanes;
     end
   end
 
@@ -250,20 +235,23 @@ module gep_crypt_onu
     end
   end
 
-  // Follow the frame
+  // Follow the frame. A frame ends at the first word after its Start that
+  // holds any control character, because gep_rs passes a line error up as an
+  // Error with no Terminate, and a new Start can cut a frame short.
   logic                  in_frame;
   logic                  frame_decrypt;
   logic                  frame_discard;
   logic [WORD_IDX_W-1:0] word_index;
-  logic                  in_frame_now;
+  logic                  end_q;
   logic                  decrypt_frame_now;
   logic                  discard_frame_now;
   logic [WORD_IDX_W-1:0] index_now;
+  logic [           3:0] lead_lanes;
 
-  assign in_frame_now = start_q || in_frame;
+  assign end_q = in_frame && (word_q.ctrl != '0);
   assign index_now = start_q ? '0 : word_index;
   assign decrypt_frame_now = start_q ? decrypt_now : frame_decrypt;
-  assign discard_frame_now = start_q ? discard_now : frame_discard;
+  assign discard_frame_now = start_q ? discard_now : (frame_discard && in_frame);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,25 +261,33 @@ module gep_crypt_onu
       word_index    <= '0;
     end else begin
       if (start_q) begin
-        in_frame      <= !term_q;
+        in_frame      <= 1'b1;
         frame_decrypt <= decrypt_now;
         frame_discard <= discard_now;
         word_index    <= WORD_IDX_W'(1);
       end else if (in_frame) begin
-        if (term_q) in_frame <= 1'b0;
+        if (end_q) in_frame <= 1'b0;
         if (word_index != '1) word_index <= word_index + 1'b1;
       end
     end
   end
 
+  // Keep the data lanes ahead of the first control lane
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      lead_lanes[lane] = ((word_q.ctrl & 4'((1 << (lane + 1)) - 1)) == '0);
+    end
+  end
+
+  // Count the blocks of the frame that ends in this word
   logic [WORD_IDX_W-1:0] span_offset;
   logic [WORD_IDX_W-1:0] last_data_word;
   logic [WORD_IDX_W-1:0] last_offset;
 
   assign span_offset = index_now - WORD_IDX_W'(SPAN_WORD);
-  assign last_data_word = term_lanes_q[0] ? index_now - 1'b1 : index_now;
+  assign last_data_word = word_q.ctrl[0] ? word_index - 1'b1 : word_index;
   assign last_offset = last_data_word - WORD_IDX_W'(SPAN_WORD);
-  assign finish = in_frame_now && decrypt_frame_now && term_q;
+  assign finish = end_q && frame_decrypt;
   assign finish_blocks = (last_data_word >= WORD_IDX_W'(SPAN_WORD)) ? $bits(
       gep_block_idx_t
   )'((last_offset >> 2) + 1'b1) : '0;
@@ -303,7 +299,7 @@ module gep_crypt_onu
     logic [1:0] sub_word;
     logic       span;
     logic       block_end;
-    logic       frame_end;
+    logic       release_ctx;
     logic       decrypt;
     logic       discard;
   } stage_t;
@@ -314,13 +310,13 @@ module gep_crypt_onu
 
   always_comb begin
     stage_in.word = word_q;
-    stage_in.xor_lanes = ~word_q.ctrl;
+    stage_in.xor_lanes = lead_lanes;
     stage_in.sub_word = span_offset[1:0];
-    stage_in.span = in_frame_now && !start_q && (index_now >= WORD_IDX_W'(SPAN_WORD));
-    stage_in.block_end = (span_offset[1:0] == 2'd3) && !term_q;
-    stage_in.frame_end = in_frame_now && term_q;
+    stage_in.span = in_frame && !start_q && (word_index >= WORD_IDX_W'(SPAN_WORD));
+    stage_in.block_end = (span_offset[1:0] == 2'd3) && !end_q;
+    stage_in.release_ctx = finish;
     stage_in.decrypt = decrypt_frame_now;
-    stage_in.discard = discard_frame_now && in_frame_now;
+    stage_in.discard = discard_frame_now;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,7 +345,7 @@ module gep_crypt_onu
   assign need = xs.span && xs.decrypt && (xs.xor_lanes != '0);
   assign key_word_out = head_block[BLOCK_W-1-32*xs.sub_word-:32];
   assign pop_block = need && head_ready && xs.block_end;
-  assign release_ctx = xs.frame_end && xs.decrypt;
+  assign release_ctx = xs.release_ctx;
 
   always_comb begin
     out_word = xs.word;
@@ -377,7 +373,6 @@ module gep_crypt_onu
   // Mark unused signals
   logic unused_onu;
 
-  assign unused_onu = ^{now.phase, cfg_req.table_id, alloc_ready, term_lanes_q[3:1],
-                        span_offset[WORD_IDX_W-1:2]};
+  assign unused_onu = ^{now.phase, cfg_req.table_id, alloc_ready, span_offset[WORD_IDX_W-1:2]};
 
 endmodule
