@@ -20,15 +20,16 @@ module gep_crypt
     output gep_cnt_evt_t cnt_evt,
     output logic         irq_crypt,
 
-    // OLT transmit
-    input  gep_llid_msg_t ann,
-    input  gep_xgmii_t    tx_in,
-    input  tx_meta_t      tx_in_meta,
-    output gep_xgmii_t    tx_out,
-    output tx_meta_t      tx_out_meta,
-    output logic          any_enabled,
-    input  gep_llid_msg_t retire,
-    output gep_llid_msg_t retire_ack,
+    // OLT transmit. A testbench that leaves rd_done open gets no cancellation.
+    input  gep_llid_msg_t    ann,
+    input  gep_dsq_rd_done_t rd_done = '0,
+    input  gep_xgmii_t       tx_in,
+    input  tx_meta_t         tx_in_meta,
+    output gep_xgmii_t       tx_out,
+    output tx_meta_t         tx_out_meta,
+    output logic             any_enabled,
+    input  gep_llid_msg_t    retire,
+    output gep_llid_msg_t    retire_ack,
 
     // ONU receive
     input  gep_xgmii_t rx_in,
@@ -41,6 +42,7 @@ module gep_crypt
 
   localparam int unsigned ANSWER_BOUND = 24;
   localparam int unsigned DEPARTURE_BOUND = 2048;
+  localparam int unsigned ANNOUNCE_LEAD = 6;
 
   // Keystream contexts
   logic           alloc;
@@ -54,6 +56,7 @@ module gep_crypt
   gep_llid_t      fill_llid;
   logic           fill_index;
   logic           cancel;
+  logic           drop;
   logic           start;
   logic           finish;
   gep_block_idx_t finish_blocks;
@@ -119,6 +122,7 @@ module gep_crypt
         .fill_llid    (fill_llid),
         .fill_index   (fill_index),
         .cancel       (1'b0),
+        .drop         (1'b0),
         .start        (1'b0),
         .finish       (finish),
         .finish_blocks(finish_blocks),
@@ -152,12 +156,13 @@ module gep_crypt
     assign fill_encrypt  = 1'b1;
     assign fill_blank    = 1'b0;
     assign cancel        = 1'b0;
+    assign drop          = 1'b0;
     assign start         = 1'b0;
 
     logic unused_onu;
-    assign unused_onu = ^{ann, tx_in, tx_in_meta, retire, alloc_ready, next_valid, next_encrypt,
-                          next_blank, next_iv, next_index, next_llid, ks_idle, alloc_started,
-                          fill_encrypt, fill_blank, cancel, start};
+    assign unused_onu = ^{ann, rd_done, tx_in, tx_in_meta, retire, alloc_ready, next_valid,
+                          next_encrypt, next_blank, next_iv, next_index, next_llid, ks_idle,
+                          alloc_started, fill_encrypt, fill_blank, cancel, drop, start};
   end else begin : g_olt
     gep_crypt_olt_tables #(
         .CFG      (CFG),
@@ -172,6 +177,7 @@ module gep_crypt
         .cfg_rsp     (cfg_rsp),
         .irq_crypt   (irq_crypt),
         .ann         (ann),
+        .rd_done     (rd_done),
         .retire      (retire),
         .retire_ack  (retire_ack),
         .any_enabled (any_enabled),
@@ -184,7 +190,8 @@ module gep_crypt
         .fill_iv     (fill_iv),
         .fill_llid   (fill_llid),
         .fill_index  (fill_index),
-        .cancel      (cancel)
+        .cancel      (cancel),
+        .drop        (drop)
     );
 
     gep_crypt_ks #(
@@ -205,6 +212,7 @@ module gep_crypt
         .fill_llid    (fill_llid),
         .fill_index   (fill_index),
         .cancel       (cancel),
+        .drop         (drop),
         .start        (start),
         .finish       (finish),
         .finish_blocks(finish_blocks),
@@ -279,6 +287,41 @@ module gep_crypt
 
     a_announcement_after_init :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ann.valid |-> init_done);
+
+    // Stamp every announcement not cancelled, and pair the stamps with the
+    // data frames in order
+    localparam int unsigned LEAD_DEPTH = 8;
+
+    int unsigned clock_count;
+    int unsigned ann_stamp   [LEAD_DEPTH];
+    int unsigned stamp_head;
+    int unsigned stamp_count;
+    logic        data_start;
+    logic        rd_cancel;
+    int unsigned start_lead;
+
+    assign data_start = tx_in.ctrl[0] && (tx_in.data[7:0] == XGMII_START) && tx_in_meta.data;
+    assign rd_cancel  = rd_done.valid && (rd_done.bytes == '0);
+    assign start_lead = clock_count - ann_stamp[stamp_head];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        clock_count <= 0;
+        stamp_head  <= 0;
+        stamp_count <= 0;
+      end else begin
+        clock_count <= clock_count + 1;
+        if (ann.valid)
+          ann_stamp[(stamp_head+stamp_count-int'(rd_cancel))%LEAD_DEPTH] <= clock_count;
+        if (data_start && (stamp_count != 0)) stamp_head <= (stamp_head + 1) % LEAD_DEPTH;
+        stamp_count <= stamp_count + int'(ann.valid) - int'(rd_cancel && (stamp_count != 0)) -
+            int'(data_start && (stamp_count != 0));
+      end
+    end
+
+    a_announcement_lead :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      data_start && (stamp_count != 0) |-> start_lead >= ANNOUNCE_LEAD);
 `endif
   end
 

@@ -23,6 +23,7 @@ module gep_crypt_ks
     input  gep_llid_t  fill_llid,
     input  logic       fill_index,
     input  logic       cancel,
+    input  logic       drop,
 
     // Frame progress at the datapath input
     input logic           start,
@@ -89,6 +90,15 @@ module gep_crypt_ks
   ctx_t                  ctx_cancel;
   ctx_t                  ctx_start;
   ctx_t                  ctx_finish;
+  ctx_t                  ctx_drop;
+  ctx_t                  ctx_new;
+  logic                  drop_near;
+
+  // Drop the youngest context, whose slot a context opened in the same clock
+  // takes over
+  assign ctx_drop = ctx_tail - 1'b1;
+  assign ctx_new = drop ? ctx_drop : ctx_tail;
+  assign drop_near = drop && ((ctx_drop - ctx_head) < CTX_W'(2));
 
   assign alloc_ready = !ctx_valid[ctx_tail];
   assign idle = (ctx_valid == '0);
@@ -142,7 +152,8 @@ module gep_crypt_ks
   assign load_from_fill = fill && (issue_q.ctx == ctx_fill);
   assign load_go = issue_q.valid && (!load_from_fill || fill_encrypt);
   assign load_doomed = (finish && (issue_q.ctx == ctx_finish) && (issue_q.block >= finish_blocks)) ||
-      (cancel && (issue_q.ctx == ctx_cancel)) || (release_ctx && (issue_q.ctx == ctx_head));
+      (cancel && (issue_q.ctx == ctx_cancel)) || (release_ctx && (issue_q.ctx == ctx_head)) ||
+      (drop && (issue_q.ctx == ctx_drop));
 
   always_comb begin
     if (load_from_fill) begin
@@ -172,7 +183,8 @@ module gep_crypt_ks
            ((finish && (engine_tag[engine].ctx == ctx_finish) &&
              (engine_tag[engine].block >= finish_blocks)) ||
             (cancel && (engine_tag[engine].ctx == ctx_cancel)) ||
-            (release_ctx && (engine_tag[engine].ctx == ctx_head))));
+            (release_ctx && (engine_tag[engine].ctx == ctx_head)) ||
+            (drop && (engine_tag[engine].ctx == ctx_drop))));
     end
   end
 
@@ -240,6 +252,9 @@ module gep_crypt_ks
     bank_clear = '0;
     if (pop_block) bank_pop[ctx_head[0]] = 1'b1;
     if (release_ctx) bank_clear[ctx_head[0]] = 1'b1;
+
+    // Clear the bank of a dropped context only while it issues into one
+    if (drop_near) bank_clear[ctx_drop[0]] = 1'b1;
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -285,6 +300,7 @@ module gep_crypt_ks
   stamp_t stamp_soon;
   stamp_t stamp_behind;
   stamp_t stamp_soon_next;
+  stamp_t stamp_lead;
 
   // The bounds are registered for use in the next clock, so each stamp runs
   // one clock ahead of its name
@@ -293,16 +309,19 @@ module gep_crypt_ks
       stamp_soon      <= STAMP_W'(2);
       stamp_behind    <= STAMP_W'(1 + NEXT_AFTER_NOW);
       stamp_soon_next <= STAMP_W'(2 + NEXT_AFTER_START);
+      stamp_lead      <= STAMP_W'(START_LEAD);
     end else begin
       stamp_soon      <= stamp_soon + 1'b1;
       stamp_behind    <= stamp_behind + 1'b1;
       stamp_soon_next <= stamp_soon_next + 1'b1;
+      stamp_lead      <= stamp_lead + 1'b1;
     end
   end
 
   stamp_t     bound_head;
   stamp_t     bound_head_next;
   stamp_t     bound_second;
+  stamp_t     lead_second;
   stamp_t     bound_head_q;
   stamp_t     bound_second_q;
   logic       release_q;
@@ -335,13 +354,16 @@ module gep_crypt_ks
       bound_head_next = later(ctx_lead_next[cand_ctx[0]], stamp_soon_next);
     end
 
-    // Context behind it, which waits for the head frame when it is not finished
-    if (ctx_started[cand_ctx[1]]) begin
+    // Context behind it, which waits for the head frame when it is not
+    // finished. An empty slot is bounded as if it opened in this clock,
+    // because its bound is used in the two clocks after it opens.
+    lead_second = ctx_valid[cand_ctx[1]] ? ctx_lead[cand_ctx[1]] : stamp_lead;
+    if (ctx_valid[cand_ctx[1]] && ctx_started[cand_ctx[1]]) begin
       bound_second = ctx_start_stamp[cand_ctx[1]];
     end else if (!ctx_finished[cand_ctx[0]] && ctx_valid[cand_ctx[0]]) begin
-      bound_second = later(later(ctx_lead[cand_ctx[1]], stamp_behind), bound_head_next);
+      bound_second = later(later(lead_second, stamp_behind), bound_head_next);
     end else begin
-      bound_second = later(ctx_lead[cand_ctx[1]], stamp_soon);
+      bound_second = later(lead_second, stamp_soon);
     end
 
     // Compare with and without the block issued in this clock, which is
@@ -359,16 +381,16 @@ module gep_crypt_ks
           !ctx_finished[cand_ctx[cand]] &&
           (ctx_issued[cand_ctx[cand]] - ctx_popped[cand_ctx[cand]] <
            $bits(gep_block_idx_t)'(SLOTS)) && !(cancel && (cand_ctx[cand] == ctx_cancel)) &&
-          !(fill && !fill_encrypt && (cand_ctx[cand] == ctx_fill)) &&
-          !(release_ctx && (cand_ctx[cand] == ctx_head)) &&
+          !(fill && !fill_encrypt && (cand_ctx[cand] == ctx_fill)) && !(
+          release_ctx && (cand_ctx[cand] == ctx_head)) && !(drop && (cand_ctx[cand] == ctx_drop)) &&
           !(finish && (cand_ctx[cand] == ctx_finish)) && (ctx_issued[cand_ctx[cand]] != '1);
     end
   end
 
   // Bound the starts in one clock and compare the deadlines in the next, a
   // clock ahead of their use, which keeps both off the issue path. For two
-  // clocks after a release the head is preferred, because both candidates
-  // have moved up.
+  // clocks after a release or a drop the head is preferred, because the
+  // candidates have changed.
   always_ff @(posedge clk) begin
     bound_head_q   <= bound_head;
     bound_second_q <= bound_second;
@@ -383,10 +405,10 @@ module gep_crypt_ks
       issued_second        <= 1'b0;
       issued_head          <= 1'b0;
     end else begin
-      release_q            <= release_ctx;
-      prefer_plain         <= deadline_gap[STAMP_W-1] && !release_ctx && !release_q;
-      prefer_second_issued <= gap_second_issued[STAMP_W-1] && !release_ctx && !release_q;
-      prefer_head_issued   <= gap_head_issued[STAMP_W-1] && !release_ctx && !release_q;
+      release_q            <= release_ctx || drop;
+      prefer_plain         <= deadline_gap[STAMP_W-1] && !release_ctx && !drop && !release_q;
+      prefer_second_issued <= gap_second_issued[STAMP_W-1] && !release_ctx && !drop && !release_q;
+      prefer_head_issued   <= gap_head_issued[STAMP_W-1] && !release_ctx && !drop && !release_q;
       issued_second        <= issue_go && pick_second;
       issued_head          <= issue_go && !pick_second;
     end
@@ -444,17 +466,21 @@ module gep_crypt_ks
         ctx_popped[ctx] <= '0;
       end
     end else begin
-      if (alloc) begin
-        ctx_valid[ctx_tail]    <= 1'b1;
-        ctx_encrypt[ctx_tail]  <= 1'b1;
-        ctx_blank[ctx_tail]    <= 1'b0;
-        ctx_started[ctx_tail]  <= alloc_started;
-        ctx_finished[ctx_tail] <= 1'b0;
-        ctx_issued[ctx_tail]   <= '0;
-        ctx_popped[ctx_tail]   <= '0;
-        ctx_tail               <= ctx_tail + 1'b1;
+      if (drop) begin
+        ctx_valid[ctx_drop] <= 1'b0;
+        ctx_tail            <= ctx_drop;
       end
-      ctx_alloc_q <= ctx_tail;
+      if (alloc) begin
+        ctx_valid[ctx_new]    <= 1'b1;
+        ctx_encrypt[ctx_new]  <= 1'b1;
+        ctx_blank[ctx_new]    <= 1'b0;
+        ctx_started[ctx_new]  <= alloc_started;
+        ctx_finished[ctx_new] <= 1'b0;
+        ctx_issued[ctx_new]   <= '0;
+        ctx_popped[ctx_new]   <= '0;
+        ctx_tail              <= ctx_new + 1'b1;
+      end
+      ctx_alloc_q <= ctx_new;
       ctx_fill    <= ctx_alloc_q;
       if (fill) begin
         ctx_encrypt[ctx_fill] <= fill_encrypt;
@@ -483,10 +509,10 @@ module gep_crypt_ks
 
   always_ff @(posedge clk) begin
     if (alloc) begin
-      ctx_lead[ctx_tail]        <= stamp + STAMP_W'(START_LEAD);
-      ctx_lead_next[ctx_tail]   <= stamp + STAMP_W'(START_LEAD + NEXT_AFTER_START);
-      ctx_start_stamp[ctx_tail] <= stamp;
-      ctx_start_next[ctx_tail]  <= stamp + STAMP_W'(NEXT_AFTER_START);
+      ctx_lead[ctx_new]        <= stamp + STAMP_W'(START_LEAD);
+      ctx_lead_next[ctx_new]   <= stamp + STAMP_W'(START_LEAD + NEXT_AFTER_START);
+      ctx_start_stamp[ctx_new] <= stamp;
+      ctx_start_next[ctx_new]  <= stamp + STAMP_W'(NEXT_AFTER_START);
     end
     if (fill) begin
       ctx_key[ctx_fill]   <= fill_key;
@@ -517,7 +543,17 @@ module gep_crypt_ks
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) alloc |-> alloc_ready);
 
   a_fill_follows_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fill == $past(alloc, 2));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fill |-> $past(alloc, 2));
+
+  a_drop_not_started :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    drop |-> ctx_valid[ctx_drop] && !ctx_started[ctx_drop] && !(start && (ctx_start == ctx_drop)));
+
+  // Every frame closes before the next one starts, so contexts stay in step
+  a_one_frame_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) $onehot0(
+      ctx_valid & ctx_started & ~ctx_finished
+  ));
 
   a_cancel_follows_fill :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cancel |-> $past(fill));

@@ -17,10 +17,11 @@ module gep_crypt_olt_tables
     output cfg_rsp_t cfg_rsp,
     output logic     irq_crypt,
 
-    input  gep_llid_msg_t ann,
-    input  gep_llid_msg_t retire,
-    output gep_llid_msg_t retire_ack,
-    output logic          any_enabled,
+    input  gep_llid_msg_t    ann,
+    input  gep_dsq_rd_done_t rd_done,
+    input  gep_llid_msg_t    retire,
+    output gep_llid_msg_t    retire_ack,
+    output logic             any_enabled,
 
     // Keystream contexts
     output logic       alloc,
@@ -32,7 +33,8 @@ module gep_crypt_olt_tables
     output gep_time_t  fill_iv,
     output gep_llid_t  fill_llid,
     output logic       fill_index,
-    output logic       cancel
+    output logic       cancel,
+    output logic       drop
 );
 
   localparam int unsigned QUEUES = CFG.llids + 1;
@@ -106,51 +108,26 @@ module gep_crypt_olt_tables
     end
   end
 
-  // Queue announcements and take at most one per TQ
-  logic            annq_empty;
-  logic            annq_full;
-  logic            annq_pop;
-  gep_llid_t       annq_llid;
-  logic      [2:0] annq_count;
-  logic            take;
-  gep_llid_t       take_llid;
-  logic            taken_any;
-  gep_time_t       taken_tq;
-  logic            tq_free;
-  logic            ann_direct;
+  // Take announcements, and cancel those that find their queue empty
+  logic      take;
+  gep_llid_t take_llid;
+  logic      drop_taken;
 
-  assign tq_free = !taken_any || (now.tq != taken_tq);
-  assign take = init_done && alloc_ready && tq_free && (!annq_empty || ann.valid);
-  assign ann_direct = annq_empty && ann.valid;
-  assign take_llid = annq_empty ? ann.llid : annq_llid;
-  assign annq_pop = take && !annq_empty;
-
-  gep_fifo #(
-      .WIDTH(LLID_W),
-      .DEPTH(4)
-  ) u_ann_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (ann.valid && !(take && ann_direct)),
-      .wdata(ann.llid),
-      .pop  (annq_pop),
-      .rdata(annq_llid),
-      .empty(annq_empty),
-      .full (annq_full),
-      .count(annq_count)
+  gep_crypt_olt_ann u_ann (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now),
+      .init_done  (init_done),
+      .alloc_ready(alloc_ready),
+      .ann        (ann),
+      .rd_done    (rd_done),
+      .take       (take),
+      .take_llid  (take_llid),
+      .drop_taken (drop_taken)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      taken_any <= 1'b0;
-      taken_tq  <= '0;
-    end else if (take) begin
-      taken_any <= 1'b1;
-      taken_tq  <= now.tq;
-    end
-  end
-
   assign alloc = take;
+  assign drop  = drop_taken;
 
   // Share the two one-port tables, announcements first
   logic           ram_en;
@@ -220,7 +197,9 @@ module gep_crypt_olt_tables
       .rdata(state_rdata)
   );
 
-  // Register the rows read for an announcement, then open its context
+  // Register the rows read for an announcement, then open its context. A
+  // cancellation stops the youngest announcement in the first stage that
+  // holds one, because takes are in announcement order.
   logic              take_q;
   logic              ann_q;
   gep_time_t         take_tq_q;
@@ -235,6 +214,13 @@ module gep_crypt_olt_tables
   logic              fill_q;
   logic              fresh_q;
   queue_t            fresh_queue_q;
+  logic              take_kill;
+  logic              ann_kill;
+  logic              fill_kill;
+
+  assign take_kill = drop_taken && take_q;
+  assign ann_kill  = drop_taken && !take_q && ann_q;
+  assign fill_kill = drop_taken && !take_q && !ann_q && fill_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,8 +230,8 @@ module gep_crypt_olt_tables
       fresh_q <= 1'b0;
     end else begin
       take_q  <= take;
-      ann_q   <= take_q;
-      fill_q  <= ann_q && fill_encrypt;
+      ann_q   <= take_q && !take_kill;
+      fill_q  <= ann_q && !ann_kill && fill_encrypt;
       fresh_q <= ann_q && ann_fresh_expiry;
     end
   end
@@ -267,7 +253,7 @@ module gep_crypt_olt_tables
   assign ann_age          = ann_tq - ann_state.act_time;
   assign ann_fresh_expiry = ann_state.enable && !ann_state.expired && (ann_age >= lifetime);
 
-  assign fill             = ann_q;
+  assign fill             = ann_q && !ann_kill;
   assign fill_encrypt     = ann_state.enable && !ann_state.expired;
   assign fill_blank       = ann_state.enable && ann_state.expired;
   assign fill_key         = ann_state.active ? ann_key_row[127:0] : ann_key_row[255:128];
@@ -276,7 +262,7 @@ module gep_crypt_olt_tables
   assign fill_index       = ann_state.active;
 
   // Blank a frame whose key was found expired by its own announcement
-  assign cancel           = fill_q && fresh_q;
+  assign cancel           = fill_q && fresh_q && !fill_kill;
 
   // Queue the work of the table pipeline
   logic retq_empty;
@@ -717,8 +703,7 @@ module gep_crypt_olt_tables
   // Mark unused signals
   logic unused_tables;
 
-  assign unused_tables = ^{now.phase, annq_count, ann_state.loaded, retq_count, expq_count,
-                           expfifo_count};
+  assign unused_tables = ^{now.phase, ann_state.loaded, retq_count, expq_count, expfifo_count};
 
 `ifndef SYNTHESIS
   // Check from the first reset on
@@ -729,14 +714,6 @@ module gep_crypt_olt_tables
       .rst_n(rst_n),
       .on   (checks_on)
   );
-
-  a_one_announcement_per_tq :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-    take && taken_any |-> now.tq != taken_tq);
-
-  a_announcement_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-    ann.valid && !(take && ann_direct) |-> !annq_full);
 
   a_retire_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) retire.valid |-> !retq_full);
