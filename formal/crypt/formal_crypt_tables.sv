@@ -10,6 +10,7 @@ module formal_crypt_tables
     input logic      time_step,
     input logic      ann_valid,
     input gep_llid_t ann_llid,
+    input logic      cancel_valid,
     input logic      alloc_ready
 );
 
@@ -50,6 +51,8 @@ module formal_crypt_tables
   gep_llid_t     fill_llid;
   logic          fill_index;
   logic          cancel;
+  logic          drop;
+  gep_llid_t     youngest_llid;
 
   gep_crypt_olt_tables #(
       .CFG(CFG)
@@ -62,6 +65,7 @@ module formal_crypt_tables
       .cfg_rsp     (cfg_rsp),
       .irq_crypt   (irq_crypt),
       .ann         ('{valid: ann_valid, llid: ann_llid}),
+      .rd_done     ('{valid: cancel_valid, llid: youngest_llid, bytes: '0, empty: 1'b1}),
       .retire      ('0),
       .retire_ack  (retire_ack),
       .any_enabled (any_enabled),
@@ -74,27 +78,40 @@ module formal_crypt_tables
       .fill_iv     (fill_iv),
       .fill_llid   (fill_llid),
       .fill_index  (fill_index),
-      .cancel      (cancel)
+      .cancel      (cancel),
+      .drop        (drop)
   );
 
-  // Keep the announcements in a reference queue
-  gep_llid_t             ref_llid  [REF_DEPTH];
+  // Keep the announcements in a reference queue. A cancellation removes the
+  // youngest one while it has not opened its frame.
+  gep_llid_t             ref_llid      [REF_DEPTH];
   logic      [  REF_W:0] ref_count;
   logic      [REF_W-1:0] ref_head;
   logic      [REF_W-1:0] ref_tail;
+  logic                  youngest_live;
+  logic                  ref_cancel;
+
+  assign ref_cancel = cancel_valid && (ref_count != '0);
 
   always_ff @(posedge clk) begin
     if (first) begin
-      ref_count <= '0;
-      ref_head  <= '0;
-      ref_tail  <= '0;
+      ref_count     <= '0;
+      ref_head      <= '0;
+      ref_tail      <= '0;
+      youngest_live <= 1'b0;
+      youngest_llid <= '0;
     end else begin
       if (ann_valid) begin
-        ref_llid[ref_tail] <= ann_llid;
-        ref_tail <= ref_tail + 1'b1;
+        ref_llid[ref_tail-REF_W'(ref_cancel)] <= ann_llid;
+        youngest_live <= 1'b1;
+        youngest_llid <= ann_llid;
+      end else if (cancel_valid) begin
+        youngest_live <= 1'b0;
       end
       if (fill) ref_head <= ref_head + 1'b1;
-      ref_count <= ref_count + (REF_W + 1)'(ann_valid) - (REF_W + 1)'(fill);
+      ref_tail <= ref_tail + REF_W'(ann_valid) - REF_W'(ref_cancel);
+      ref_count <= ref_count + (REF_W + 1)'(ann_valid) - (REF_W + 1)'(fill) -
+          (REF_W + 1)'(ref_cancel);
     end
   end
 
@@ -125,6 +142,7 @@ module formal_crypt_tables
   always_comb begin
     if (!first) begin
       assume (!ann_valid || (init_done && (ref_count < 4)));
+      assume (!cancel_valid || youngest_live);
     end
   end
 
@@ -134,7 +152,10 @@ module formal_crypt_tables
       a_fill_in_order : assert (!fill || ((ref_count != '0) && (fill_llid == ref_llid[ref_head])));
       a_iv_unique : assert (!fill || !have_iv || (fill_iv != last_iv));
       a_one_take_per_tq : assert (!alloc || !have_take || (now_tq != last_take_tq));
+      a_fill_not_cancelled : assert (!(fill && ref_cancel && (ref_count == 1)));
       c_two_frames : cover (fill && have_iv);
+      c_cancel_queued : cover (ref_cancel && !alloc && (ref_count == 2));
+      c_cancel_then_fill : cover (fill && have_iv && $past(cancel_valid, 2));
     end
   end
 

@@ -13,7 +13,7 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL gep_pkg.sv gep_fifo.sv gep_ram_sp.sv gep_crypt_pkg.sv gep_crypt_olt_tables.sv formal_crypt_tables.sv --top formal_crypt_tables
+read_slang -D SYNTHESIS -D FORMAL gep_pkg.sv gep_fifo.sv gep_ram_sp.sv gep_crypt_pkg.sv gep_crypt_olt_ann.sv gep_crypt_olt_tables.sv formal_crypt_tables.sv --top formal_crypt_tables
 prep -top formal_crypt_tables
 
 [files]
@@ -21,5 +21,6 @@ prep -top formal_crypt_tables
 ../../rtl/common/gep_fifo.sv
 ../../rtl/common/gep_ram_sp.sv
 ../../rtl/crypt/gep_crypt_pkg.sv
+../../rtl/crypt/gep_crypt_olt_ann.sv
 ../../rtl/crypt/gep_crypt_olt_tables.sv
 formal_crypt_tables.sv
