@@ -29,28 +29,47 @@ module gep_crypt_olt_ann
   ptr_t      head;
   count_t    count;
 
-  // Cancel the youngest announcement. It waits in the queue when the queue is
-  // not empty, because every queued announcement is younger than every taken
-  // one.
-  logic      cancel;
+  // Cancel the youngest announcement taken before the cancelling rd_done, one
+  // clock later, which keeps rd_done off the keystream paths. An
+  // announcement in the cycle of the rd_done is queued rather than taken, so
+  // the cancelled one is still the youngest queued or the youngest taken.
+  logic      cancel_now;
+  logic      cancel_q;
+  logic      newer_q;
   logic      drop_queued;
+  ptr_t      drop_slot;
+  logic      drop_at_head;
 
-  assign cancel      = rd_done.valid && (rd_done.bytes == '0);
-  assign drop_queued = cancel && (count != '0);
-  assign drop_taken  = cancel && (count == '0);
+  assign cancel_now   = rd_done.valid && (rd_done.bytes == '0);
+  assign drop_queued  = cancel_q && (count > COUNT_W'(newer_q));
+  assign drop_taken   = cancel_q && !drop_queued;
+  assign drop_slot    = head + PTR_W'(count) - PTR_W'(1) - PTR_W'(newer_q);
+  assign drop_at_head = drop_queued && (drop_slot == head);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q <= 1'b0;
+      newer_q  <= 1'b0;
+    end else begin
+      cancel_q <= cancel_now;
+      newer_q  <= cancel_now && ann.valid;
+    end
+  end
 
   // Take at most one announcement per TQ, never the one being cancelled
   logic      taken_any;
   gep_time_t taken_tq;
   logic      tq_free;
   logic      queue_ready;
+  logic      direct;
   logic      push;
   logic      pop;
   ptr_t      push_slot;
 
   assign tq_free = !taken_any || (now.tq != taken_tq);
-  assign queue_ready = (count != '0) && !(drop_queued && (count == COUNT_W'(1)));
-  assign take = init_done && alloc_ready && tq_free && (queue_ready || ((count == '0) && ann.valid));
+  assign queue_ready = (count != '0) && !drop_at_head;
+  assign direct = (count == '0) && ann.valid && !cancel_now;
+  assign take = init_done && alloc_ready && tq_free && (queue_ready || direct);
   assign take_llid = (count == '0) ? ann.llid : entries[head];
   assign pop = take && (count != '0);
   assign push = ann.valid && !(take && (count == '0));
@@ -72,10 +91,11 @@ module gep_crypt_olt_ann
     end
   end
 
+  // Close the gap of a cancelled entry that has the newer one behind it
   always_ff @(posedge clk) begin
+    if (drop_queued && newer_q) entries[drop_slot] <= entries[drop_slot+1'b1];
     if (push) entries[push_slot] <= ann.llid;
   end
-
   // Mark unused signals
   logic unused_ann;
 
@@ -102,7 +122,7 @@ module gep_crypt_olt_ann
     end else if (ann.valid) begin
       youngest_live <= 1'b1;
       youngest_llid <= ann.llid;
-    end else if (cancel) begin
+    end else if (cancel_now) begin
       youngest_live <= 1'b0;
     end
   end
@@ -112,11 +132,15 @@ module gep_crypt_olt_ann
     push && !pop && !drop_queued |-> count < COUNT_W'(DEPTH));
 
   a_cancel_has_announcement :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cancel |-> youngest_live);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cancel_now |-> youngest_live);
 
   a_cancel_matches_youngest :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-    cancel |-> rd_done.llid == youngest_llid);
+    cancel_now |-> rd_done.llid == youngest_llid);
+
+  a_drop_slot_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    drop_queued && newer_q |-> count >= COUNT_W'(2));
 
   a_one_take_per_tq :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
