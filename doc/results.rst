@@ -39,18 +39,27 @@ ONU build      64    122.1                  8,512                25     37,896  
 ``gep_host``   512   362.3                  2,735                25     56,093            ``make synth UNIT=host``
 ``gep_ogate``  512   155.3                  1,307                2      550               ``make synth UNIT=ogate``
 ``gep_orpt``   512   66.1                   2,798                12     28,207            ``make synth UNIT=orpt``
-``gep_crypt``  512   19.8                   4,576                8      8,204             ``make synth UNIT=crypt``
+``gep_crypt``  512   4.5                    4,622                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
 The OLT build and ONU build rows were measured before ``gep_crypt`` was in
 the file lists. ``gep_crypt`` is synthesized alone in its OLT configuration.
 Its key table (513 x 256 bits) takes two ``fakeram7_256x256`` and one
 ``fakeram7_64x256``, and its key-state table (513 x 37 bits) four
-``fakeregfile_128x64`` and one ``fakeregfile_32x46``. Its worst path runs from
-the registered key state of an announcement through the key selection and
-the first AES round into a keystream bank. Of its cells, 3,261 µm² are the
-three engines with their contexts and banks, 980 µm² the tables and the
-command sequencer, and 267 µm² the transmit path.
+``fakeregfile_128x64`` and one ``fakeregfile_32x46``. Its worst path runs
+from the context index of an issued block through its key selection and one
+AES round into a keystream bank. Of its cells, 3,305 µm² are the three
+engines with their contexts and banks, 989 µm² the tables, the announcement
+queue and the command sequencer, and 266 µm² the transmit path.
+
+The synthesis script takes no parameter for a unit, so the ONU configuration
+of ``gep_crypt`` is not synthesized as a whole. Its two parts were synthesized
+alone. The receive path with its registers (``make synth UNIT=crypt_onu``)
+takes 949 µm² with 523.5 ps of slack. The keystream contexts with their
+engines and banks (``make synth UNIT=crypt_ks``) take 3,531 µm² with 593.1 ps
+of slack between registers, but alone they fail the 40 % port budgets
+(-113.4 ps from ``fill_encrypt`` into a bank), a path that starts at a
+register or a constant inside ``gep_crypt``.
 
 Encryption engine
 ~~~~~~~~~~~~~~~~~
@@ -148,7 +157,7 @@ Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured
 ``gep_host``   362.3         674.2         437.2          718.2         ``make synth UNIT=host``
 ``gep_ogate``  155.3                                      367.7         ``make synth UNIT=ogate``
 ``gep_orpt``   66.1                                       122.1         ``make synth UNIT=orpt``
-``gep_crypt``  19.8                                                     ``make synth UNIT=crypt``
+``gep_crypt``  4.5                                                      ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,

@@ -85,13 +85,33 @@ OLT operation
 Announcements and IV time
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-gep_dss announces every data frame on ``ann`` in the cycle it sends the
-frame's first read request to gep_dsq, with the frame's LLID (0x7FFF for the
-broadcast queue). Frames reach gep_crypt in announcement order. gep_crypt
-takes at most one announcement per TQ and holds a second one to the next TQ.
-The IV time of a frame is the local TQ (``now.tq``) of the clock in which
-gep_crypt takes its announcement, so no two frames of a port share an IV
-time.
+gep_dss announces every data read request on ``ann`` in the cycle it sends
+it to gep_dsq, with the queue's LLID (0x7FFF for the broadcast queue). Frames
+reach gep_crypt in announcement order. gep_crypt takes at most one
+announcement per TQ and holds a second one to the next TQ. The IV time of a
+frame is the local TQ (``now.tq``) of the clock in which gep_crypt takes its
+announcement, so no two frames of a port share an IV time.
+
+A read request can find its queue empty, for example when the queue was
+closed and flushed at retirement while its LLID was listed or in service, or
+when the awaited frame was refused by admission. gep_dsq then answers on
+``rd_done`` with 0 bytes and sends no beat. Such an ``rd_done`` (``valid``
+set and ``bytes`` equal to 0) cancels the youngest announcement that arrived
+before its cycle. gep_dss requests one frame at a time, so this is always
+the announcement of the empty request, and its LLID equals ``rd_done.llid``
+(assertion a_cancel_matches_youngest). An announcement in the same cycle as
+the cancelling ``rd_done`` is newer and is not cancelled. The cancellation
+takes effect one clock after the ``rd_done``, whether the cancelled
+announcement is still held for its TQ or has been taken. A cancelled
+announcement opens no frame, its keystream blocks are dropped, and its IV
+time is never used. An ``rd_done`` with a nonzero byte count has no effect.
+
+The keystream schedule below rests on one rule that the OLT meets. The Start
+word of a data frame enters gep_crypt at least 6 clocks after the frame's
+announcement. The shortest path is the next frame of the same queue, with 4
+clocks of gep_dsq from the read request to the first beat, one of gep_dss's
+selection and one of gep_mac. gep_crypt asserts the rule
+(a_announcement_lead).
 
 At the announcement gep_crypt reads the queue's key state and its keys. If
 the queue is enabled and its active key has not expired, the frame is
@@ -111,7 +131,9 @@ Datapath and latency
 
 Every XGMII word, of a clear or an encrypted frame or idle, leaves gep_crypt
 exactly CRYPT_TX_LATENCY = 4 clocks after it entered, so gep_crypt never
-delays a frame by a variable amount. gep_mac's timestamps include these 4
+delays a frame by a variable amount. A frame ends at the first word after its
+Start word that holds a control character, normally its Terminate, but also
+an Error (an underrun) or a new Start. gep_mac's timestamps include these 4
 clocks (gep_mac page), so MPCPDU timestamps stay exact. gep_mac marks every
 data frame in the sideband that comes with its Start word (``tx_meta.data``),
 and every such frame must match the head of the announcement FIFO.
@@ -156,7 +178,9 @@ by deadline.
 Each announcement taken opens one of four contexts, in announcement order. A
 context holds the frame's key, IV time, LLID and key index, and counts the
 blocks issued for it. Only the two oldest contexts issue blocks, and a context
-stops when the Terminate of its frame enters gep_crypt. Each has a bank of six
+stops when the word that ends its frame enters gep_crypt. A cancelled
+announcement removes its context, which is always the youngest, and stops
+its blocks. Each has a bank of six
 blocks, and a block is issued only while its context has fewer than six blocks
 issued and not yet used. The two banks alternate between contexts. An engine
 writes its block into the bank as it computes the last round, so a block
@@ -168,39 +192,31 @@ Start word entered gep_crypt in clock S is XORed in clock S + 8 + 4j. For a
 frame that has not started, gep_crypt takes the earliest Start the rest of
 the OLT allows:
 
-* 6 clocks after its announcement, which is the next frame of the same queue
-  (4 clocks of gep_dsq from the request to the first beat, one of gep_dss's
-  selection and one of gep_mac);
+* 6 clocks after its announcement, the rule given under Announcements and IV
+  time;
 * 4 clocks after the current clock while the frame ahead has not ended,
   because the Terminate of that frame and three idle words must come first;
 * 21 clocks after the Start of the frame ahead, one less than a 64-byte
   frame with its preamble and minimum gap.
 
-The comparison is made one clock ahead of its use. When the Terminate of a
+The comparison is made one clock ahead of its use. When the word that ends a
 frame enters gep_crypt, its block count is known, the blocks beyond it are
 stopped and their engines are free a clock later. The bank of a frame is
-cleared when its Terminate leaves the XOR stage.
+cleared when that word leaves the XOR stage.
 
 The worst case is a frame announced 6 clocks before its Start word enters,
 right behind a frame whose blocks hold all three engines. Its block 0 is
 needed 14 clocks after the announcement. The earliest issue is 2 clocks after
-the announcement, so the block must find an engine within 2 clocks. Blocks of
-the current frame that lie beyond its end are stopped at its Terminate, which
-comes at least 4 clocks before the next Start, and the deadline order gives
-the next frame's first blocks the engines ahead of any block of the current
-frame that is needed later. During design a cycle model of this policy ran
-6,300 random sequences of 30 frames (64 to 2,000 bytes, minimum and random
-gaps, every announcement 6 clocks before its Start or earlier) without a late
-block, with a smallest margin of 0 clocks. With four blocks a bank it was late
-by up to 5 clocks, and with five by 1.
+the announcement, so the block must find an engine within 2 clocks, which is
+the whole margin. Blocks of the current frame that lie beyond its end are
+stopped at the word that ends it, which comes at least 4 clocks before the
+next Start, and the deadline order gives the next frame's first blocks the
+engines ahead of any block of the current frame that is needed later.
 
 gep_crypt asserts that the block is in its bank whenever a word of the
 encrypted span reaches the XOR stage (a_keystream_never_late). Should a block
 ever be missing, the rest of the frame is sent as a blanked frame (see Expired
-keys), so neither plaintext nor a wrong keystream leaves. You must keep every
-announcement at least 6 clocks ahead of its Start word at gep_crypt. In a
-quick simulation of gep_crypt alone at the minimum gap, the first late block
-appeared with announcements 3 clocks ahead.
+keys), so neither plaintext nor a wrong keystream leaves.
 
 Expired keys
 ~~~~~~~~~~~~
@@ -271,34 +287,34 @@ A refused access has no effect and is answered with the configuration bus
 error, so the APB access ends with PSLVERR, and a table access sets the error
 bit of TBL_STATUS.
 
-===================================================  ===============================================
-case                                                 outcome
-===================================================  ===============================================
-key write to the active slot of an enabled queue     refused
-key write to a queue index above the LLID count      refused
-enable of a queue with a slot that is not loaded     refused
-enable of a queue that is already enabled            refused (use switch)
-switch of a queue that is not enabled                refused
-switch to a slot that is not loaded                  refused, including the active slot
-disable of a queue that is not enabled               accepted, no effect
-command with a queue above the LLID count            refused
-command with operation 3                             refused
-read of table 0 (keys)                               zero, refused above the LLID count
-read of CRYPT_CMD                                    zero
-write to CRYPT_STATUS, CRYPT_EXPIRED, CRYPT_EXP_LOST refused
-access to an offset not listed                       refused
-CRYPT_LIFETIME write of 0 or above 2^31              refused
-write to table 1                                     refused
-load of the local time while any queue is enabled    refused by gep_mpcp (gep_mpcp page)
-expired key                                          frames blanked and counted, see Expired keys
-data frame with no announcement                      frame blanked, not counted, assertion fails
-key switch with frames in flight                     announced frames keep the old key
-disable in mid-traffic                               frames announced before it stay encrypted,
-                                                     later frames leave in clear
-core reset in mid-frame                              every key zeroed, every queue disabled,
-                                                     every access refused until CRYPT_STATUS
-                                                     init_done
-===================================================  ===============================================
+=====================================================  ===============================================
+case                                                   outcome
+=====================================================  ===============================================
+key write to the active slot of an enabled queue       refused
+key write to a queue index above the LLID count        refused
+enable of a queue with a slot that is not loaded       refused
+enable of a queue that is already enabled              refused (use switch)
+switch of a queue that is not enabled                  refused
+switch to a slot that is not loaded                    refused, including the active slot
+disable of a queue that is not enabled                 accepted, no effect
+command with a queue above the LLID count              refused
+command with operation 3                               refused
+read of table 0 (keys)                                 zero, refused above the LLID count
+read of CRYPT_CMD                                      zero
+write to CRYPT_STATUS, CRYPT_EXPIRED, CRYPT_EXP_LOST   refused
+access to an offset not listed                         refused
+CRYPT_LIFETIME write of 0 or above 2^31                refused
+write to table 1                                       refused
+load of the local time while any queue is enabled      refused by gep_mpcp (gep_mpcp page)
+expired key                                            frames blanked and counted, see Expired keys
+data frame with no announcement                        frame blanked, not counted, assertion fails
+key switch with frames in flight                       announced frames keep the old key
+disable in mid-traffic                                 frames announced before it stay encrypted,
+                                                       later frames leave in clear
+core reset in mid-frame                                every key zeroed, every queue disabled,
+                                                       every access refused until CRYPT_STATUS
+                                                       init_done
+=====================================================  ===============================================
 
 A core reset cuts the frame in flight. gep_crypt sends idle from the reset
 until the first Start word that enters it after the reset. From the reset it
@@ -358,19 +374,22 @@ While decrypt enable is set, gep_rs hands the two bytes to gep_crypt with the
 frame's Start word, and gep_crypt decodes the code of every frame that gep_rs
 accepted:
 
-=====  =====================================================================
-code   action
-=====  =====================================================================
-01     clear, bytes 4 and 5 kept as received
-10, 11 decrypted with key 0 or 1 of the frame's class, if that key is
-       enabled. gep_rs restores 0x55 in both bytes.
-10, 11 key not enabled: discarded and counted as CNT_CRYPT_DISCARD
-00     reserved: discarded and counted as CNT_CRYPT_DISCARD
-=====  =====================================================================
+======  =====================================================================
+code    action
+======  =====================================================================
+01      clear, bytes 4 and 5 kept as received
+10, 11  decrypted with key 0 or 1 of the frame's class, if that key is
+        enabled. gep_rs restores 0x55 in both bytes.
+10, 11  key not enabled: discarded and counted as CNT_CRYPT_DISCARD
+00      reserved: discarded and counted as CNT_CRYPT_DISCARD
+======  =====================================================================
 
 A frame with mode 1 belongs to the broadcast class and uses the broadcast
 keys. A frame with mode 0 uses the unicast keys. A discarded frame is turned
-into idle from its Start through its Terminate, so gep_mac never sees it.
+into idle from its Start through the word that ends it, so gep_mac never sees
+it. As on the OLT, a frame ends at the first word after its Start word that
+holds a control character, so a frame that gep_rs passes up ending in an
+Error (a line error) or cut short by a new Start closes its context there.
 CNT_CRYPT_DISCARD is counted in the row of the frame's LLID (the global row
 for LLIDs at or above the counter table's row count).
 
@@ -447,31 +466,33 @@ CNT_CRYPT_DISCARD  21    ONU    a frame discarded for a disabled key or the
 Ports
 -----
 
-============== ===== ================== =========================================================
-port           dir   type               function
-============== ===== ================== =========================================================
-clk, rst_n     in                       core clock and reset
-now            in    ``gep_now_t``      local time
-init_done      out   1                  tables initialised
-cfg_req        in    ``cfg_req_t``      configuration bus request
-cfg_rsp        out   ``cfg_rsp_t``      configuration bus response
-cnt_evt        out   ``gep_cnt_evt_t``  counter events
-irq_crypt      out   1                  CRYPT interrupt event, one-cycle pulse
-ann            in    ``gep_llid_msg_t`` OLT: frame announcement from gep_dss
-tx_in          in    ``gep_xgmii_t``    OLT: word from gep_mac
-tx_in_meta     in    ``gep_tx_meta_t``  OLT: sideband of gep_mac, valid with the Start word
-tx_out         out   ``gep_xgmii_t``    OLT: word to gep_rs
-tx_out_meta    out   ``gep_tx_meta_t``  OLT: sideband with preamble bytes 4 and 5,
+=========== ===== ===================== ===================================================
+port        dir   type                  function
+=========== ===== ===================== ===================================================
+clk, rst_n  in                          core clock and reset
+now         in    ``gep_now_t``         local time
+init_done   out   1                     tables initialised
+cfg_req     in    ``cfg_req_t``         configuration bus request
+cfg_rsp     out   ``cfg_rsp_t``         configuration bus response
+cnt_evt     out   ``gep_cnt_evt_t``     counter events
+irq_crypt   out   1                     CRYPT interrupt event, one-cycle pulse
+ann         in    ``gep_llid_msg_t``    OLT: frame announcement from gep_dss
+rd_done     in    ``gep_dsq_rd_done_t`` OLT: end of a read from gep_dsq, 0 bytes
+                                        cancels an announcement
+tx_in       in    ``gep_xgmii_t``       OLT: word from gep_mac
+tx_in_meta  in    ``gep_tx_meta_t``     OLT: sideband of gep_mac, valid with the Start word
+tx_out      out   ``gep_xgmii_t``       OLT: word to gep_rs
+tx_out_meta out   ``gep_tx_meta_t``     OLT: sideband with preamble bytes 4 and 5,
                                         valid with the Start word
-any_enabled    out   1                  OLT: some queue has encryption enabled
-retire         in    ``gep_llid_msg_t`` OLT: retirement request from gep_mpcp
-retire_ack     out   ``gep_llid_msg_t`` OLT: retirement done
-rx_in          in    ``gep_xgmii_t``    ONU: word from gep_rs
-rx_in_meta     in    ``gep_rs_rx_meta_t`` ONU: sideband of gep_rs, valid with the Start word
-rx_out         out   ``gep_xgmii_t``    ONU: word to gep_mac
-rx_out_meta    out   ``gep_rs_rx_meta_t`` ONU: sideband, delayed with the Start word
-decrypt_en     out   1                  ONU: CRYPT_ONU_CTRL decrypt enable, to gep_rs
-registered     in    1                  ONU: the ONU is registered (from gep_mpcp)
-============== ===== ================== =========================================================
+any_enabled out   1                     OLT: some queue has encryption enabled
+retire      in    ``gep_llid_msg_t``    OLT: retirement request from gep_mpcp
+retire_ack  out   ``gep_llid_msg_t``    OLT: retirement done
+rx_in       in    ``gep_xgmii_t``       ONU: word from gep_rs
+rx_in_meta  in    ``gep_rs_rx_meta_t``  ONU: sideband of gep_rs, valid with the Start word
+rx_out      out   ``gep_xgmii_t``       ONU: word to gep_mac
+rx_out_meta out   ``gep_rs_rx_meta_t``  ONU: sideband, delayed with the Start word
+decrypt_en  out   1                     ONU: CRYPT_ONU_CTRL decrypt enable, to gep_rs
+registered  in    1                     ONU: the ONU is registered (from gep_mpcp)
+=========== ===== ===================== ===================================================
 
 Ports of the other build are tied off at the top level.
