@@ -361,17 +361,24 @@ Downstream encryption
 ---------------------
 
 The harness ``formal_crypt_tables`` drives the announcement side of
-gep_crypt (``gep_crypt_olt_tables``) with 4 LLIDs and the broadcast queue.
-Announcements are free, with any LLID, once the tables are walked and while
-fewer than four wait for their context. Whether a context is free is a free
-input, and local time stands or moves on by one TQ in any clock, which is
-faster than the real one TQ in five. The configuration bus and retirement are
-idle. A reference queue keeps the announced LLIDs in order. Every context
-opened must carry the LLID at the head of that queue, no two contexts may
-carry the same IV time, and no two announcements may be taken in one TQ. The
-same rules run in simulation as the concurrent assertions
-``a_one_announcement_per_tq`` and ``a_announcement_matches_frame`` of
-gep_crypt.
+gep_crypt (``gep_crypt_olt_tables`` with its announcement queue
+``gep_crypt_olt_ann``) with 4 LLIDs and the broadcast queue. Announcements are
+free, with any LLID, once the tables are walked and while fewer than four wait
+for their context. Whether a context is free is a free input, and local time
+stands or moves on by one TQ in any clock, which is faster than the real one
+TQ in five. The configuration bus and retirement are idle. A reference queue
+keeps the announced LLIDs in order. Every context opened must carry the LLID
+at the head of that queue, no two contexts may carry the same IV time, and no
+two announcements may be taken in one TQ.
+
+In the ``cancel`` task, an empty ``rd_done`` is also free in any clock after
+an announcement that is not yet cancelled, and it names that announcement's
+LLID, as gep_dsq's answer to an empty request does. One clock later the
+reference queue drops the youngest announcement made before it, while that
+one has not opened its context, and no context may then be opened for it.
+The ``prove`` task keeps ``rd_done`` idle. The same rules run in simulation as
+the concurrent assertions ``a_one_take_per_tq``, ``a_cancel_matches_youngest``
+and ``a_announcement_matches_frame`` of gep_crypt.
 
 .. list-table::
    :header-rows: 1
@@ -387,18 +394,29 @@ gep_crypt.
      - gep_crypt
      - bounded, depth 20
      - pass
-     - 28 s CPU, 27 s
+     - 38 s CPU, 21 s
+   * - The same with cancellations, and no context opens for a cancelled
+       announcement
+     - gep_crypt
+     - bounded, depth 18
+     - pass
+     - 72 s CPU, 72 s
 
 The depth of 20 clocks holds the 5-clock table walk and 15 clocks of
 announcements, enough for the four waiting places to fill and drain more than
 once. Each step past 17 took about twice as long as the one before with ABC's
-BMC, and a run to depth 24 was stopped at step 21 after 2 minutes, so the
-proof stops at 20. The SMT engine with yices was slower still (step 19 after
-1 minute).
-The ``cover`` task reaches a second context at step 10. The harness fails on
-a take that ignores the TQ (step 8) and on a take that names the newest
-announcement instead of the oldest waiting one (step 10). These times come
-from ``sby -f tables.sby`` run alone, not from the timed run below.
+BMC. Cancellations make each step several times slower, and step 17 alone
+took about 50 s, so that proof stops at 18. The ``cover`` task, which runs
+with cancellations, reaches a second context at step 10, a cancellation of a
+queued announcement with a newer one behind it at step 10, and a context
+opened two clocks after a cancellation at step 12.
+The harness fails on a take that ignores the TQ (step 8), on a take that names
+the newest announcement instead of the oldest waiting one (step 10), on a
+cancellation that does not stop the context read in flight (step 9, the fill
+of ``gep_crypt_olt_tables`` not gated by the cancellation) and on one that
+drops the newer announcement instead of the cancelled one (step 9, the
+``newer_q`` register of ``gep_crypt_olt_ann`` held at 0). These times come from
+``sby -f tables.sby`` run alone, not from the timed run below.
 
 Run times
 ---------

@@ -82,16 +82,21 @@ module formal_crypt_tables
       .drop        (drop)
   );
 
-  // Keep the announcements in a reference queue. A cancellation removes the
-  // youngest one while it has not opened its frame.
+  // Keep the announcements in a reference queue. A cancellation removes, a
+  // clock later, the youngest one announced before it while that one has not
+  // opened its frame.
   gep_llid_t             ref_llid      [REF_DEPTH];
   logic      [  REF_W:0] ref_count;
   logic      [REF_W-1:0] ref_head;
   logic      [REF_W-1:0] ref_tail;
   logic                  youngest_live;
-  logic                  ref_cancel;
+  logic                  cancel_q;
+  logic                  newer_q;
+  logic                  ref_drop;
+  logic      [REF_W-1:0] drop_slot;
 
-  assign ref_cancel = cancel_valid && (ref_count != '0);
+  assign ref_drop  = cancel_q && (ref_count > (REF_W + 1)'(newer_q));
+  assign drop_slot = ref_tail - REF_W'(1) - REF_W'(newer_q);
 
   always_ff @(posedge clk) begin
     if (first) begin
@@ -100,18 +105,23 @@ module formal_crypt_tables
       ref_tail      <= '0;
       youngest_live <= 1'b0;
       youngest_llid <= '0;
+      cancel_q      <= 1'b0;
+      newer_q       <= 1'b0;
     end else begin
+      cancel_q <= cancel_valid;
+      newer_q  <= cancel_valid && ann_valid;
+      if (ref_drop && newer_q) ref_llid[drop_slot] <= ref_llid[drop_slot+1'b1];
       if (ann_valid) begin
-        ref_llid[ref_tail-REF_W'(ref_cancel)] <= ann_llid;
+        ref_llid[ref_tail-REF_W'(ref_drop)] <= ann_llid;
         youngest_live <= 1'b1;
         youngest_llid <= ann_llid;
       end else if (cancel_valid) begin
         youngest_live <= 1'b0;
       end
       if (fill) ref_head <= ref_head + 1'b1;
-      ref_tail <= ref_tail + REF_W'(ann_valid) - REF_W'(ref_cancel);
+      ref_tail <= ref_tail + REF_W'(ann_valid) - REF_W'(ref_drop);
       ref_count <= ref_count + (REF_W + 1)'(ann_valid) - (REF_W + 1)'(fill) -
-          (REF_W + 1)'(ref_cancel);
+          (REF_W + 1)'(ref_drop);
     end
   end
 
@@ -143,6 +153,9 @@ module formal_crypt_tables
     if (!first) begin
       assume (!ann_valid || (init_done && (ref_count < 4)));
       assume (!cancel_valid || youngest_live);
+`ifndef CANCEL
+      assume (!cancel_valid);
+`endif
     end
   end
 
@@ -152,9 +165,10 @@ module formal_crypt_tables
       a_fill_in_order : assert (!fill || ((ref_count != '0) && (fill_llid == ref_llid[ref_head])));
       a_iv_unique : assert (!fill || !have_iv || (fill_iv != last_iv));
       a_one_take_per_tq : assert (!alloc || !have_take || (now_tq != last_take_tq));
-      a_fill_not_cancelled : assert (!(fill && ref_cancel && (ref_count == 1)));
+      a_fill_not_cancelled :
+      assert (!(fill && ref_drop && (ref_count == (REF_W + 1)'(1 + newer_q))));
       c_two_frames : cover (fill && have_iv);
-      c_cancel_queued : cover (ref_cancel && !alloc && (ref_count == 2));
+      c_cancel_queued : cover (ref_drop && newer_q && (ref_count == 3));
       c_cancel_then_fill : cover (fill && have_iv && $past(cancel_valid, 2));
     end
   end
