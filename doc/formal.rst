@@ -394,13 +394,13 @@ and ``a_announcement_matches_frame`` of gep_crypt.
      - gep_crypt
      - bounded, depth 20
      - pass
-     - 38 s CPU, 21 s
+     - 21 s CPU, 19 s
    * - The same with cancellations, and no context opens for a cancelled
        announcement
      - gep_crypt
      - bounded, depth 18
      - pass
-     - 72 s CPU, 72 s
+     - 88 s CPU, 68 s
 
 The depth of 20 clocks holds the 5-clock table walk and 15 clocks of
 announcements, enough for the four waiting places to fill and drain more than

@@ -17,8 +17,8 @@ cancel: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL gep_pkg.sv gep_fifo.sv gep_ram_sp.sv gep_crypt_pkg.sv gep_crypt_olt_ann.sv gep_crypt_olt_tables.sv formal_crypt_tables.sv --top formal_crypt_tables
-~prove: read_slang -D SYNTHESIS -D FORMAL -D CANCEL gep_pkg.sv gep_fifo.sv gep_ram_sp.sv gep_crypt_pkg.sv gep_crypt_olt_ann.sv gep_crypt_olt_tables.sv formal_crypt_tables.sv --top formal_crypt_tables
+prove: read_slang -D SYNTHESIS -D FORMAL gep_pkg.sv gep_fifo.sv gep_ram_sp.sv gep_crypt_pkg.sv gep_crypt_olt_ann.sv gep_crypt_olt_decode.sv gep_crypt_olt_tables.sv formal_crypt_tables.sv --top formal_crypt_tables
+~prove: read_slang -D SYNTHESIS -D FORMAL -D CANCEL gep_pkg.sv gep_fifo.sv gep_ram_sp.sv gep_crypt_pkg.sv gep_crypt_olt_ann.sv gep_crypt_olt_decode.sv gep_crypt_olt_tables.sv formal_crypt_tables.sv --top formal_crypt_tables
 prep -top formal_crypt_tables
 
 [files]
@@ -27,5 +27,6 @@ prep -top formal_crypt_tables
 ../../rtl/common/gep_ram_sp.sv
 ../../rtl/crypt/gep_crypt_pkg.sv
 ../../rtl/crypt/gep_crypt_olt_ann.sv
+../../rtl/crypt/gep_crypt_olt_decode.sv
 ../../rtl/crypt/gep_crypt_olt_tables.sv
 formal_crypt_tables.sv

@@ -39,11 +39,8 @@ module gep_crypt_olt_tables
 
   localparam int unsigned QUEUES = CFG.llids + 1;
   localparam int unsigned QW = $clog2(QUEUES);
-  localparam int unsigned COUNT_W = 10;
   localparam int unsigned EXP_DEPTH = 8;
-  localparam int unsigned LOST_W = 8;
   localparam int unsigned SWEEP_INTERVAL = 64;
-  localparam logic [31:0] LIFETIME_MAX = 32'h8000_0000;
 
   typedef logic [QW-1:0] queue_t;
 
@@ -58,45 +55,22 @@ module gep_crypt_olt_tables
 
   localparam int unsigned STATE_W = $bits(state_t);
 
-  typedef enum logic [2:0] {
-    OP_KEY,
-    OP_CMD,
-    OP_READ,
-    OP_RETIRE,
-    OP_CHECK
-  } op_e;
-
-  typedef enum logic [1:0] {
-    CMD_DISABLE = 2'd0,
-    CMD_ENABLE  = 2'd1,
-    CMD_SWITCH  = 2'd2,
-    CMD_REFUSED = 2'd3
-  } cmd_e;
-
-  typedef enum logic [15:0] {
-    REG_STATUS   = 16'd0,
-    REG_LIFETIME = 16'd1,
-    REG_CMD      = 16'd2,
-    REG_EXPIRED  = 16'd3,
-    REG_EXP_LOST = 16'd4
-  } reg_e;
-
   // Map an LLID to its queue, broadcast last
   function automatic queue_t queue_of(gep_llid_t llid);
     return (llid == LLID_BCAST) ? QW'(CFG.llids) : QW'(llid);
   endfunction
 
   // Signals used ahead of the step that drives them
-  logic   [COUNT_W-1:0] count_enabled;
-  logic                 seq_write_needed;
-  logic                 seq_leave;
-  state_t               seq_state_out;
-  logic                 expfifo_empty;
-  queue_t               expfifo_queue;
-  logic   [ LOST_W-1:0] exp_lost;
+  logic   [CRYPT_COUNT_W-1:0] count_enabled;
+  logic                       seq_write_needed;
+  logic                       seq_leave;
+  state_t                     seq_state_out;
+  logic                       expfifo_empty;
+  queue_t                     expfifo_queue;
+  logic   [ CRYPT_LOST_W-1:0] exp_lost;
 
   // Walk both tables to zero after reset
-  queue_t               init_index;
+  queue_t                     init_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,108 +302,61 @@ module gep_crypt_olt_tables
   end
 
   // Decode configuration access
-  logic             cfg_hit;
-  logic             cfg_done;
-  logic             cfg_wait;
-  logic             cfg_is_reg;
-  logic             cfg_now;
-  logic             cfg_now_err;
-  logic      [31:0] cfg_now_rdata;
-  logic             cfg_to_seq;
-  op_e              cfg_op;
-  queue_t           cfg_queue;
-  logic             cfg_queue_bad;
-  logic             cfg_slot;
-  logic      [15:0] key_queue_index;
-  gep_time_t        lifetime_wdata;
-  logic             exp_pop;
-  logic             lost_clear;
+  logic                 cfg_hit;
+  logic                 cfg_done;
+  logic                 cfg_wait;
+  logic                 cfg_now;
+  logic                 cfg_now_err;
+  logic          [31:0] cfg_now_rdata;
+  logic                 cfg_to_seq;
+  gep_crypt_op_e        cfg_op;
+  queue_t               cfg_queue;
+  logic                 cfg_slot;
+  logic                 exp_pop;
+  logic                 lost_clear;
+  logic                 lifetime_write;
 
   assign cfg_hit = cfg_req.valid && (cfg_req.unit == GEP_U_CRYPT) && !cfg_done && !cfg_wait;
-  assign cfg_is_reg = !cfg_req.is_table;
-  assign key_queue_index = cfg_req.index >> 1;
-  assign lifetime_wdata = cfg_req.wdata[31:0];
 
-  always_comb begin
-    cfg_op        = OP_READ;
-    cfg_queue     = QW'(cfg_req.index);
-    cfg_slot      = cfg_req.index[0];
-    cfg_queue_bad = 32'(cfg_req.index) >= QUEUES;
-    cfg_now       = 1'b1;
-    cfg_now_err   = 1'b0;
-    cfg_now_rdata = '0;
-    exp_pop       = 1'b0;
-    lost_clear    = 1'b0;
-    if (!init_done) begin
-      cfg_now_err = 1'b1;
-    end else if (cfg_is_reg) begin
-      case (cfg_req.index)
-        REG_STATUS: begin
-          cfg_now_rdata = {6'd0, count_enabled, 15'd0, init_done};
-          cfg_now_err   = cfg_req.write;
-        end
-        REG_LIFETIME: begin
-          cfg_now_rdata = lifetime;
-          cfg_now_err = cfg_req.write && ((lifetime_wdata == '0) || (lifetime_wdata > LIFETIME_MAX));
-        end
-        REG_CMD: begin
-          if (cfg_req.write) begin
-            cfg_op        = OP_CMD;
-            cfg_queue     = QW'(cfg_req.wdata[9:0]);
-            cfg_slot      = cfg_req.wdata[20];
-            cfg_queue_bad = 32'(cfg_req.wdata[9:0]) >= QUEUES;
-            cfg_now       = cfg_queue_bad || (cmd_e'(cfg_req.wdata[17:16]) == CMD_REFUSED);
-            cfg_now_err   = cfg_now;
-          end
-        end
-        REG_EXPIRED: begin
-          cfg_now_rdata = expfifo_empty ? '0 : {1'b1, 21'd0, 10'(expfifo_queue)};
-          cfg_now_err   = cfg_req.write;
-          exp_pop       = !cfg_req.write && !expfifo_empty;
-        end
-        REG_EXP_LOST: begin
-          cfg_now_rdata = 32'(exp_lost);
-          cfg_now_err   = cfg_req.write;
-          lost_clear    = !cfg_req.write;
-        end
-        default: cfg_now_err = 1'b1;
-      endcase
-    end else if (cfg_req.table_id == 4'd0) begin
-      // Key table, write only
-      cfg_queue     = QW'(key_queue_index);
-      cfg_queue_bad = 32'(key_queue_index) >= QUEUES;
-      if (cfg_req.write) begin
-        cfg_op      = OP_KEY;
-        cfg_now     = cfg_queue_bad;
-        cfg_now_err = cfg_queue_bad;
-      end else begin
-        cfg_now_err = cfg_queue_bad;
-      end
-    end else if (cfg_req.table_id == 4'd1) begin
-      cfg_now     = cfg_req.write || cfg_queue_bad;
-      cfg_now_err = cfg_now;
-    end else begin
-      cfg_now_err = 1'b1;
-    end
-  end
+  gep_crypt_olt_decode #(
+      .CFG      (CFG),
+      .cfg_req_t(cfg_req_t)
+  ) u_decode (
+      .cfg_req       (cfg_req),
+      .init_done     (init_done),
+      .count_enabled (count_enabled),
+      .lifetime      (lifetime),
+      .expfifo_empty (expfifo_empty),
+      .expfifo_queue (expfifo_queue),
+      .exp_lost      (exp_lost),
+      .cfg_op        (cfg_op),
+      .cfg_queue     (cfg_queue),
+      .cfg_slot      (cfg_slot),
+      .cfg_now       (cfg_now),
+      .cfg_now_err   (cfg_now_err),
+      .cfg_now_rdata (cfg_now_rdata),
+      .exp_pop       (exp_pop),
+      .lost_clear    (lost_clear),
+      .lifetime_write(lifetime_write)
+  );
 
   assign cfg_to_seq = cfg_hit && !cfg_now;
 
   // Hold the queued configuration operation
-  logic                     cfg_pending;
-  op_e                      pend_op;
-  queue_t                   pend_queue;
-  logic                     pend_slot;
-  cmd_e                     pend_cmd;
-  gep_block_t               pend_key;
-  logic                     seq_idle;
-  logic                     seq_take_cfg;
-  logic                     seq_take_retire;
-  logic                     seq_take_check;
-  logic                     seq_take_sweep;
-  logic                     seq_answer;
-  logic                     seq_answer_err;
-  logic       [STATE_W-1:0] seq_answer_data;
+  logic                         cfg_pending;
+  gep_crypt_op_e                pend_op;
+  queue_t                       pend_queue;
+  logic                         pend_slot;
+  gep_crypt_cmd_e               pend_cmd;
+  gep_block_t                   pend_key;
+  logic                         seq_idle;
+  logic                         seq_take_cfg;
+  logic                         seq_take_retire;
+  logic                         seq_take_check;
+  logic                         seq_take_sweep;
+  logic                         seq_answer;
+  logic                         seq_answer_err;
+  logic           [STATE_W-1:0] seq_answer_data;
 
   assign seq_take_retire = seq_idle && init_done && !retq_empty;
   assign seq_take_cfg = seq_idle && init_done && retq_empty && cfg_pending;
@@ -460,7 +387,7 @@ module gep_crypt_olt_tables
       pend_op    <= cfg_op;
       pend_queue <= cfg_queue;
       pend_slot  <= cfg_slot;
-      pend_cmd   <= cmd_e'(cfg_req.wdata[17:16]);
+      pend_cmd   <= gep_crypt_cmd_e'(cfg_req.wdata[17:16]);
       pend_key   <= cfg_req.wdata[BLOCK_W-1:0];
     end
   end
@@ -483,19 +410,19 @@ module gep_crypt_olt_tables
     S_WRITE
   } seq_state_e;
 
-  seq_state_e         seq_state;
-  op_e                seq_op;
-  logic               seq_slot;
-  cmd_e               seq_cmd;
-  gep_block_t         seq_key;
-  logic       [255:0] row_key;
-  state_t             row_state;
-  gep_time_t          row_age;
-  logic               seq_refuse;
-  logic               seq_do_write;
-  logic               seq_expire;
-  logic               seq_enabled_up;
-  logic               seq_enabled_down;
+  seq_state_e             seq_state;
+  gep_crypt_op_e          seq_op;
+  logic                   seq_slot;
+  gep_crypt_cmd_e         seq_cmd;
+  gep_block_t             seq_key;
+  logic           [255:0] row_key;
+  state_t                 row_state;
+  gep_time_t              row_age;
+  logic                   seq_refuse;
+  logic                   seq_do_write;
+  logic                   seq_expire;
+  logic                   seq_enabled_up;
+  logic                   seq_enabled_down;
 
   assign seq_idle  = (seq_state == S_IDLE);
   assign seq_read  = (seq_state == S_READ) && init_done;
@@ -660,7 +587,7 @@ module gep_crypt_olt_tables
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lifetime      <= LIFETIME_MAX;
+      lifetime      <= CRYPT_LIFETIME_MAX;
       exp_lost      <= '0;
       count_enabled <= '0;
       irq_crypt     <= 1'b0;
@@ -670,9 +597,8 @@ module gep_crypt_olt_tables
     end else begin
       irq_crypt  <= exp_push;
       retire_ack <= '{valid: retire_ack_now, llid: retire_llid_q};
-      if (cfg_hit && cfg_is_reg && cfg_req.write && !cfg_now_err &&
-          (cfg_req.index == REG_LIFETIME)) begin
-        lifetime <= lifetime_wdata;
+      if (cfg_hit && lifetime_write) begin
+        lifetime <= cfg_req.wdata[31:0];
       end
       if (cfg_hit && lost_clear) exp_lost <= '0;
       else if (exp_push && expfifo_full && (exp_lost != '1)) exp_lost <= exp_lost + 1'b1;

@@ -14,6 +14,26 @@ package gep_crypt_pkg;
   typedef logic [BLOCK_W-1:0] gep_block_t;
   typedef logic [7:0] gep_byte_t;
 
+  // OLT table pipeline
+  localparam int unsigned CRYPT_COUNT_W = 10;
+  localparam int unsigned CRYPT_LOST_W = 8;
+  localparam logic [31:0] CRYPT_LIFETIME_MAX = 32'h8000_0000;
+
+  typedef enum logic [2:0] {
+    OP_KEY,
+    OP_CMD,
+    OP_READ,
+    OP_RETIRE,
+    OP_CHECK
+  } gep_crypt_op_e;
+
+  typedef enum logic [1:0] {
+    CMD_DISABLE = 2'd0,
+    CMD_ENABLE  = 2'd1,
+    CMD_SWITCH  = 2'd2,
+    CMD_REFUSED = 2'd3
+  } gep_crypt_cmd_e;
+
   /* verilator coverage_off */  // elaboration-time functions of constants only
 
   // Build the S-box as the field inverse followed by the affine map. The
