@@ -6,16 +6,17 @@ module gep_crypt_olt_decode
 #(
     parameter gep_cfg_t CFG = GEP_CFG_OLT,
     parameter type cfg_req_t = gep_cfg_req_t,
+    parameter gep_time_t LIFETIME_MAX = 32'h8000_0000,
     localparam int unsigned QUEUES = CFG.llids + 1,
     localparam int unsigned QW = $clog2(QUEUES)
 ) (
-    input cfg_req_t                      cfg_req,
-    input logic                          init_done,
-    input logic      [CRYPT_COUNT_W-1:0] count_enabled,
-    input gep_time_t                     lifetime,
-    input logic                          expfifo_empty,
-    input logic      [           QW-1:0] expfifo_queue,
-    input logic      [ CRYPT_LOST_W-1:0] exp_lost,
+    input cfg_req_t                  cfg_req,
+    input logic                      init_done,
+    input gep_crypt_count_t          count_enabled,
+    input gep_time_t                 lifetime,
+    input logic                      expfifo_empty,
+    input logic             [QW-1:0] expfifo_queue,
+    input gep_crypt_lost_t           exp_lost,
 
     output gep_crypt_op_e          cfg_op,
     output logic          [QW-1:0] cfg_queue,
@@ -70,7 +71,7 @@ module gep_crypt_olt_decode
         REG_LIFETIME: begin
           cfg_now_rdata = lifetime;
           cfg_now_err = cfg_req.write &&
-              ((lifetime_wdata == '0) || (lifetime_wdata > CRYPT_LIFETIME_MAX));
+              ((lifetime_wdata == '0) || (lifetime_wdata > LIFETIME_MAX));
         end
         REG_CMD: begin
           if (cfg_req.write) begin

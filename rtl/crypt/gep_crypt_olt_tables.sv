@@ -41,6 +41,7 @@ module gep_crypt_olt_tables
   localparam int unsigned QW = $clog2(QUEUES);
   localparam int unsigned EXP_DEPTH = 8;
   localparam int unsigned SWEEP_INTERVAL = 64;
+  localparam gep_time_t LIFETIME_MAX = 32'h8000_0000;
 
   typedef logic [QW-1:0] queue_t;
 
@@ -61,16 +62,16 @@ module gep_crypt_olt_tables
   endfunction
 
   // Signals used ahead of the step that drives them
-  logic   [CRYPT_COUNT_W-1:0] count_enabled;
-  logic                       seq_write_needed;
-  logic                       seq_leave;
-  state_t                     seq_state_out;
-  logic                       expfifo_empty;
-  queue_t                     expfifo_queue;
-  logic   [ CRYPT_LOST_W-1:0] exp_lost;
+  gep_crypt_count_t count_enabled;
+  logic             seq_write_needed;
+  logic             seq_leave;
+  state_t           seq_state_out;
+  logic             expfifo_empty;
+  queue_t           expfifo_queue;
+  gep_crypt_lost_t  exp_lost;
 
   // Walk both tables to zero after reset
-  queue_t                     init_index;
+  queue_t           init_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,8 +320,9 @@ module gep_crypt_olt_tables
   assign cfg_hit = cfg_req.valid && (cfg_req.unit == GEP_U_CRYPT) && !cfg_done && !cfg_wait;
 
   gep_crypt_olt_decode #(
-      .CFG      (CFG),
-      .cfg_req_t(cfg_req_t)
+      .CFG         (CFG),
+      .cfg_req_t   (cfg_req_t),
+      .LIFETIME_MAX(LIFETIME_MAX)
   ) u_decode (
       .cfg_req       (cfg_req),
       .init_done     (init_done),
@@ -587,7 +589,7 @@ module gep_crypt_olt_tables
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lifetime      <= CRYPT_LIFETIME_MAX;
+      lifetime      <= LIFETIME_MAX;
       exp_lost      <= '0;
       count_enabled <= '0;
       irq_crypt     <= 1'b0;

@@ -17,7 +17,9 @@ package gep_crypt_pkg;
   // OLT table pipeline
   localparam int unsigned CRYPT_COUNT_W = 10;
   localparam int unsigned CRYPT_LOST_W = 8;
-  localparam logic [31:0] CRYPT_LIFETIME_MAX = 32'h8000_0000;
+
+  typedef logic [CRYPT_COUNT_W-1:0] gep_crypt_count_t;
+  typedef logic [CRYPT_LOST_W-1:0] gep_crypt_lost_t;
 
   typedef enum logic [2:0] {
     OP_KEY,
