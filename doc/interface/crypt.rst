@@ -100,7 +100,8 @@ set and ``bytes`` equal to 0) cancels the youngest announcement that arrived
 before its cycle. gep_dss requests one frame at a time, so this is always
 the announcement of the empty request, and its LLID equals ``rd_done.llid``
 (assertion a_cancel_matches_youngest). An announcement in the same cycle as
-the cancelling ``rd_done`` is newer and is not cancelled. The cancellation
+the cancelling ``rd_done`` is newer and is not cancelled, and it is taken in
+the next clock at the earliest. The cancellation
 takes effect one clock after the ``rd_done``, whether the cancelled
 announcement is still held for its TQ or has been taken. A cancelled
 announcement opens no frame, its keystream blocks are dropped, and its IV
