@@ -92,20 +92,20 @@ announcement per TQ and holds a second one to the next TQ. The IV time of a
 frame is the local TQ (``now.tq``) of the clock in which gep_crypt takes its
 announcement, so no two frames of a port share an IV time.
 
-A read request can find its queue empty, for example when the queue was
-closed and flushed at retirement while its LLID was listed or in service, or
-when the awaited frame was refused by admission. gep_dsq then answers on
-``rd_done`` with 0 bytes and sends no beat. Such an ``rd_done`` (``valid``
-set and ``bytes`` equal to 0) cancels the youngest announcement that arrived
-before its cycle. gep_dss requests one frame at a time, so this is always
-the announcement of the empty request, and its LLID equals ``rd_done.llid``
+A read request can find its queue empty, for example when the queue was closed
+and flushed at retirement while its LLID was listed or in service, or when the
+awaited frame was refused by admission. gep_dsq then answers on ``rd_done``
+with 0 bytes and sends no beat. Such an ``rd_done`` (``valid`` set and
+``bytes`` equal to 0) cancels the youngest announcement that arrived before
+its cycle. gep_dss requests one frame at a time, so this is always the
+announcement of the empty request, and its LLID equals ``rd_done.llid``
 (assertion a_cancel_matches_youngest). An announcement in the same cycle as
 the cancelling ``rd_done`` is newer and is not cancelled, and it is taken in
-the next clock at the earliest. The cancellation
-takes effect one clock after the ``rd_done``, whether the cancelled
-announcement is still held for its TQ or has been taken. A cancelled
-announcement opens no frame, its keystream blocks are dropped, and its IV
-time is never used. An ``rd_done`` with a nonzero byte count has no effect.
+the next clock at the earliest. The cancellation takes effect one clock after
+the ``rd_done``, whether the cancelled announcement is still held for its TQ
+or has been taken. A cancelled announcement opens no frame, its keystream
+blocks are dropped, and its IV time is never used. An ``rd_done`` with a
+nonzero byte count has no effect.
 
 The keystream schedule below rests on one rule that the OLT meets. The Start
 word of a data frame enters gep_crypt at least 6 clocks after the frame's
