@@ -74,7 +74,7 @@ bytes    contents
 ======== ==================================================
 
 Byte i of the encrypted span (frame byte 12 + i) is XORed with byte i mod 16
-of keystream block i div 16. Because byte 12 is lane 0 of the sixth word
+of keystream block i div 16. Because byte 12 is lane 0 of the fifth word
 after the Start word, every keystream block covers exactly four XGMII words.
 A key is written as 16 bytes, byte 0 first, in the order FIPS-197 uses for
 the cipher key.
@@ -85,13 +85,34 @@ OLT operation
 Announcements and IV time
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-gep_dss announces every data frame on ``ann`` in the cycle it sends the
-frame's first read request to gep_dsq, with the frame's LLID (0x7FFF for the
-broadcast queue). Frames reach gep_crypt in announcement order. gep_crypt
-takes at most one announcement per TQ and holds a second one to the next TQ.
-The IV time of a frame is the local TQ (``now.tq``) of the clock in which
-gep_crypt takes its announcement, so no two frames of a port share an IV
-time.
+gep_dss announces every data read request on ``ann`` in the cycle it sends
+it to gep_dsq, with the queue's LLID (0x7FFF for the broadcast queue). Frames
+reach gep_crypt in announcement order. gep_crypt takes at most one
+announcement per TQ and holds a second one to the next TQ. The IV time of a
+frame is the local TQ (``now.tq``) of the clock in which gep_crypt takes its
+announcement, so no two frames of a port share an IV time.
+
+A read request can find its queue empty, for example when the queue was closed
+and flushed at retirement while its LLID was listed or in service, or when the
+awaited frame was refused by admission. gep_dsq then answers on ``rd_done``
+with 0 bytes and sends no beat. Such an ``rd_done`` (``valid`` set and
+``bytes`` equal to 0) cancels the youngest announcement that arrived before
+its cycle. gep_dss requests one frame at a time, so this is always the
+announcement of the empty request, and its LLID equals ``rd_done.llid``
+(assertion a_cancel_matches_youngest). An announcement in the same cycle as
+the cancelling ``rd_done`` is newer and is not cancelled, and it is taken in
+the next clock at the earliest. The cancellation takes effect one clock after
+the ``rd_done``, whether the cancelled announcement is still held for its TQ
+or has been taken. A cancelled announcement opens no frame, its keystream
+blocks are dropped, and its IV time is never used. An ``rd_done`` with a
+nonzero byte count has no effect.
+
+The keystream schedule below rests on one rule that the OLT meets. The Start
+word of a data frame enters gep_crypt at least 6 clocks after the frame's
+announcement. The shortest path is the next frame of the same queue, with 4
+clocks of gep_dsq from the read request to the first beat, one of gep_dss's
+selection and one of gep_mac. gep_crypt asserts the rule
+(a_announcement_lead).
 
 At the announcement gep_crypt reads the queue's key state and its keys. If
 the queue is enabled and its active key has not expired, the frame is
@@ -111,15 +132,18 @@ Datapath and latency
 
 Every XGMII word, of a clear or an encrypted frame or idle, leaves gep_crypt
 exactly CRYPT_TX_LATENCY = 4 clocks after it entered, so gep_crypt never
-delays a frame by a variable amount. gep_mac's timestamps include these 4
+delays a frame by a variable amount. A frame ends at the first word after its
+Start word that holds a control character, normally its Terminate, but also
+an Error (an underrun) or a new Start. gep_mac's timestamps include these 4
 clocks (gep_mac page), so MPCPDU timestamps stay exact. gep_mac marks every
 data frame in the sideband that comes with its Start word (``tx_meta.data``),
 and every such frame must match the head of the announcement FIFO.
 
 The keystream is computed by three interleaved AES-128 engines of one round a
-clock, each expanding its key beside its rounds, into a keystream FIFO ahead
-of the frame. Line rate needs one block every four clocks, and the three
-engines give three blocks every 11 clocks.
+clock, each expanding its key beside its rounds. An engine folds the first
+key addition into its first round, so a block takes exactly 10 clocks and the
+three engines give three blocks every 10 clocks, where line rate needs one
+every four.
 
 The budget of the 24-cycle downstream latency on an empty queue, counted from
 the cycle in which the first AXI beat is accepted, is then as follows.
@@ -127,28 +151,80 @@ the cycle in which the first AXI beat is accepted, is then as follows.
 =====  ============================================================
 cycle  step
 =====  ============================================================
-7      ``rd_req`` and announcement from gep_dss
-8      announcement taken, key state and keys read
-11     key and state registered, first block enters an engine
+7      ``rd_req`` and announcement from gep_dss, announcement taken,
+       key state and key row read
+8      key state and key row registered, engine chosen
+9      first block enters an engine
 16     gep_mac takes sof
 17     Start word enters gep_crypt
+18     last round of the first block, written to its bank
 21     Start word leaves gep_crypt
-22     XGMII Start at the pins (unicast, 21 for broadcast)
-22     first keystream block in the keystream FIFO, frame byte 12
-       enters gep_crypt
+22     XGMII Start at the pins (unicast, 21 for broadcast), frame
+       byte 12 enters gep_crypt
 25     frame byte 12 XORed in the last stage of gep_crypt
 =====  ============================================================
 
 So encryption adds 4 cycles to the latency, which was measured at 18 cycles
-for unicast and 17 for broadcast before encryption. gep_crypt asserts that
-the keystream block is in the FIFO when the word that needs it reaches the
-XOR stage.
+for unicast and 17 for broadcast before encryption, and the first block is
+ready 6 cycles before it is needed.
+
+Keystream scheduling
+~~~~~~~~~~~~~~~~~~~~
+
+The length of a frame is not known at its announcement, frames follow each
+other at the minimum gap, and the next frame can be announced while the
+engines still work on the current one. gep_crypt therefore schedules blocks
+by deadline.
+
+Each announcement taken opens one of four contexts, in announcement order. A
+context holds the frame's key, IV time, LLID and key index, and counts the
+blocks issued for it. Only the two oldest contexts issue blocks, and a context
+stops when the word that ends its frame enters gep_crypt. A cancelled
+announcement removes its context, which is always the youngest, and stops
+its blocks. Each has a bank of six
+blocks, and a block is issued only while its context has fewer than six blocks
+issued and not yet used. The two banks alternate between contexts. An engine
+writes its block into the bank as it computes the last round, so a block
+issued in clock L can be XORed from clock L + 10.
+
+In every clock in which an engine is free, the next block goes to whichever
+of the two contexts needs its next block first. Block j of a frame whose
+Start word entered gep_crypt in clock S is XORed in clock S + 8 + 4j. For a
+frame that has not started, gep_crypt takes the earliest Start the rest of
+the OLT allows:
+
+* 6 clocks after its announcement, the rule given under Announcements and IV
+  time;
+* 4 clocks after the current clock while the frame ahead has not ended,
+  because the Terminate of that frame and three idle words must come first;
+* 21 clocks after the Start of the frame ahead, one less than a 64-byte
+  frame with its preamble and minimum gap.
+
+The comparison is made one clock ahead of its use. When the word that ends a
+frame enters gep_crypt, its block count is known, the blocks beyond it are
+stopped and their engines are free a clock later. The bank of a frame is
+cleared when that word leaves the XOR stage.
+
+The worst case is a frame announced 6 clocks before its Start word enters,
+right behind a frame whose blocks hold all three engines. Its block 0 is
+needed 14 clocks after the announcement. The earliest issue is 2 clocks after
+the announcement, so the block must find an engine within 2 clocks, which is
+the whole margin. Blocks of the current frame that lie beyond its end are
+stopped at the word that ends it, which comes at least 4 clocks before the
+next Start, and the deadline order gives the next frame's first blocks the
+engines ahead of any block of the current frame that is needed later.
+
+gep_crypt asserts that the block is in its bank whenever a word of the
+encrypted span reaches the XOR stage (a_keystream_never_late). Should a block
+ever be missing, the rest of the frame is sent as a blanked frame (see Expired
+keys), so neither plaintext nor a wrong keystream leaves.
 
 Expired keys
 ~~~~~~~~~~~~
 
 The age of the active key is the unsigned 32-bit difference of the local
-time and its activation time. The key expires once its age reaches
+time and its activation time. At an announcement the local time is the
+frame's IV time. The key expires once its age reaches
 CRYPT_LIFETIME, which is at most 2^31 TQ. Expiry is found in two places:
 
 * when a frame of the queue is announced;
@@ -159,7 +235,8 @@ CRYPT_LIFETIME, which is at most 2^31 TQ. Expiry is found in two places:
 On finding an enabled queue's active key expired, gep_crypt sets its expired
 flag, pushes the queue index into the expiry FIFO (8 entries) and raises the
 CRYPT interrupt. A full FIFO drops the event and counts it in
-CRYPT_EXP_LOST. The flag stays set until a switch to a loaded key.
+CRYPT_EXP_LOST. The flag stays set until the queue is enabled again or
+switched to a loaded key, or the queue is retired.
 
 A frame whose key has expired is sent with its encrypted span replaced by
 zeros and its Terminate replaced by an Error character (0xFE), with 0x55 in
@@ -180,7 +257,8 @@ You install and switch keys as follows:
 
 #. Write the key into a slot (table 0). The slot is loaded.
 #. Enable the queue with that slot (CRYPT_CMD). The slot becomes active with
-   activation time ``now.tq``.
+   activation time ``now.tq``, taken in a clock between the request and its
+   answer.
 #. To switch, write the new key into the other slot, then switch to it. The
    old slot can then be rewritten.
 
@@ -210,33 +288,40 @@ A refused access has no effect and is answered with the configuration bus
 error, so the APB access ends with PSLVERR, and a table access sets the error
 bit of TBL_STATUS.
 
-===================================================  ===============================================
-case                                                 outcome
-===================================================  ===============================================
-key write to the active slot of an enabled queue     refused
-key write to a queue index above the LLID count      refused
-enable of a queue with a slot that is not loaded     refused
-enable of a queue that is already enabled            refused (use switch)
-switch of a queue that is not enabled                refused
-switch to a slot that is not loaded                  refused, including the active slot
-disable of a queue that is not enabled               accepted, no effect
-command with a queue above the LLID count            refused
-CRYPT_LIFETIME write of 0 or above 2^31              refused
-write to table 1                                     refused
-load of the local time while any queue is enabled    refused by gep_mpcp (gep_mpcp page)
-expired key                                          frames blanked and counted, see Expired keys
-key switch with frames in flight                     announced frames keep the old key
-disable in mid-traffic                               frames announced before it stay encrypted,
-                                                     later frames leave in clear
-core reset in mid-frame                              every key zeroed, every queue disabled,
-                                                     every access refused until CRYPT_STATUS
-                                                     init_done
-===================================================  ===============================================
+=====================================================  ===============================================
+case                                                   outcome
+=====================================================  ===============================================
+key write to the active slot of an enabled queue       refused
+key write to a queue index above the LLID count        refused
+enable of a queue with a slot that is not loaded       refused
+enable of a queue that is already enabled              refused (use switch)
+switch of a queue that is not enabled                  refused
+switch to a slot that is not loaded                    refused, including the active slot
+disable of a queue that is not enabled                 accepted, no effect
+command with a queue above the LLID count              refused
+command with operation 3                               refused
+read of table 0 (keys)                                 zero, refused above the LLID count
+read of CRYPT_CMD                                      zero
+write to CRYPT_STATUS, CRYPT_EXPIRED, CRYPT_EXP_LOST   refused
+access to an offset not listed                         refused
+CRYPT_LIFETIME write of 0 or above 2^31                refused
+write to table 1                                       refused
+load of the local time while any queue is enabled      refused by gep_mpcp (gep_mpcp page)
+expired key                                            frames blanked and counted, see Expired keys
+data frame with no announcement                        frame blanked, not counted, assertion fails
+key switch with frames in flight                       announced frames keep the old key
+disable in mid-traffic                                 frames announced before it stay encrypted,
+                                                       later frames leave in clear
+core reset in mid-frame                                every key zeroed, every queue disabled,
+                                                       every access refused until CRYPT_STATUS
+                                                       init_done
+=====================================================  ===============================================
 
 A core reset cuts the frame in flight. gep_crypt sends idle from the reset
-until the first Start word that enters it after the reset, then writes both
-tables to zero, which takes LLID count + 1 clocks. Until init_done is set
-every configuration access is answered with an error.
+until the first Start word that enters it after the reset. From the reset it
+writes both tables to zero, which takes LLID count + 1 clocks. Until init_done
+is set every configuration access is answered with an error, and
+announcements wait.
 
 OLT registers
 ~~~~~~~~~~~~~
@@ -251,7 +336,8 @@ offset  name             type  reset       fields
 0x008   CRYPT_CMD        WO    0           [9:0] queue (LLID, or the LLID count for broadcast),
                                            [17:16] operation (0 disable, 1 enable, 2 switch, 3 refused),
                                            [20] slot
-0x00C   CRYPT_EXPIRED    RC    0           [31] valid, [9:0] queue, pops the expiry FIFO
+0x00C   CRYPT_EXPIRED    RC    0           [31] valid, [9:0] queue, pops the expiry FIFO,
+                                           reads zero when the FIFO is empty
 0x010   CRYPT_EXP_LOST   RC    0           [7:0] expiry events lost at a full FIFO, saturating,
                                            cleared by the read
 ======  ===============  ====  ==========  ==============================================================
@@ -289,42 +375,49 @@ While decrypt enable is set, gep_rs hands the two bytes to gep_crypt with the
 frame's Start word, and gep_crypt decodes the code of every frame that gep_rs
 accepted:
 
-=====  =====================================================================
-code   action
-=====  =====================================================================
-01     clear, bytes 4 and 5 kept as received
-10, 11 decrypted with key 0 or 1 of the frame's class, if that key is
-       enabled. gep_rs restores 0x55 in both bytes.
-10, 11 key not enabled: discarded and counted as CNT_CRYPT_DISCARD
-00     reserved: discarded and counted as CNT_CRYPT_DISCARD
-=====  =====================================================================
+======  =====================================================================
+code    action
+======  =====================================================================
+01      clear, bytes 4 and 5 kept as received
+10, 11  decrypted with key 0 or 1 of the frame's class, if that key is
+        enabled. gep_rs restores 0x55 in both bytes.
+10, 11  key not enabled: discarded and counted as CNT_CRYPT_DISCARD
+00      reserved: discarded and counted as CNT_CRYPT_DISCARD
+======  =====================================================================
 
 A frame with mode 1 belongs to the broadcast class and uses the broadcast
 keys. A frame with mode 0 uses the unicast keys. A discarded frame is turned
-into idle from its Start through its Terminate, so gep_mac never sees it.
+into idle from its Start through the word that ends it, so gep_mac never sees
+it. As on the OLT, a frame ends at the first word after its Start word that
+holds a control character, so a frame that gep_rs passes up ending in an
+Error (a line error) or cut short by a new Start closes its context there.
 CNT_CRYPT_DISCARD is counted in the row of the frame's LLID (the global row
 for LLIDs at or above the counter table's row count).
 
-gep_crypt delays every received word by CRYPT_RX_DELAY = 12 clocks, enough
-for the key selection and the engines to produce the first block before byte
-12. gep_rs marks the DA arrival before that delay, and gep_mac adds the delay
-to the arrival time of every received frame, so the time adoption and the
-receive timestamps stay exact.
+gep_crypt delays every received word by CRYPT_RX_DELAY = 12 clocks, enough for
+the key selection and the engines to produce the first block before byte 12. A
+frame whose Start word enters in clock S opens its context in S + 1, its first
+block enters an engine in S + 3 and is in its bank from S + 13, and byte 12 is
+XORed in S + 16. The blocks are scheduled as on the OLT, with every deadline
+known from the Start word. gep_rs marks the DA arrival before that delay, and
+gep_mac adds the delay to the arrival time of every received frame, so the
+time adoption and the receive timestamps stay exact.
 
 The IV time is rebuilt from the 14 carried bits c and the ONU's local TQ t in
-the clock in which the DA's first byte was at the receive pins, as the value
-with low bits c in the window from t - 2^14 + 1,025 to t + 1,024:
+the clock in which the frame's Start word enters gep_crypt, as the value with
+low bits c in the window from t - 2^14 + 1,025 to t + 1,024:
 
   IV = (t + 1,024) - ((t + 1,024 - c) mod 2^14)
 
 This is exact while the OLT's delay stays below 15,360 TQ and the ONU's time
-error below 1,024 TQ.
+error below 1,024 TQ. The Start word enters gep_crypt a few clocks after the
+DA was at the receive pins, which the margin of 1,024 TQ covers.
 
-After decrypting a frame, gep_crypt records its key index as the last index
-of the frame's class. When the index differs from the one recorded before, or
-is the first since reset, it raises the CRYPT interrupt, which tells you the
-OLT has switched and the old slot may be rewritten. When gep_mpcp
-deregisters, both unicast key enables are cleared.
+When gep_crypt starts to decrypt a frame, at its Start word, it records the
+key index as the last index of the frame's class. When the index differs from
+the one recorded before, or is the first since reset, it raises the CRYPT
+interrupt, which tells you the OLT has switched and the old slot may be
+rewritten. When gep_mpcp deregisters, both unicast key enables are cleared.
 
 ONU registers
 ~~~~~~~~~~~~~
@@ -350,7 +443,10 @@ offset          name              type  reset  fields
 0x040 to 0x04C  CRYPT_BKEY1_0..3  WO    0      broadcast key 1
 ==============  ================  ====  =====  ==============================================
 
-A core reset clears every ONU key and register.
+A core reset clears every ONU key and register, and ``init_done`` rises in the
+first clock after the reset, because the ONU keeps no table. A write to
+CRYPT_STATUS or CRYPT_ONU_LAST, an offset not listed and every table access
+are refused.
 
 Interrupt and counters
 ----------------------
@@ -371,31 +467,33 @@ CNT_CRYPT_DISCARD  21    ONU    a frame discarded for a disabled key or the
 Ports
 -----
 
-============== ===== ================== =========================================================
-port           dir   type               function
-============== ===== ================== =========================================================
-clk, rst_n     in                       core clock and reset
-now            in    ``gep_now_t``      local time
-init_done      out   1                  tables initialised
-cfg_req        in    ``cfg_req_t``      configuration bus request
-cfg_rsp        out   ``cfg_rsp_t``      configuration bus response
-cnt_evt        out   ``gep_cnt_evt_t``  counter events
-irq_crypt      out   1                  CRYPT interrupt event, one-cycle pulse
-ann            in    ``gep_llid_msg_t`` OLT: frame announcement from gep_dss
-tx_in          in    ``gep_xgmii_t``    OLT: word from gep_mac
-tx_in_meta     in    ``gep_tx_meta_t``  OLT: sideband of gep_mac, valid with the Start word
-tx_out         out   ``gep_xgmii_t``    OLT: word to gep_rs
-tx_out_meta    out   ``gep_tx_meta_t``  OLT: sideband with preamble bytes 4 and 5,
+=========== ===== ===================== ===================================================
+port        dir   type                  function
+=========== ===== ===================== ===================================================
+clk, rst_n  in                          core clock and reset
+now         in    ``gep_now_t``         local time
+init_done   out   1                     tables initialised
+cfg_req     in    ``cfg_req_t``         configuration bus request
+cfg_rsp     out   ``cfg_rsp_t``         configuration bus response
+cnt_evt     out   ``gep_cnt_evt_t``     counter events
+irq_crypt   out   1                     CRYPT interrupt event, one-cycle pulse
+ann         in    ``gep_llid_msg_t``    OLT: frame announcement from gep_dss
+rd_done     in    ``gep_dsq_rd_done_t`` OLT: end of a read from gep_dsq, 0 bytes
+                                        cancels an announcement
+tx_in       in    ``gep_xgmii_t``       OLT: word from gep_mac
+tx_in_meta  in    ``gep_tx_meta_t``     OLT: sideband of gep_mac, valid with the Start word
+tx_out      out   ``gep_xgmii_t``       OLT: word to gep_rs
+tx_out_meta out   ``gep_tx_meta_t``     OLT: sideband with preamble bytes 4 and 5,
                                         valid with the Start word
-any_enabled    out   1                  OLT: some queue has encryption enabled
-retire         in    ``gep_llid_msg_t`` OLT: retirement request from gep_mpcp
-retire_ack     out   ``gep_llid_msg_t`` OLT: retirement done
-rx_in          in    ``gep_xgmii_t``    ONU: word from gep_rs
-rx_in_meta     in    ``gep_rs_rx_meta_t`` ONU: sideband of gep_rs, valid with the Start word
-rx_out         out   ``gep_xgmii_t``    ONU: word to gep_mac
-rx_out_meta    out   ``gep_rs_rx_meta_t`` ONU: sideband, delayed with the Start word
-decrypt_en     out   1                  ONU: CRYPT_ONU_CTRL decrypt enable, to gep_rs
-registered     in    1                  ONU: the ONU is registered (from gep_mpcp)
-============== ===== ================== =========================================================
+any_enabled out   1                     OLT: some queue has encryption enabled
+retire      in    ``gep_llid_msg_t``    OLT: retirement request from gep_mpcp
+retire_ack  out   ``gep_llid_msg_t``    OLT: retirement done
+rx_in       in    ``gep_xgmii_t``       ONU: word from gep_rs
+rx_in_meta  in    ``gep_rs_rx_meta_t``  ONU: sideband of gep_rs, valid with the Start word
+rx_out      out   ``gep_xgmii_t``       ONU: word to gep_mac
+rx_out_meta out   ``gep_rs_rx_meta_t``  ONU: sideband, delayed with the Start word
+decrypt_en  out   1                     ONU: CRYPT_ONU_CTRL decrypt enable, to gep_rs
+registered  in    1                     ONU: the ONU is registered (from gep_mpcp)
+=========== ===== ===================== ===================================================
 
 Ports of the other build are tied off at the top level.
