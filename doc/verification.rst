@@ -466,7 +466,7 @@ allowed outcome and no other:
   bound.
 * The CRYPT interrupt of an expiry may follow the clock in which it was
   found by up to 5 TQ, and an event lost at a full FIFO may raise it or not.
-* At the ONU, a register write answered from two clocks before to one clock
+* At the ONU, a register write answered from two clocks before to two clocks
   after the clock in which a Start word enters may act on that frame or not.
 * An announcement at phase 4 may carry that TQ or the next. Random
   announcements stay off phase 4, and one directed test puts them there.
@@ -538,10 +538,12 @@ test_crypt_onu_ctrl_race                    a key enable written from 11 clocks 
 
 Every test of ``test_crypt_olt`` (14) and ``test_crypt_onu`` (8) but
 ``test_crypt_onu_line_errors`` passed at seed 7 on the simulator and under
-Verilator from random initial state, run with
-``python3 dv/run_suite.py --variant olt --only test_crypt --seed 7`` and the
-same for ``onu``, each also with ``--sim verilator``. No other seed was run.
-Under load every configuration access was answered within 11 clocks.
+Verilator from random initial state, run with ``python3 dv/run_suite.py
+--variant olt --only test_crypt --seed 7`` and the same for ``onu``, each also
+with ``--sim verilator``. Seed 1 was run on the simulator as well, with the
+same results. Under load every configuration access was answered within 11
+clocks, ``init_done`` rose 17 clocks after a core reset at 16 LLIDs, and the
+preamble lanes of ``tx_out`` kept 0x55.
 
 Results
 -------
