@@ -4,7 +4,6 @@ module gep_crypt_ks
   import gep_pkg::*;
   import gep_crypt_pkg::*;
 #(
-    parameter int unsigned START_DEADLINE = 7,  // start stamp to block 0 at the XOR
     parameter int unsigned START_LEAD = 7,  // allocation to the earliest start stamp
     parameter int unsigned NEXT_AFTER_NOW = 5,  // earliest start of a frame behind one in progress
     parameter int unsigned NEXT_AFTER_START = 21  // start to start of two frames
@@ -24,6 +23,7 @@ module gep_crypt_ks
     input  gep_llid_t  fill_llid,
     input  logic       fill_index,
     input  logic       cancel,
+    input  logic       drop,
 
     // Frame progress at the datapath input
     input logic           start,
@@ -72,8 +72,10 @@ module gep_crypt_ks
   logic       [CTXS-1:0] ctx_blank;
   logic       [CTXS-1:0] ctx_started;
   logic       [CTXS-1:0] ctx_finished;
-  stamp_t                ctx_alloc_stamp[CTXS];
+  stamp_t                ctx_lead       [CTXS];
+  stamp_t                ctx_lead_next  [CTXS];
   stamp_t                ctx_start_stamp[CTXS];
+  stamp_t                ctx_start_next [CTXS];
   block_idx_t            ctx_issued     [CTXS];
   block_idx_t            ctx_popped     [CTXS];
   gep_block_t            ctx_key        [CTXS];
@@ -88,6 +90,15 @@ module gep_crypt_ks
   ctx_t                  ctx_cancel;
   ctx_t                  ctx_start;
   ctx_t                  ctx_finish;
+  ctx_t                  ctx_drop;
+  ctx_t                  ctx_new;
+  logic                  drop_near;
+
+  // Drop the youngest context, whose slot a context opened in the same clock
+  // takes over
+  assign ctx_drop = ctx_tail - 1'b1;
+  assign ctx_new = drop ? ctx_drop : ctx_tail;
+  assign drop_near = drop && ((ctx_drop - ctx_head) < CTX_W'(2));
 
   assign alloc_ready = !ctx_valid[ctx_tail];
   assign idle = (ctx_valid == '0);
@@ -133,11 +144,16 @@ module gep_crypt_ks
   logic                     load_from_fill;
 
   // Load the engine chosen a clock earlier, from the fill port for a context
-  // opened in that clock
+  // opened in that clock. A block whose context stops in the same clock is
+  // loaded anyway without a tag and stopped in the next clock, which keeps
+  // the stop off the path into the first round.
+  logic                     load_doomed;
+
   assign load_from_fill = fill && (issue_q.ctx == ctx_fill);
-  assign load_go = issue_q.valid && (!load_from_fill || fill_encrypt) &&
-      !(finish && (issue_q.ctx == ctx_finish) && (issue_q.block >= finish_blocks)) &&
-      !(cancel && (issue_q.ctx == ctx_cancel)) && !(release_ctx && (issue_q.ctx == ctx_head));
+  assign load_go = issue_q.valid && (!load_from_fill || fill_encrypt);
+  assign load_doomed = (finish && (issue_q.ctx == ctx_finish) && (issue_q.block >= finish_blocks)) ||
+      (cancel && (issue_q.ctx == ctx_cancel)) || (release_ctx && (issue_q.ctx == ctx_head)) ||
+      (drop && (issue_q.ctx == ctx_drop));
 
   always_comb begin
     if (load_from_fill) begin
@@ -162,11 +178,13 @@ module gep_crypt_ks
   always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
       engine_load[engine] = load_go && (issue_q.engine == engine[$clog2(ENGINES)-1:0]);
-      engine_kill[engine] = engine_tag[engine].valid &&
-          ((finish && (engine_tag[engine].ctx == ctx_finish) &&
-            (engine_tag[engine].block >= finish_blocks)) ||
-           (cancel && (engine_tag[engine].ctx == ctx_cancel)) ||
-           (release_ctx && (engine_tag[engine].ctx == ctx_head)));
+      engine_kill[engine] = (engine_busy[engine] && !engine_tag[engine].valid) ||
+          (engine_tag[engine].valid &&
+           ((finish && (engine_tag[engine].ctx == ctx_finish) &&
+             (engine_tag[engine].block >= finish_blocks)) ||
+            (cancel && (engine_tag[engine].ctx == ctx_cancel)) ||
+            (release_ctx && (engine_tag[engine].ctx == ctx_head)) ||
+            (drop && (engine_tag[engine].ctx == ctx_drop))));
     end
   end
 
@@ -187,7 +205,7 @@ module gep_crypt_ks
       if (!rst_n) begin
         engine_tag[engine] <= '0;
       end else if (engine_load[engine]) begin
-        engine_tag[engine] <= '{valid: 1'b1, ctx: issue_q.ctx, block: issue_q.block};
+        engine_tag[engine] <= '{valid: !load_doomed, ctx: issue_q.ctx, block: issue_q.block};
       end else if (engine_kill[engine] || engine_final[engine]) begin
         engine_tag[engine] <= '0;
       end
@@ -196,6 +214,8 @@ module gep_crypt_ks
 
   // Write each finished block into the bank of its context. Blocks finish in
   // issue order, at most one a clock, because every engine takes ten clocks.
+  // A block stopped in its last round is still written, which keeps the stop
+  // off the write path. The bank has room for it, and it is never read.
   logic       [       1:0] bank_write;
   gep_block_t              done_block;
   logic                    done_valid;
@@ -210,7 +230,7 @@ module gep_crypt_ks
     done_bank  = 1'b0;
     done_block = engine_result[0];
     for (int engine = 0; engine < ENGINES; engine++) begin
-      if (engine_final[engine] && engine_tag[engine].valid && !engine_kill[engine]) begin
+      if (engine_final[engine] && engine_tag[engine].valid) begin
         done_valid = 1'b1;
         done_bank  = engine_tag[engine].ctx[0];
         done_block = engine_result[engine];
@@ -232,6 +252,9 @@ module gep_crypt_ks
     bank_clear = '0;
     if (pop_block) bank_pop[ctx_head[0]] = 1'b1;
     if (release_ctx) bank_clear[ctx_head[0]] = 1'b1;
+
+    // Clear the bank of a dropped context only while it issues into one
+    if (drop_near) bank_clear[ctx_drop[0]] = 1'b1;
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -266,17 +289,57 @@ module gep_crypt_ks
   assign next_llid    = ctx_llid[ctx_start];
 
   // Bound the start of a frame not yet started, from its allocation, the
-  // clock and the frame ahead of it
+  // clock and the frame ahead of it. Every sum with a constant is kept in a
+  // register of its own, so only comparisons remain on the path.
   function automatic stamp_t later(stamp_t left, stamp_t right);
     stamp_t difference;
     difference = right - left;
     return difference[STAMP_W-1] ? left : right;
   endfunction
 
-  stamp_t start_bound[2];
-  stamp_t deadline   [2];
-  ctx_t   cand_ctx   [2];
-  logic   cand_ok    [2];
+  stamp_t stamp_soon;
+  stamp_t stamp_behind;
+  stamp_t stamp_soon_next;
+  stamp_t stamp_lead;
+
+  // The bounds are registered for use in the next clock, so each stamp runs
+  // one clock ahead of its name
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_soon      <= STAMP_W'(2);
+      stamp_behind    <= STAMP_W'(1 + NEXT_AFTER_NOW);
+      stamp_soon_next <= STAMP_W'(2 + NEXT_AFTER_START);
+      stamp_lead      <= STAMP_W'(START_LEAD);
+    end else begin
+      stamp_soon      <= stamp_soon + 1'b1;
+      stamp_behind    <= stamp_behind + 1'b1;
+      stamp_soon_next <= stamp_soon_next + 1'b1;
+      stamp_lead      <= stamp_lead + 1'b1;
+    end
+  end
+
+  stamp_t     bound_head;
+  stamp_t     bound_head_next;
+  stamp_t     bound_second;
+  stamp_t     lead_second;
+  stamp_t     bound_head_q;
+  stamp_t     bound_second_q;
+  logic       release_q;
+  ctx_t       cand_ctx             [2];
+  logic       cand_ok              [2];
+  block_idx_t cand_issued          [2];
+  stamp_t     deadline_gap;
+  stamp_t     gap_second_issued;
+  stamp_t     gap_head_issued;
+  logic       prefer_plain;
+  logic       prefer_second_issued;
+  logic       prefer_head_issued;
+  logic       issued_second;
+  logic       issued_head;
+  logic       prefer_second;
+  logic       issue_go;
+  ctx_t       issue_ctx;
+  logic       pick_second;
 
   assign cand_ctx[0] = ctx_head;
   assign cand_ctx[1] = ctx_head + 1'b1;
@@ -284,48 +347,81 @@ module gep_crypt_ks
   always_comb begin
     // Head context
     if (ctx_started[cand_ctx[0]]) begin
-      start_bound[0] = ctx_start_stamp[cand_ctx[0]];
+      bound_head      = ctx_start_stamp[cand_ctx[0]];
+      bound_head_next = ctx_start_next[cand_ctx[0]];
     end else begin
-      start_bound[0] = later(ctx_alloc_stamp[cand_ctx[0]] + STAMP_W'(START_LEAD), stamp + 1'b1);
+      bound_head      = later(ctx_lead[cand_ctx[0]], stamp_soon);
+      bound_head_next = later(ctx_lead_next[cand_ctx[0]], stamp_soon_next);
     end
 
-    // Context behind it, which waits for the head frame when it is not finished
-    if (ctx_started[cand_ctx[1]]) begin
-      start_bound[1] = ctx_start_stamp[cand_ctx[1]];
+    // Context behind it, which waits for the head frame when it is not
+    // finished. An empty slot is bounded as if it opened in this clock,
+    // because its bound is used in the two clocks after it opens.
+    lead_second = ctx_valid[cand_ctx[1]] ? ctx_lead[cand_ctx[1]] : stamp_lead;
+    if (ctx_valid[cand_ctx[1]] && ctx_started[cand_ctx[1]]) begin
+      bound_second = ctx_start_stamp[cand_ctx[1]];
     end else if (!ctx_finished[cand_ctx[0]] && ctx_valid[cand_ctx[0]]) begin
-      start_bound[1] = later(
-        later(
-          ctx_alloc_stamp[cand_ctx[1]] + STAMP_W'(START_LEAD), stamp + STAMP_W'(NEXT_AFTER_NOW)
-        ),
-        start_bound[0] + STAMP_W'(NEXT_AFTER_START)
-      );
+      bound_second = later(later(lead_second, stamp_behind), bound_head_next);
     end else begin
-      start_bound[1] = later(ctx_alloc_stamp[cand_ctx[1]] + STAMP_W'(START_LEAD), stamp + 1'b1);
+      bound_second = later(lead_second, stamp_soon);
     end
+
+    // Compare with and without the block issued in this clock, which is
+    // chosen only after the comparison
+    for (int cand = 0; cand < 2; cand++) cand_issued[cand] = ctx_issued[cand_ctx[cand]];
+    deadline_gap = (bound_second_q + STAMP_W'({cand_issued[1], 2'b00})) -
+        (bound_head_q + STAMP_W'({cand_issued[0], 2'b00}));
+    gap_second_issued = (bound_second_q + STAMP_W'({cand_issued[1], 2'b00}) + STAMP_W'(4)) -
+        (bound_head_q + STAMP_W'({cand_issued[0], 2'b00}));
+    gap_head_issued = (bound_second_q + STAMP_W'({cand_issued[1], 2'b00})) -
+        (bound_head_q + STAMP_W'({cand_issued[0], 2'b00}) + STAMP_W'(4));
 
     for (int cand = 0; cand < 2; cand++) begin
-      deadline[cand] = start_bound[cand] + STAMP_W'(START_DEADLINE) +
-          STAMP_W'({ctx_issued[cand_ctx[cand]], 2'b00});
       cand_ok[cand] = ctx_valid[cand_ctx[cand]] && ctx_encrypt[cand_ctx[cand]] &&
           !ctx_finished[cand_ctx[cand]] &&
-          (ctx_issued[cand_ctx[cand]] - ctx_popped[cand_ctx[cand]] < $bits(gep_block_idx_t)'(SLOTS))
-          && !(cancel && (cand_ctx[cand] == ctx_cancel)) &&
-          !(fill && !fill_encrypt && (cand_ctx[cand] == ctx_fill)) &&
-          !(release_ctx && (cand_ctx[cand] == ctx_head)) &&
+          (ctx_issued[cand_ctx[cand]] - ctx_popped[cand_ctx[cand]] <
+           $bits(gep_block_idx_t)'(SLOTS)) && !(cancel && (cand_ctx[cand] == ctx_cancel)) &&
+          !(fill && !fill_encrypt && (cand_ctx[cand] == ctx_fill)) && !(
+          release_ctx && (cand_ctx[cand] == ctx_head)) && !(drop && (cand_ctx[cand] == ctx_drop)) &&
           !(finish && (cand_ctx[cand] == ctx_finish)) && (ctx_issued[cand_ctx[cand]] != '1);
     end
   end
 
-  // Pick the earlier deadline, the head on a tie
-  stamp_t deadline_gap;
-  logic pick_second;
-  logic issue_go;
-  ctx_t issue_ctx;
-  logic [$clog2(ENGINES)-1:0] free_engine;
-  logic engine_free;
+  // Bound the starts in one clock and compare the deadlines in the next, a
+  // clock ahead of their use, which keeps both off the issue path. For two
+  // clocks after a release or a drop the head is preferred, because the
+  // candidates have changed.
+  always_ff @(posedge clk) begin
+    bound_head_q   <= bound_head;
+    bound_second_q <= bound_second;
+  end
 
-  assign deadline_gap = deadline[1] - deadline[0];
-  assign pick_second = cand_ok[1] && (!cand_ok[0] || deadline_gap[STAMP_W-1]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q            <= 1'b0;
+      prefer_plain         <= 1'b0;
+      prefer_second_issued <= 1'b0;
+      prefer_head_issued   <= 1'b0;
+      issued_second        <= 1'b0;
+      issued_head          <= 1'b0;
+    end else begin
+      release_q            <= release_ctx || drop;
+      prefer_plain         <= deadline_gap[STAMP_W-1] && !release_ctx && !drop && !release_q;
+      prefer_second_issued <= gap_second_issued[STAMP_W-1] && !release_ctx && !drop && !release_q;
+      prefer_head_issued   <= gap_head_issued[STAMP_W-1] && !release_ctx && !drop && !release_q;
+      issued_second        <= issue_go && pick_second;
+      issued_head          <= issue_go && !pick_second;
+    end
+  end
+
+  assign prefer_second = issued_second ? prefer_second_issued :
+      (issued_head ? prefer_head_issued : prefer_plain);
+
+  // Pick the earlier deadline, the head on a tie
+  logic [$clog2(ENGINES)-1:0] free_engine;
+  logic                       engine_free;
+
+  assign pick_second = cand_ok[1] && (!cand_ok[0] || prefer_second);
   assign issue_ctx = pick_second ? cand_ctx[1] : cand_ctx[0];
   assign issue_go = (cand_ok[0] || cand_ok[1]) && engine_free;
 
@@ -370,17 +466,21 @@ module gep_crypt_ks
         ctx_popped[ctx] <= '0;
       end
     end else begin
-      if (alloc) begin
-        ctx_valid[ctx_tail]    <= 1'b1;
-        ctx_encrypt[ctx_tail]  <= 1'b1;
-        ctx_blank[ctx_tail]    <= 1'b0;
-        ctx_started[ctx_tail]  <= alloc_started;
-        ctx_finished[ctx_tail] <= 1'b0;
-        ctx_issued[ctx_tail]   <= '0;
-        ctx_popped[ctx_tail]   <= '0;
-        ctx_tail               <= ctx_tail + 1'b1;
+      if (drop) begin
+        ctx_valid[ctx_drop] <= 1'b0;
+        ctx_tail            <= ctx_drop;
       end
-      ctx_alloc_q <= ctx_tail;
+      if (alloc) begin
+        ctx_valid[ctx_new]    <= 1'b1;
+        ctx_encrypt[ctx_new]  <= 1'b1;
+        ctx_blank[ctx_new]    <= 1'b0;
+        ctx_started[ctx_new]  <= alloc_started;
+        ctx_finished[ctx_new] <= 1'b0;
+        ctx_issued[ctx_new]   <= '0;
+        ctx_popped[ctx_new]   <= '0;
+        ctx_tail              <= ctx_new + 1'b1;
+      end
+      ctx_alloc_q <= ctx_new;
       ctx_fill    <= ctx_alloc_q;
       if (fill) begin
         ctx_encrypt[ctx_fill] <= fill_encrypt;
@@ -409,8 +509,10 @@ module gep_crypt_ks
 
   always_ff @(posedge clk) begin
     if (alloc) begin
-      ctx_alloc_stamp[ctx_tail] <= stamp;
-      ctx_start_stamp[ctx_tail] <= stamp;
+      ctx_lead[ctx_new]        <= stamp + STAMP_W'(START_LEAD);
+      ctx_lead_next[ctx_new]   <= stamp + STAMP_W'(START_LEAD + NEXT_AFTER_START);
+      ctx_start_stamp[ctx_new] <= stamp;
+      ctx_start_next[ctx_new]  <= stamp + STAMP_W'(NEXT_AFTER_START);
     end
     if (fill) begin
       ctx_key[ctx_fill]   <= fill_key;
@@ -418,7 +520,10 @@ module gep_crypt_ks
       ctx_llid[ctx_fill]  <= fill_llid;
       ctx_index[ctx_fill] <= fill_index;
     end
-    if (start) ctx_start_stamp[ctx_start] <= stamp;
+    if (start) begin
+      ctx_start_stamp[ctx_start] <= stamp;
+      ctx_start_next[ctx_start]  <= stamp + STAMP_W'(NEXT_AFTER_START);
+    end
   end
 
 `ifndef SYNTHESIS
@@ -438,7 +543,17 @@ module gep_crypt_ks
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) alloc |-> alloc_ready);
 
   a_fill_follows_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fill == $past(alloc, 2));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fill |-> $past(alloc, 2));
+
+  a_drop_not_started :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    drop |-> ctx_valid[ctx_drop] && !ctx_started[ctx_drop] && !(start && (ctx_start == ctx_drop)));
+
+  // Every frame closes before the next one starts, so contexts stay in step
+  a_one_frame_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) $onehot0(
+      ctx_valid & ctx_started & ~ctx_finished
+  ));
 
   a_cancel_follows_fill :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cancel |-> $past(fill));
@@ -461,6 +576,11 @@ module gep_crypt_ks
   a_bank_room :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     bank_count[0] <= SLOT_W'(SLOTS) && bank_count[1] <= SLOT_W'(SLOTS));
+
+  a_bank_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    bank_rd[0] < SLOT_W'(SLOTS) && bank_rd[1] < SLOT_W'(SLOTS) &&
+    bank_wr[0] < SLOT_W'(SLOTS) && bank_wr[1] < SLOT_W'(SLOTS));
 
   a_one_block_done :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) $onehot0(
