@@ -4,8 +4,7 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. The refill tests and the ONU line-error test of gep_crypt
-below are the only failing tests.
+failing the run. The two refill tests below are the only failing tests.
 
 .. list-table::
    :header-rows: 1
@@ -66,13 +65,6 @@ below are the only failing tests.
      - The same with the stretch 32/223, up to 5 idle words late, at seeds
        1, 2 and 3. At seed 7 every frame left at its gap, so the runner
        reports the test as passing there.
-   * - ``test_crypt_onu.test_crypt_onu_line_errors``
-     - At the ONU, an encrypted frame that gep_rs passes up ending with an
-       Error character and no Terminate (a line error) leaves gep_crypt out
-       of step. The next encrypted frame is decrypted from its first
-       keystream word with wrong bytes, and the keystream assertions of
-       ``gep_crypt_ks`` fail. The gep_rs page lets a received frame end at
-       any control character.
    * - Checks of gep_crypt that the page leaves open
      - The unit bench accepts either outcome where the gep_crypt page does
        not fix one: a command answered in the clock of an announcement, an
@@ -80,7 +72,10 @@ below are the only failing tests.
        announcement at phase 4, the preamble lanes of ``tx_out``, the
        interrupt of an expiry event lost at a full FIFO, and up to 5 TQ from
        finding an expiry to its interrupt. The lifetime of 2^31 TQ is reached
-       by a step of the local time, not by running for 2^31 TQ.
+       by a step of the local time, not by running for 2^31 TQ. The unit
+       tests hold ``rd_done``, which cancels an announcement, at zero, and no
+       test sends a data frame without an announcement, which fails an
+       assertion by design.
    * - Untested corners
      - The rule of ``gep_ogate`` that drops a grant finding its input FIFO
        full is never reached, because the ogate page does not fix the cycle

@@ -530,20 +530,23 @@ test_crypt_onu_reset                        core reset clears every key and regi
                                             access in the first clock after it
 test_crypt_onu_line_errors                  encrypted frames ended early by an Error
                                             character, as gep_rs passes a line error up, and
-                                            the frames behind them (fails, known issues)
+                                            the frames behind them
+test_crypt_onu_iv_window_edges              IV times at both edges of the rebuild window and
+                                            one TQ beyond each
+test_crypt_onu_refusals                     writes to read-only registers, offsets not listed
+                                            and table accesses
 test_crypt_onu_ctrl_race                    a key enable written from 11 clocks before to 9
                                             clocks after the Start word of a frame that needs
                                             the key
 ==========================================  ===================================================
 
-Every test of ``test_crypt_olt`` (14) and ``test_crypt_onu`` (8) but
-``test_crypt_onu_line_errors`` passed at seed 7 on the simulator and under
-Verilator from random initial state, run with ``python3 dv/run_suite.py
---variant olt --only test_crypt --seed 7`` and the same for ``onu``, each also
-with ``--sim verilator``. Seed 1 was run on the simulator as well, with the
-same results. Under load every configuration access was answered within 11
-clocks, ``init_done`` rose 17 clocks after a core reset at 16 LLIDs, and the
-preamble lanes of ``tx_out`` kept 0x55.
+Every test of ``test_crypt_olt`` (14) and ``test_crypt_onu`` (10) passed at
+seed 7 on the simulator and under Verilator from random initial state, run
+with ``python3 dv/run_suite.py --variant olt --only test_crypt --seed 7`` and
+the same for ``onu``, each also with ``--sim verilator``. Seed 1 was run on
+the simulator as well, with the same results. Under load every configuration
+access was answered within 11 clocks, ``init_done`` rose 17 clocks after a
+core reset at 16 LLIDs, and the preamble lanes of ``tx_out`` kept 0x55.
 
 Results
 -------

@@ -242,7 +242,7 @@ class OltCrypt:
         return True, 0
 
     def key_read(self, index):
-        return True, 0
+        return (index >> 1) <= self.llids, 0
 
     def key_state(self, queue):
         state = self.queues[queue]
@@ -291,14 +291,14 @@ class OltCrypt:
         if index == REG_EXP_LOST:
             lost, self.lost = self.lost, 0
             return True, lost
-        return True, 0
+        return index == REG_CMD, 0
 
     def write_register(self, index, value, now=0, now_late=None):
         if index == REG_LIFETIME:
             return self.write_lifetime(value)
         if index == REG_CMD:
             return self.command(value & 0x3FF, (value >> 16) & 3, (value >> 20) & 1, now, now_late)
-        return True, 0
+        return False, 0
 
     def enabled_count(self):
         return sum(1 for state in self.queues if state.enabled)
@@ -344,6 +344,8 @@ class OnuCrypt:
         elif REG_ONU_KEYS <= index < REG_ONU_KEYS + 16:
             slot, word = divmod(index - REG_ONU_KEYS, 4)
             self.keys[ONU_KEY_SLOTS[slot]][4 * word:4 * word + 4] = (value & 0xFFFFFFFF).to_bytes(4, "big")
+        else:
+            return False, 0
         return True, 0
 
     def read_register(self, index):
@@ -357,7 +359,7 @@ class OnuCrypt:
                 if self.last[key_class] is not None:
                     value |= (self.last[key_class] | 2) << shift
             return True, value
-        return True, 0
+        return REG_ONU_KEYS <= index < REG_ONU_KEYS + 16, 0
 
     def set_key(self, key_class, index, key):
         self.keys[(key_class, index)][:] = bytes(key)

@@ -475,12 +475,8 @@ class OltBench(CryptBench):
         elif request.table is not None:
             return
         elif request.write:
-            if request.index not in (crypt.REG_LIFETIME, crypt.REG_CMD):
-                return
             ok, rdata = model.write_register(request.index, request.wdata, request.start_tq, late)
         else:
-            if request.index > crypt.REG_EXP_LOST:
-                return
             ok, rdata = model.read_register(request.index)
         if not check:
             return
@@ -494,10 +490,7 @@ class OltBench(CryptBench):
             self._check_key_state(request, model)
             return
         if request.table is None:
-            # Registers use bits 31:0, and an empty expiry FIFO defines only the valid bit
             got &= 0xFFFFFFFF
-            if request.index == crypt.REG_EXPIRED and not rdata >> 31:
-                got &= 1 << 31
         self.check(got == rdata,
                        f"cycle {self.cycle}: {self.describe(request)} gave {request.rdata:#x}, "
                        f"model {rdata:#x}")
@@ -723,8 +716,8 @@ class OnuBench(CryptBench):
         item.words = pack(frame_lanes(item.frame, preamble, item.end))
         for index, word in enumerate(item.words):
             self.words[self.cycle + index] = (word, item, index)
-        # Local TQ when the DA's first byte was at the pins, nine clocks ahead of gep_rs's output
-        item.arrival = self.tq_at(self.cycle + 2 - 9 - int(item.realigned))
+        # Local TQ in the clock in which the Start word enters
+        item.arrival = self.tq
         item.preamble = preamble
         item.decision = self._decide(item, self.model)
         item.options = [item.decision]
@@ -772,17 +765,14 @@ class OnuBench(CryptBench):
 
     def _apply(self, request):
         model = self.model
-        if request.table is not None or getattr(request, "after_reset", False):
+        if getattr(request, "after_reset", False):
             return
         before = copy.deepcopy(model)
-        if request.write:
-            if request.index not in (crypt.REG_ONU_CTRL,) and not (
-                    crypt.REG_ONU_KEYS <= request.index < crypt.REG_ONU_KEYS + 16):
-                return
+        if request.table is not None:
+            ok = False
+        elif request.write:
             ok, _ = model.write_register(request.index, request.wdata & 0xFFFFFFFF)
         else:
-            if request.index > crypt.REG_ONU_KEYS + 15 or request.index == 3:
-                return
             ok, rdata = model.read_register(request.index)
             if not request.err:
                 self.check(request.rdata & 0xFFFFFFFF == rdata,

@@ -451,6 +451,16 @@ async def test_crypt_olt_refusals(dut):
     await command(bench, 2, OP_SWITCH, 0, expect_err=True)
     await key_state(bench, 2)
 
+    bench.log.info("registers and offsets")
+    await bench.reg_read(REG_CMD, expect_err=False)
+    for index in (REG_STATUS, REG_EXPIRED, REG_EXP_LOST):
+        await bench.reg_write(index, 0x1234, expect_err=True)
+    for index in (5, 0x3FF):
+        await bench.reg_read(index, expect_err=True)
+        await bench.reg_write(index, 1, expect_err=True)
+    await bench.access(2 * (top + 1), False, 0, TBL_KEY, expect_err=True)
+    await bench.access(2 * top + 1, False, 0, TBL_KEY, expect_err=False)
+
     bench.log.info("lifetime and table 1")
     for value in (0, (1 << 31) + 1, 0xFFFFFFFF):
         await bench.reg_write(REG_LIFETIME, value, expect_err=True)

@@ -146,6 +146,52 @@ async def test_crypt_onu_iv_rebuild(dut):
 
 
 @cocotb.test()
+async def test_crypt_onu_iv_window_edges(dut):
+    """The IV window ends exactly at t + 1,024 and starts at t - 2^14 + 1,025."""
+    bench = await bench_up(dut, tq=0x00500000)
+    await install_keys(bench)
+    for offset in (1024, 1025, -(1 << 14) + 1025, -(1 << 14) + 1024, 0, -1):
+        await bench.drain(extra=4)
+        # Put the Start word in phase 1, so the TQ of its clock is the same a clock either side
+        start = bench.cycle + 20
+        while bench.phase_at(start) != 1:
+            start += 1
+        local_tq = bench.tq_at(start)
+        iv_time = (local_tq + offset) % crypt.TIME_MOD
+        plain = make_frame(bench.rng, 100)
+        frame = sealed(plain, "unicast", 1, iv_time, OWN_LLID)
+        bench.next_free = start
+        item = bench.send(frame, OWN_LLID, 0, crypt.pre45_encode(crypt.CODE_KEY1, iv_time))
+        item.plain = plain
+        await bench.drain()
+        inside = -(1 << 14) + 1025 <= offset <= 1024
+        bench.check(item.start == start, f"frame started at cycle {item.start}, planned {start}")
+        bench.check((item.decision.frame == plain) == inside,
+                    f"IV offset {offset:+d}: model {'did not rebuild' if inside else 'rebuilt'} it")
+        rebuilt = (crypt.age(item.decision.iv_time, local_tq) + (1 << 31)) % crypt.TIME_MOD - (1 << 31)
+        bench.log.info(f"IV {offset:+d} TQ from the local time: rebuilt as "
+                       f"{f'{rebuilt:+d}' if inside else 'outside the window'}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_onu_refusals(dut):
+    """Writes to read-only registers, offsets not listed and table accesses are refused."""
+    bench = await bench_up(dut)
+    await bench.reg_write(REG_ONU_CTRL, 0x15, expect_err=False)
+    for index in (REG_STATUS, REG_ONU_LAST, 3, 20, 0x3FF):
+        await bench.reg_write(index, 0xFFFFFFFF, expect_err=True)
+    for index in (3, 20, 0x3FF):
+        await bench.reg_read(index, expect_err=True)
+    await bench.access(0, True, 1, 0, expect_err=True)
+    await bench.access(0, False, 0, 0, expect_err=True)
+    await bench.access(1, False, 0, 1, expect_err=True)
+    for index in (REG_STATUS, REG_ONU_CTRL, REG_ONU_LAST):
+        await bench.reg_read(index, expect_err=False)
+    bench.finish()
+
+
+@cocotb.test()
 async def test_crypt_onu_last_index(dut):
     """Last index of each class and the interrupt when it changes."""
     bench = await bench_up(dut)
