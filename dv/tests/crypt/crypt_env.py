@@ -500,8 +500,8 @@ class OltBench(CryptBench):
         got = request.rdata
         fields = (got >> 32) & 0x1F
         want = model.key_state(request.index) >> 32
-        # Active index and expiry are defined only while enabled, or after a reset or retirement
-        mask = 0x1F if state.enabled or state.cleared else 0x19
+        # The active index of a disabled queue is left open, its expired flag stays
+        mask = 0x1F if state.enabled or state.cleared else 0x1D
         # The sweep may already have found a key that has reached its lifetime
         if state.enabled and not state.expired and crypt.age(self.tq, state.activated[0]) >= model.lifetime:
             mask &= ~0x4
