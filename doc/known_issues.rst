@@ -68,8 +68,8 @@ failing the run. The two refill tests below are the only failing tests.
    * - Checks of gep_crypt that the page leaves open
      - The unit bench accepts either outcome where the gep_crypt page does
        not fix one: a command answered in the clock of an announcement, an
-       ONU register write answered within two clocks of a Start word, an
-       announcement at phase 4, the preamble lanes of ``tx_out``, the
+       ONU register write answered within two clocks of a Start word, the
+       preamble lanes of ``tx_out``, the
        interrupt of an expiry event lost at a full FIFO, and up to 5 TQ from
        finding an expiry to its interrupt. The lifetime of 2^31 TQ is reached
        by a step of the local time, not by running for 2^31 TQ. The unit

@@ -468,8 +468,6 @@ allowed outcome and no other:
   found by up to 5 TQ, and an event lost at a full FIFO may raise it or not.
 * At the ONU, a register write answered from two clocks before to two clocks
   after the clock in which a Start word enters may act on that frame or not.
-* An announcement at phase 4 may carry that TQ or the next. Random
-  announcements stay off phase 4, and one directed test puts them there.
 * The preamble lanes of ``tx_out`` may carry bytes 4 and 5 of the sideband
   or 0x55.
 
@@ -489,7 +487,7 @@ test_crypt_olt_busy_tables                  250 frames announced 10 to 45 clocks
                                             software reads and writes the tables without a
                                             pause and an idle LLID is retired
 test_crypt_olt_one_announcement_per_tq      two announcements in one TQ, and announcements at
-                                            phase 4
+                                            phase 4, which carry the TQ of their own clock
 test_crypt_olt_commands_meet_traffic        key writes and switches at random times against
                                             steady traffic on one queue, lifetime 300 TQ, so
                                             that commands, announcements and the sweep meet

@@ -1,7 +1,6 @@
 """Testbench for gep_crypt: XGMII word drivers, configuration bus and the encryption model."""
 
 import copy
-import dataclasses
 import zlib
 from dataclasses import dataclass, field
 
@@ -301,7 +300,7 @@ class OltBench(CryptBench):
         lead = self.lead if lead is None else lead
         first = max(self.next_free, self.cycle + lead + 3)
         if is_data:
-            # Announce in frame order, and off phase 4 where the page leaves the TQ open
+            # Announce in frame order, and off phase 4 unless a test asks for it
             lead = max(self.lead, min(lead, first - self.last_ann - 1))
             if not exact and self.phase_at(first - lead) == 4:
                 lead += 1 if lead == self.lead else -1
@@ -411,9 +410,6 @@ class OltBench(CryptBench):
         before = len(self.model.pushed), self.model.lost_total
         item.decision = self.model.announce(item.llid, tq)
         self._note_expiry(before, tq)
-        if self.phase_at(self.cycle) == 4:
-            # Taken in the next clock, the announcement would carry the next TQ
-            options.append(dataclasses.replace(item.decision, iv_time=(tq + 1) % TIME_MOD))
         if item.decision.either:
             options.append(crypt.TxDecision(item.decision.queue, item.llid, item.decision.iv_time,
                                             "blank"))

@@ -189,8 +189,6 @@ async def test_crypt_olt_one_announcement_per_tq(dut):
         bench.next_free = first
         bench.send(make_frame(rng, 100), 6, lead=bench.lead, exact=True)
     await bench.drain()
-    late = sum(1 for f in bench.frames[-6:] if f.decision.iv_time != bench.tq_at(f.ann_cycle))
-    bench.log.info(f"{late} of 6 phase 4 announcements took the next TQ")
     bench.finish()
 
 
