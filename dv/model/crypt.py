@@ -136,10 +136,13 @@ class TxDecision:
     queue: int
     llid: int
     iv_time: int
-    action: str           # clear, encrypt or blank
+    action: str           # clear, encrypt, blank or cancelled
     key: bytes = bytes(16)
     key_index: int = 0
     either: bool = False  # expiry falls inside the activation window, either outcome stands
+    offered: int = 0      # earliest TQ at which the announcement could be taken
+    prior: object = None  # TQ of the announcement taken before it
+    taken: object = None  # a cancelled announcement had been taken, None where left open
 
     @property
     def pre45(self):
@@ -170,6 +173,8 @@ class OltCrypt:
         self.lost_total = 0
         self.pushed = []
         self.last_taken = None
+        self.youngest = None
+        self.cancel_clock = None
 
     def queue_of(self, llid):
         return self.llids if llid == BCAST_LLID else llid
@@ -184,11 +189,17 @@ class OltCrypt:
         self.last_taken = tq
         return tq
 
-    def announce(self, llid, tq):
-        iv_time = self.take_time(tq)
+    def announce(self, llid, tq, phase=None):
+        offered = tq
+        if phase is not None and self.cancel_clock == (tq, phase):
+            # An announcement in the clock of a cancelling rd_done is taken a clock later at the earliest
+            offered = (tq + 1) % TIME_MOD if phase == 4 else tq
+        prior = self.last_taken
+        iv_time = self.take_time(offered)
         queue = self.queue_of(llid)
         state = self.queues[queue]
-        decision = TxDecision(queue, llid, iv_time, "clear")
+        decision = TxDecision(queue, llid, iv_time, "clear", offered=offered, prior=prior)
+        self.youngest = decision
         if not state.enabled:
             return decision
         found = self.check_age(queue, iv_time)
@@ -198,6 +209,30 @@ class OltCrypt:
             decision.either = True
         decision.action = "blank" if state.expired else "encrypt"
         return decision
+
+    def rd_done(self, length, tq, phase):
+        """End of a read in the clock at TQ tq and phase. Returns the announcement it cancels."""
+        if length:
+            return None
+        self.cancel_clock = (tq, phase)
+        target, self.youngest = self.youngest, None
+        if target is None:
+            return None
+        target.action = "cancelled"
+
+        # Act a clock later, and give back the TQ of one still held
+        effect = ((tq + 1) % TIME_MOD, 0) if phase == 4 else (tq, phase + 1)
+        if target.iv_time == target.offered:
+            target.taken = True
+        elif effect == (target.iv_time, 0):
+            # A held announcement is taken in phase 0 of its TQ, and the page leaves open a cancel
+            # that acts in that same clock
+            target.taken = None
+        else:
+            target.taken = effect[0] == target.iv_time or age(target.iv_time, effect[0]) >= 16
+        if target.taken is False:
+            self.last_taken = target.prior
+        return target
 
     def check_age(self, queue, now):
         """Mark an expired key. True or False, or None where the activation window straddles it."""

@@ -34,6 +34,10 @@ module tb_crypt
     // OLT transmit
     input  logic        ann_valid,
     input  logic [14:0] ann_llid,
+    input  logic        rd_done_valid,
+    input  logic [14:0] rd_done_llid,
+    input  logic [15:0] rd_done_bytes,
+    input  logic        rd_done_empty,
     input  logic [31:0] tx_in_data,
     input  logic [ 3:0] tx_in_ctrl,
     input  logic [14:0] tx_in_llid,
@@ -73,21 +77,22 @@ module tb_crypt
 
   localparam gep_cfg_t CFG = gep_cfg_make(VARIANT == 0 ? GEP_OLT : GEP_ONU, LLIDS);
 
-  gep_cfg_req_t    cfg_req;
-  gep_cfg_rsp_t    cfg_rsp;
-  gep_cnt_evt_t    cnt_evt;
-  gep_now_t        now;
-  gep_llid_msg_t   ann;
-  gep_llid_msg_t   retire;
-  gep_llid_msg_t   retire_ack;
-  gep_xgmii_t      tx_in;
-  gep_xgmii_t      tx_out;
-  gep_tx_meta_t    tx_in_meta;
-  gep_tx_meta_t    tx_out_meta;
-  gep_xgmii_t      rx_in;
-  gep_xgmii_t      rx_out;
-  gep_rs_rx_meta_t rx_in_meta;
-  gep_rs_rx_meta_t rx_out_meta;
+  gep_cfg_req_t     cfg_req;
+  gep_cfg_rsp_t     cfg_rsp;
+  gep_cnt_evt_t     cnt_evt;
+  gep_now_t         now;
+  gep_llid_msg_t    ann;
+  gep_dsq_rd_done_t rd_done;
+  gep_llid_msg_t    retire;
+  gep_llid_msg_t    retire_ack;
+  gep_xgmii_t       tx_in;
+  gep_xgmii_t       tx_out;
+  gep_tx_meta_t     tx_in_meta;
+  gep_tx_meta_t     tx_out_meta;
+  gep_xgmii_t       rx_in;
+  gep_xgmii_t       rx_out;
+  gep_rs_rx_meta_t  rx_in_meta;
+  gep_rs_rx_meta_t  rx_out_meta;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) core_ready <= 1'b0;
@@ -120,6 +125,10 @@ module tb_crypt
   // Transmit side
   assign ann.valid          = ann_valid;
   assign ann.llid           = ann_llid;
+  assign rd_done.valid      = rd_done_valid;
+  assign rd_done.llid       = rd_done_llid;
+  assign rd_done.bytes      = rd_done_bytes;
+  assign rd_done.empty      = rd_done_empty;
   assign retire.valid       = retire_valid;
   assign retire.llid        = retire_llid;
   assign retire_ack_valid   = retire_ack.valid;
@@ -165,6 +174,7 @@ module tb_crypt
       .cnt_evt    (cnt_evt),
       .irq_crypt  (irq_crypt),
       .ann        (ann),
+      .rd_done    (rd_done),
       .tx_in      (tx_in),
       .tx_in_meta (tx_in_meta),
       .tx_out     (tx_out),

@@ -23,7 +23,8 @@ UNDERRUN_END = (ERROR, TERM)
 WRITE_SLACK = 2
 
 OLT_INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write", "cfg_wdata",
-              "ann_valid", "ann_llid", "tx_in_llid", "tx_in_is_data", "retire_valid",
+              "ann_valid", "ann_llid", "rd_done_valid", "rd_done_llid", "rd_done_bytes",
+              "rd_done_empty", "tx_in_llid", "tx_in_is_data", "retire_valid",
               "retire_llid", "rx_in_llid", "rx_in_mode", "rx_in_burst_first", "rx_in_rejected",
               "rx_in_realigned", "rx_in_pre45", "registered")
 
@@ -286,6 +287,10 @@ class OltBench(CryptBench):
         self.init_ok = True
         self.ann_now = None
         self.last_ann = -1
+        self.ann_floor = 0
+        self.rd_dones = {}
+        self.rd_now = None
+        self.cancelled = []
 
     async def start(self, watchdog_cycles=200000):
         self.model = OltCrypt(int(self.dut.LLIDS.value))
@@ -295,15 +300,20 @@ class OltBench(CryptBench):
 
     # Stimulus
 
-    def send(self, frame, llid, is_data=True, gap_bytes=12, lead=None, exact=False, end=(TERM,)):
-        """Queue a frame on tx_in at the next free word, announced lead clocks ahead."""
+    def send(self, frame, llid, is_data=True, gap_bytes=12, lead=None, exact=False, end=(TERM,),
+             ann_at=None):
+        """Queue a frame on tx_in at the next free word, announced lead clocks ahead or at ann_at."""
         lead = self.lead if lead is None else lead
         first = max(self.next_free, self.cycle + lead + 3)
-        if is_data:
-            # Announce in frame order, and off phase 4 unless a test asks for it
+        if ann_at is not None:
+            first = max(self.next_free, ann_at + lead)
+            lead = first - ann_at
+        elif is_data:
+            # Announce in frame order, not before the last rd_done, and off phase 4 unless a test asks
+            first = max(first, self.ann_floor + lead)
             lead = max(self.lead, min(lead, first - self.last_ann - 1))
             if not exact and self.phase_at(first - lead) == 4:
-                lead += 1 if lead == self.lead else -1
+                lead += 1 if lead == self.lead and first - lead > self.ann_floor else -1
         words = pack(frame_lanes(frame, end=end))
         item = TxFrame(bytes(frame), llid, is_data, words, start=first)
         item.end = end
@@ -319,6 +329,29 @@ class OltBench(CryptBench):
         self.next_free = first + len(words) + gap_words(len(frame), gap_bytes)
         self.frames.append(item)
         return item
+
+    def cancel(self, llid, delay, gap=1):
+        """Announce an empty read of llid and end it with 0 bytes delay clocks later."""
+        at = max(self.last_ann + gap, self.cycle + 3, self.ann_floor)
+        item = TxFrame(b"", llid, True, [])
+        item.end = (TERM,)
+        item.ann_cycle = at
+        item.rd_cycle = at + delay
+
+        # Keep a cancel that may meet a held announcement off phase 4, where the page leaves it open
+        if at - self.last_ann < 10 and self.phase_at(item.rd_cycle) == 4:
+            item.rd_cycle += 1
+        self.anns[at] = item
+        self.last_ann = at
+        self.rd_dones[item.rd_cycle] = (llid, 0, self.rng.randrange(2))
+        self.ann_floor = item.rd_cycle
+        self.cancelled.append(item)
+        return item
+
+    def read_done(self, cycle, llid, length):
+        """End a read with its byte count, which must leave every announcement standing."""
+        if cycle not in self.rd_dones and cycle > self.cycle + 2:
+            self.rd_dones[cycle] = (llid, length, self.rng.randrange(2))
 
     async def drain(self, extra=12):
         await self.wait_for(lambda: not self.plan and self.cycle > self.next_free + extra,
@@ -356,6 +389,13 @@ class OltBench(CryptBench):
             dut.ann_llid.value = ann.llid
         self.ann_now = ann
 
+        # End of a read
+        rd_done = self.rd_dones.pop(self.cycle, None)
+        dut.rd_done_valid.value = int(rd_done is not None)
+        if rd_done is not None:
+            dut.rd_done_llid.value, dut.rd_done_bytes.value, dut.rd_done_empty.value = rd_done
+        self.rd_now = rd_done
+
         # Retirement request
         dut.retire_valid.value = 0
         if self.retire_current is None and self.retires:
@@ -376,6 +416,8 @@ class OltBench(CryptBench):
                                               f"accepted before init_done")
                 answered = None
         self.init_ok = bool(val(self.dut.init_done))
+        if self.rd_now is not None:
+            self._rd_done(*self.rd_now[:2])
         ann = self.ann_now
         if ann is not None:
             self._announce(ann, answered)
@@ -389,6 +431,7 @@ class OltBench(CryptBench):
     def _after_reset(self):
         self.model.reset()
         self.anns.clear()
+        self.rd_dones.clear()
         self.last_ann = self.cycle
         self.retires.clear()
         self.retire_current = None
@@ -399,16 +442,33 @@ class OltBench(CryptBench):
 
     # Model side
 
+    def _rd_done(self, llid, length):
+        target = self.model.rd_done(length, self.tq, self.phase_at(self.cycle))
+        if length:
+            return
+        self.check(target is not None and target.llid == llid,
+                   f"cycle {self.cycle}: 0-byte rd_done for LLID {llid:#x} finds no announcement of it")
+        if target is None:
+            return
+        self.check(target.taken is not None,
+                   f"cycle {self.cycle}: cancellation acts in the clock that takes the held "
+                   f"announcement, which the bench must avoid")
+        for item in self.cancelled:
+            if item.decision is target:
+                item.cancel_seen = self.cycle
+        self.log.info(f"cycle {self.cycle}: announcement to LLID {llid:#x} at IV {target.iv_time:#x} "
+                      f"cancelled, {'taken' if target.taken else 'still held'}")
+
     def _announce(self, item, answered):
-        tq = self.tq
+        tq, phase = self.tq, self.phase_at(self.cycle)
         options = []
         if answered is not None:
             # An access answered in the announcement's own cycle may come before or after it
             other = copy.deepcopy(self.model)
             self._apply(copy.copy(answered), other, check=False)
-            options.append(other.announce(item.llid, tq))
+            options.append(other.announce(item.llid, tq, phase))
         before = len(self.model.pushed), self.model.lost_total
-        item.decision = self.model.announce(item.llid, tq)
+        item.decision = self.model.announce(item.llid, tq, phase)
         self._note_expiry(before, tq)
         if item.decision.either:
             options.append(crypt.TxDecision(item.decision.queue, item.llid, item.decision.iv_time,

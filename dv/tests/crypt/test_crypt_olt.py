@@ -549,3 +549,76 @@ async def test_crypt_olt_sweep_race(dut):
                        f"{offset:+d} clocks from the expected visit, {len(bench.irqs)} interrupts")
     await bench.drain()
     bench.finish()
+
+
+@cocotb.test()
+async def test_cancel_announcement(dut):
+    """Announcements of empty reads cancelled by a 0-byte rd_done among encrypted frames."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    for queue in (1, 2, 5, bench.llids):
+        await enable(bench, queue, random_key(rng), slot=rng.randrange(2))
+    llids = [1, 2, 5, crypt.BCAST_LLID, 3]
+
+    def frame_after(cancel=None, same_clock=False):
+        frame = make_frame(rng, rng.choice([64, 64, rng.randint(65, 400)]))
+        ann_at = cancel.rd_cycle if same_clock else None
+        item = bench.send(frame, rng.choice(llids), lead=rng.randint(10, 16), exact=True,
+                          ann_at=ann_at)
+        bench.read_done(item.ann_cycle + rng.randint(4, 9), item.llid, len(frame))
+        return item
+
+    async def pace():
+        while len(bench.plan) > 120:
+            await bench.clocks(8)
+
+    # Sweep the cancel delay
+    bench.log.info("cancel 1 to 14 clocks after the announcement, the next one in the same clock or later")
+    for delay in range(1, 15):
+        for same_clock in (True, False):
+            frame_after()
+            cancel = bench.cancel(rng.choice(llids), delay, gap=rng.randint(1, 12))
+            frame_after(cancel, same_clock)
+            await pace()
+
+    # Cancel while held
+    bench.log.info("cancel an announcement held for the next TQ")
+    for _ in range(30):
+        frame_after()
+        cancel = bench.cancel(rng.choice(llids), rng.randint(1, 2), gap=1)
+        frame_after(cancel, rng.random() < 0.5)
+        await pace()
+
+    # Cancel in phase 4, where the next announcement waits for the next TQ
+    bench.log.info("cancel in phase 4 with the next announcement in the same clock")
+    for _ in range(12):
+        frame_after()
+        at = max(bench.last_ann + 10, bench.cycle + 3, bench.ann_floor)
+        delay = rng.randint(1, 10)
+        delay += (4 - bench.phase_at(at + delay)) % 5
+        cancel = bench.cancel(rng.choice(llids), delay, gap=at - bench.last_ann)
+        frame_after(cancel, same_clock=True)
+        await pace()
+
+    # Random mix
+    bench.log.info("160 random steps of frames and cancelled reads")
+    for _ in range(160):
+        if rng.random() < 0.35:
+            delay = rng.randint(1, 3) if rng.random() < 0.4 else rng.randint(1, 14)
+            cancel = bench.cancel(rng.choice(llids), delay, gap=rng.choice([1, 2, 3, rng.randint(4, 30)]))
+            if rng.random() < 0.4:
+                frame_after(cancel, same_clock=True)
+        else:
+            frame_after()
+        await pace()
+    await bench.drain()
+
+    # Every cancel seen, held and taken ones among them
+    seen = [item for item in bench.cancelled if getattr(item, "cancel_seen", None) is not None]
+    held = sum(1 for item in seen if item.decision.taken is False)
+    bench.check(len(seen) == len(bench.cancelled),
+                f"{len(bench.cancelled) - len(seen)} of {len(bench.cancelled)} cancels not seen")
+    bench.check(held > 0 and held < len(seen), f"{held} of {len(seen)} cancels met a held announcement")
+    frames = sum(1 for f in bench.frames if f.decision is not None)
+    bench.log.info(f"{len(seen)} announcements cancelled, {held} of them held, {frames} frames checked")
+    bench.finish()
