@@ -73,9 +73,10 @@ failing the run. The two refill tests below are the only failing tests.
        interrupt of an expiry event lost at a full FIFO, and up to 5 TQ from
        finding an expiry to its interrupt. The lifetime of 2^31 TQ is reached
        by a step of the local time, not by running for 2^31 TQ. The unit
-       tests hold ``rd_done``, which cancels an announcement, at zero, and no
-       test sends a data frame without an announcement, which fails an
-       assertion by design.
+       tests place no 0-byte ``rd_done`` whose cancellation acts in the clock
+       that would take an announcement held for its TQ, because the page does
+       not say whether that TQ is then used. No test sends a data frame
+       without an announcement, which fails an assertion by design.
    * - Untested corners
      - The rule of ``gep_ogate`` that drops a grant finding its input FIFO
        full is never reached, because the ogate page does not fix the cycle

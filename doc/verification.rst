@@ -435,11 +435,13 @@ flattens the unit's struct ports and builds either variant (``-GVARIANT=0``
 with ``-GLLIDS=16`` for the OLT, ``-GVARIANT=1`` for the ONU). The tests in
 ``dv/tests/crypt`` drive XGMII words as gep_mac and gep_rs hand them over, a
 local time of one TQ per five clocks, the configuration bus, the
-announcements and the retirement requests. Every expected value comes from
-``dv/model/crypt.py``, which is written from the gep_crypt page alone. It
+announcements, the ends of reads on ``rd_done`` and the retirement requests.
+Every expected value comes from ``dv/model/crypt.py``, which is written from
+the gep_crypt page alone. It
 encrypts counter blocks with the AES of the ``cryptography`` package and
-holds the key state, the commands and their refusals, expiry with the
-unsigned age, the expiry FIFO, retirement and the ONU's decryption rules.
+holds the key state, the commands and their refusals, the IV time of each
+announcement with its cancellation, expiry with the unsigned age, the expiry
+FIFO, retirement and the ONU's decryption rules.
 Its pytest, ``dv/tests/crypt/test_crypt_model.py``, ties that AES to FIPS-197
 Appendix C.1 and to the four blocks of NIST SP 800-38A F.5.1
 (CTR-AES128.Encrypt), and ``make test`` runs it before the suite.
@@ -470,6 +472,9 @@ allowed outcome and no other:
   after the clock in which a Start word enters may act on that frame or not.
 * The preamble lanes of ``tx_out`` may carry bytes 4 and 5 of the sideband
   or 0x55.
+* The page does not say whether an announcement held for its TQ uses that TQ
+  when its cancellation acts in the very clock that would take it, so the
+  bench moves every 0-byte ``rd_done`` that could act there one clock later.
 
 ==========================================  ===================================================
 test                                        checks
@@ -514,6 +519,13 @@ test_crypt_olt_command_race                 switches and disables answered from 
 test_crypt_olt_sweep_race                   switches and announcements placed from 12 clocks
                                             before to 12 clocks after the sweep visit that
                                             finds the key expired
+test_cancel_announcement                    about 280 frames on encrypted and clear queues
+                                            among about 130 announcements cancelled by a
+                                            0-byte ``rd_done`` 1 to 14 clocks later, while
+                                            held for their TQ or taken, with the next
+                                            announcement in the same clock (also in phase 4)
+                                            or later, and ``rd_done`` with a byte count after
+                                            every frame
 test_crypt_onu_decrypt_off                  bytes 4 and 5 of any value pass unaltered, no
                                             frame discarded, keys enabled but decryption off
 test_crypt_onu_codes                        codes 01, 10, 11 and 00 in both classes, disabled
@@ -538,13 +550,17 @@ test_crypt_onu_ctrl_race                    a key enable written from 11 clocks 
                                             the key
 ==========================================  ===================================================
 
-Every test of ``test_crypt_olt`` (14) and ``test_crypt_onu`` (10) passed at
+Every test of ``test_crypt_olt`` (15) and ``test_crypt_onu`` (10) passed at
 seed 7 on the simulator and under Verilator from random initial state, run
 with ``python3 dv/run_suite.py --variant olt --only test_crypt --seed 7`` and
-the same for ``onu``, each also with ``--sim verilator``. Seed 1 was run on
-the simulator as well, with the same results. Under load every configuration
-access was answered within 11 clocks, ``init_done`` rose 17 clocks after a
-core reset at 16 LLIDs, and the preamble lanes of ``tx_out`` kept 0x55.
+the same for ``onu``, each also with ``--sim verilator``. The OLT tests were
+also run at seed 1 on the simulator, where every test passed as well. At seed
+7, ``test_cancel_announcement`` cancelled 127 announcements (10 of them held
+for their TQ) among 275 frames, and 122 (13 held) among 265 at seed 1. The
+ONU tests were last run at seed 1 before ``rd_done`` was connected.
+``init_done`` rose 17 clocks after a core reset at 16 LLIDs. In the runs
+before ``rd_done`` was connected, every configuration access was answered
+within 11 clocks under load and the preamble lanes of ``tx_out`` kept 0x55.
 
 Results
 -------
