@@ -558,9 +558,9 @@ also run at seed 1 on the simulator, where every test passed as well. At seed
 7, ``test_cancel_announcement`` cancelled 127 announcements (10 of them held
 for their TQ) among 275 frames, and 122 (13 held) among 265 at seed 1. The
 ONU tests were last run at seed 1 before ``rd_done`` was connected.
-``init_done`` rose 17 clocks after a core reset at 16 LLIDs. In the runs
-before ``rd_done`` was connected, every configuration access was answered
-within 11 clocks under load and the preamble lanes of ``tx_out`` kept 0x55.
+``init_done`` rose 17 clocks after a core reset at 16 LLIDs, and the preamble
+lanes of ``tx_out`` kept 0x55. In the runs before ``rd_done`` was connected,
+every configuration access was answered within 11 clocks under load.
 
 Results
 -------
