@@ -62,11 +62,15 @@ failing the run. No failing test is listed at present.
    * - Checks of gep_crypt that the page leaves open
      - The unit bench accepts either outcome where the gep_crypt page does
        not fix one: a command answered in the clock of an announcement, an
-       ONU register write answered within two clocks of a Start word, an
-       announcement at phase 4, the preamble lanes of ``tx_out``, the
+       ONU register write answered within two clocks of a Start word, the
+       preamble lanes of ``tx_out``, the
        interrupt of an expiry event lost at a full FIFO, and up to 5 TQ from
        finding an expiry to its interrupt. The lifetime of 2^31 TQ is reached
-       by a step of the local time, not by running for 2^31 TQ.
+       by a step of the local time, not by running for 2^31 TQ. The unit
+       tests place no 0-byte ``rd_done`` whose cancellation acts in the clock
+       that would take an announcement held for its TQ, because the page does
+       not say whether that TQ is then used. No test sends a data frame
+       without an announcement, which fails an assertion by design.
    * - Looseness of some checks
      - The drift test of ``test_corners`` bounds the polling gap by the pacing rules
        (47,575 clocks), about twice the largest gap seen, so it catches a link
