@@ -49,6 +49,7 @@ module tb_host
     input logic [   CFG_UNITS*15-1:0] evt_llid,
     input logic [   CFG_UNITS*16-1:0] evt_amount,
     input logic [CFG_UNITS*IRQ_W-1:0] irq_flat,
+    input logic                       irq_crypt,
 
     input logic [31:0] rx_data,
     input logic [ 3:0] rx_keep,
@@ -155,6 +156,7 @@ module tb_host
       .cfg_rsp   (cfg_rsp),
       .cnt_evt   (cnt_evt),
       .irq_evt   (irq_evt),
+      .irq_crypt (irq_crypt),
       .rx_beat   (rx_beat),
       .rx_valid  (rx_valid),
       .tx_beat   (tx_beat),

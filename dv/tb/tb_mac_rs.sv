@@ -66,6 +66,7 @@ module tb_mac_rs
     output logic        meta_burst_first,
     output logic        meta_rejected,
     output logic        meta_realigned,
+    output logic [15:0] meta_pre45,
 
     // Receive frames
     output logic [31:0] rx_data,
@@ -92,6 +93,7 @@ module tb_mac_rs
     input  logic [63:0] link_enabled,
     input  logic [14:0] onu_llid,
     input  logic        onu_registered,
+    input  logic        decrypt_en,
     output logic        lookup_valid,
     output logic [14:0] lookup_llid
 );
@@ -113,7 +115,7 @@ module tb_mac_rs
   gep_now_t        now;
   gep_tx_beat_t    tx_beat;
   gep_xgmii_t      mac_to_rs;
-  gep_llid_t       mac_to_rs_llid;
+  gep_tx_meta_t    mac_to_rs_meta;
   gep_xgmii_t      xgmii_tx;
   gep_xgmii_t      xgmii_rx;
   gep_xgmii_t      rs_to_mac;
@@ -206,7 +208,7 @@ module tb_mac_rs
       .cfg_rsp       (rs_cfg_rsp),
       .cnt_evt       (rs_cnt),
       .mac_tx        (mac_to_rs),
-      .mac_tx_llid   (mac_to_rs_llid),
+      .mac_tx_meta   (mac_to_rs_meta),
       .xgmii_tx      (xgmii_tx),
       .xgmii_rx      (xgmii_rx),
       .mac_rx        (rs_to_mac),
@@ -214,7 +216,8 @@ module tb_mac_rs
       .lookup_req    (lookup_req),
       .lookup_rsp    (lookup_rsp),
       .onu_llid      (onu_llid),
-      .onu_registered(onu_registered)
+      .onu_registered(onu_registered),
+      .decrypt_en    (decrypt_en)
   );
 
   gep_mac #(
@@ -234,7 +237,7 @@ module tb_mac_rs
       .tx_valid       (tx_valid),
       .tx_ready       (tx_ready),
       .rs_tx          (mac_to_rs),
-      .rs_tx_llid     (mac_to_rs_llid),
+      .rs_tx_meta     (mac_to_rs_meta),
       .rs_rx          (rs_to_mac),
       .rs_rx_meta     (meta),
       .rx_beat        (rx_beat),
@@ -259,6 +262,7 @@ module tb_mac_rs
   assign meta_burst_first = meta.burst_first;
   assign meta_rejected    = meta.rejected;
   assign meta_realigned   = meta.realigned;
+  assign meta_pre45       = meta.pre45;
   assign rx_data          = rx_beat.beat.data;
   assign rx_keep          = rx_beat.beat.keep;
   assign rx_sof           = rx_beat.beat.sof;

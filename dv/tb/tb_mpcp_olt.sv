@@ -72,6 +72,7 @@ module tb_mpcp_olt
     input logic [14:0] dsq_flushed_llid,
     input logic        usmon_dereg_valid,
     input logic [14:0] usmon_dereg_llid,
+    input logic        crypt_any_enabled,
 
     output logic        qctl_valid,
     output logic [14:0] qctl_llid,
@@ -109,6 +110,20 @@ module tb_mpcp_olt
   gep_qctl_t       qctl;
   gep_gate_req_t   gate_req;
   gep_ltim_t       ltim;
+  gep_llid_msg_t   crypt_retire;
+  gep_llid_msg_t   crypt_retire_ack;
+  gep_llid_msg_t   crypt_retire_q;
+
+  // Answer each retirement two clocks later, as gep_crypt may
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crypt_retire_q   <= '0;
+      crypt_retire_ack <= '0;
+    end else begin
+      crypt_retire_q   <= crypt_retire;
+      crypt_retire_ack <= crypt_retire_q;
+    end
+  end
 
   tb_cfg_port u_cfg (
       .cfg_valid   (cfg_valid),
@@ -212,6 +227,9 @@ module tb_mpcp_olt
       .ltim          (ltim),
       .ltim_ack      (ltim_ack),
       .usmon_dereg   ('{valid: usmon_dereg_valid, llid: usmon_dereg_llid}),
+      .crypt_any_enabled(crypt_any_enabled),
+      .crypt_retire     (crypt_retire),
+      .crypt_retire_ack (crypt_retire_ack),
       .onu_llid      (),
       .onu_registered(),
       .onu_grant     (),

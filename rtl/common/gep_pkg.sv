@@ -201,7 +201,7 @@ package gep_pkg;
   } gep_unit_e;
 
   localparam int unsigned CFG_DATA_W = 128;
-  localparam int unsigned CFG_UNITS = 12;
+  localparam int unsigned CFG_UNITS = 13;
 
   // A request is held until the addressed unit answers with a one-cycle ack.
   // Registers answer within two cycles, tables within the bound the

@@ -43,6 +43,7 @@ module gep_host
     input  cfg_rsp_t [CFG_UNITS-1:0] cfg_rsp,
     input  cnt_evt_t [CFG_UNITS-1:0] cnt_evt,
     input  gep_irq_t [CFG_UNITS-1:0] irq_evt,
+    input  logic                     irq_crypt,
 
     // Host frame queues
     input  rx_beat_t rx_beat,
@@ -230,6 +231,7 @@ module gep_host
   // Interrupt events of every unit
   gep_irq_t unit_irq_any;
   gep_irq_t unit_irq;
+  logic     crypt_irq;
 
   always_comb begin
     unit_irq_any = '0;
@@ -239,8 +241,13 @@ module gep_host
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) unit_irq <= '0;
-    else unit_irq <= unit_irq_any;
+    if (!rst_n) begin
+      unit_irq  <= '0;
+      crypt_irq <= 1'b0;
+    end else begin
+      unit_irq  <= unit_irq_any;
+      crypt_irq <= irq_crypt;
+    end
   end
 
   // Receive queue
@@ -380,6 +387,7 @@ module gep_host
       .evt_lost_units  (evt_lost_units),
       .evt_lost        (evt_lost),
       .unit_irq        (unit_irq),
+      .crypt_irq       (crypt_irq),
       .irq             (irq),
       .rxq_info_valid  (rxq_info_valid),
       .rxq_info_llid   (rxq_info_llid),

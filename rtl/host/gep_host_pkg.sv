@@ -41,7 +41,8 @@ package gep_host_pkg;
   localparam int unsigned IRQ_RXQ_DROP = 13;
   localparam int unsigned IRQ_TBL_DONE = 14;
   localparam int unsigned IRQ_CNT_EVT_LOST = 15;
-  localparam int unsigned HOST_IRQ_W = 16;
+  localparam int unsigned IRQ_CRYPT = 16;
+  localparam int unsigned HOST_IRQ_W = 17;
 
   // Counter word
   localparam int unsigned CNT_EVENTS_W = 24;
@@ -74,9 +75,10 @@ package gep_host_pkg;
 
   // Units that exist in each build
   function automatic logic unit_present(gep_variant_e variant, logic [3:0] unit);
-    if (variant == GEP_OLT) return unit <= GEP_U_USQ;
+    if (variant == GEP_OLT) return (unit <= GEP_U_USQ) || (unit == GEP_U_CRYPT);
     case (unit)
-      GEP_U_HOST, GEP_U_RS, GEP_U_MAC, GEP_U_MPCP, GEP_U_USQ, GEP_U_OGATE, GEP_U_ORPT: return 1'b1;
+      GEP_U_HOST, GEP_U_RS, GEP_U_MAC, GEP_U_MPCP, GEP_U_USQ, GEP_U_OGATE, GEP_U_ORPT, GEP_U_CRYPT:
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction

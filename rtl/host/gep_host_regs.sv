@@ -51,6 +51,7 @@ module gep_host_regs
 
     // Interrupts
     input  gep_irq_t unit_irq,
+    input  logic     crypt_irq,
     output logic     irq,
 
     // Receive queue
@@ -171,7 +172,7 @@ module gep_host_regs
       REG_TBL_STATUS: read_value = {30'd0, tbl_err, tbl_busy};
       REG_CNT_OVF: read_value = host_write ? 32'd0 : ovf_head;
       REG_CNT_OVF_LEVEL: read_value = 32'(ovf_level);
-      REG_CNT_LOST: read_value = host_write ? 32'd0 : {4'd0, evt_lost_units, evt_lost_count};
+      REG_CNT_LOST: read_value = host_write ? 32'd0 : 32'({evt_lost_units, evt_lost_count});
       REG_RXQ_INFO: begin
         if (rxq_info_valid) read_value = {1'b1, rxq_info_llid, 4'd0, rxq_info_length};
       end
@@ -258,6 +259,7 @@ module gep_host_regs
     irq_set[IRQ_RXQ_DROP]     = rxq_dropped;
     irq_set[IRQ_TBL_DONE]     = tbl_done;
     irq_set[IRQ_CNT_EVT_LOST] = evt_lost;
+    irq_set[IRQ_CRYPT]        = crypt_irq;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -7,7 +7,10 @@ module gep_mac
     parameter type cfg_req_t = gep_cfg_req_t,
     parameter type cfg_rsp_t = gep_cfg_rsp_t,
     parameter type tx_beat_t = gep_tx_beat_t,
-    parameter type rx_beat_t = gep_rx_beat_t
+    parameter type rx_beat_t = gep_rx_beat_t,
+    // Fixed latency of a unit placed between gep_mac and gep_rs
+    parameter int unsigned TX_PATH_CLOCKS = 0,
+    parameter int unsigned RX_PATH_CLOCKS = 0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -26,8 +29,8 @@ module gep_mac
     input  tx_beat_t   tx_beat,
     input  logic       tx_valid,
     output logic       tx_ready,
-    output gep_xgmii_t rs_tx,
-    output gep_llid_t  rs_tx_llid,
+    output gep_xgmii_t   rs_tx,
+    output gep_tx_meta_t rs_tx_meta,
 
     // Receive frames
     input  gep_xgmii_t      rs_rx,
@@ -108,7 +111,8 @@ module gep_mac
   logic             tx_done_errored;
 
   gep_mac_tx #(
-      .tx_beat_t(tx_beat_t)
+      .tx_beat_t  (tx_beat_t),
+      .PATH_CLOCKS(TX_PATH_CLOCKS)
   ) u_tx (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -122,7 +126,7 @@ module gep_mac
       .tx_valid       (tx_valid),
       .tx_ready       (tx_ready),
       .rs_tx          (rs_tx),
-      .rs_tx_llid     (rs_tx_llid),
+      .rs_tx_meta     (rs_tx_meta),
       .ts_offset      (ts_offset),
       .hold_phase     (hold_phase),
       .done_valid     (tx_done_valid),
@@ -141,7 +145,8 @@ module gep_mac
   gep_cnt_evt_t rx_done_evt;
 
   gep_mac_rx #(
-      .rx_beat_t(rx_beat_t)
+      .rx_beat_t  (rx_beat_t),
+      .PATH_CLOCKS(RX_PATH_CLOCKS)
   ) u_rx (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -3,7 +3,8 @@
 module gep_mac_rx
   import gep_pkg::*;
 #(
-    parameter type rx_beat_t = gep_rx_beat_t
+    parameter type rx_beat_t = gep_rx_beat_t,
+    parameter int unsigned PATH_CLOCKS = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,8 +22,9 @@ module gep_mac_rx
     output gep_cnt_evt_t    done_evt
 );
 
-  // gep_rs receive latency, pins to rs_rx
-  localparam int unsigned RsRxLatency = LOOKUP_LATENCY + 5;
+  // Receive latency from the pins to rs_rx, through gep_rs and any
+  // fixed-latency unit placed between gep_rs and gep_mac
+  localparam int unsigned RsRxLatency = LOOKUP_LATENCY + 5 + PATH_CLOCKS;
 
   // From the Start word on rs_rx to the Start tag at the output stage
   localparam int unsigned LineClocks = 4;

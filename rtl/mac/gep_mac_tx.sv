@@ -3,7 +3,8 @@
 module gep_mac_tx
   import gep_pkg::*;
 #(
-    parameter type tx_beat_t = gep_tx_beat_t
+    parameter type tx_beat_t = gep_tx_beat_t,
+    parameter int unsigned PATH_CLOCKS = 0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -18,8 +19,8 @@ module gep_mac_tx
     input  tx_beat_t   tx_beat,
     input  logic       tx_valid,
     output logic       tx_ready,
-    output gep_xgmii_t rs_tx,
-    output gep_llid_t  rs_tx_llid,
+    output gep_xgmii_t   rs_tx,
+    output gep_tx_meta_t rs_tx_meta,
 
     output logic [15:0] ts_offset,
     output gep_phase_t hold_phase,
@@ -32,8 +33,9 @@ module gep_mac_tx
     output logic             done_errored
 );
 
-  // Clocks from the sof handshake to the DA at gep_rs's output
-  localparam int unsigned PinClocks = 4;
+  // Clocks from the sof handshake to the DA at gep_rs's output, with any
+  // fixed-latency unit placed between gep_mac and gep_rs
+  localparam int unsigned PinClocks = 4 + PATH_CLOCKS;
   localparam logic [3:0] LastPadWord = 4'd14;
   localparam logic [3:0] StampWord = 4'd4;
   localparam logic [1:0] MinIdleWords = 2'd3;
@@ -281,7 +283,7 @@ module gep_mac_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rs_tx         <= XGMII_IDLE_WORD;
-      rs_tx_llid    <= LLID_BCAST;
+      rs_tx_meta    <= '{llid: LLID_BCAST, data: 1'b0, pre45: PRE45_CLEAR};
       tx_busy       <= 1'b0;
       pre_pending   <= 1'b0;
       tail_pending  <= 1'b0;
@@ -304,7 +306,7 @@ module gep_mac_tx
       done_errored  <= 1'b0;
       if (take && in_state == IN_IDLE) begin
         rs_tx       <= StartWord;
-        rs_tx_llid  <= tx_beat.llid;
+        rs_tx_meta  <= '{llid: tx_beat.llid, data: tx_beat.data, pre45: PRE45_CLEAR};
         tx_busy     <= 1'b1;
         pre_pending <= 1'b1;
         bytes_out   <= '0;
@@ -391,7 +393,7 @@ module gep_mac_tx
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{delay_scaled[13:0], tx_beat.has_deadline, tx_beat.deadline, tx_beat.slot, tx_beat.data};
+  assign unused_inputs = ^{delay_scaled[13:0], tx_beat.has_deadline, tx_beat.deadline, tx_beat.slot};
 
 `ifndef SYNTHESIS
   // Check from the first reset on

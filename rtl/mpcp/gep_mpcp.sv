@@ -48,6 +48,11 @@ module gep_mpcp
     input  logic          ltim_ack,
     input  gep_llid_msg_t usmon_dereg,
 
+    // OLT: encryption state and its retirement step
+    input  logic          crypt_any_enabled,
+    output gep_llid_msg_t crypt_retire,
+    input  gep_llid_msg_t crypt_retire_ack,
+
     // ONU: link state, grants and REPORT values
     output gep_llid_t       onu_llid,
     output logic            onu_registered,
@@ -60,6 +65,8 @@ module gep_mpcp
 
   localparam bit OLT = (CFG.variant == GEP_OLT);
   localparam int unsigned NOTIFY_DEPTH = 16;
+  localparam int unsigned RETIRE_DEPTH = 8;
+  localparam int unsigned RETIRE_ACK_BOUND = 16;
 
   // Programmed values
 
@@ -142,7 +149,8 @@ module gep_mpcp
         reg_writable = 1'b0;
       end
       REG_TIME_SET:      reg_rdata = time_load_tq;
-      REG_TIME_LOAD:     reg_writable = OLT;
+      // Refuse a time load while any queue is encrypted, to avoid repeating IV times
+      REG_TIME_LOAD:     reg_writable = OLT && !crypt_any_enabled;
       REG_SA_HI:         reg_rdata = {16'd0, sa_hi};
       REG_SA_LO:         reg_rdata = sa_lo;
       REG_TIMEOUT:       reg_rdata = timeout;
@@ -285,6 +293,11 @@ module gep_mpcp
       .cnt_evt (parse_evt)
   );
 
+  // Encryption retirement step
+  logic retire_full;
+  logic retire_send;
+  logic retire_wait;
+
   if (OLT) begin : g_olt
     notify_t            notify;
     logic               notify_valid;
@@ -316,7 +329,7 @@ module gep_mpcp
         .usmon_dereg   (usmon_dereg),
         .sw_dereg      (sw_dereg),
         .dba_retired   (dba_retired),
-        .dsq_flushed   (dsq_flushed),
+        .dsq_flushed   (crypt_retire_ack),
         .tbl_req       (tbl_req),
         .tbl_rsp       (tbl_rsp),
         .lookup_req    (lookup_req),
@@ -335,6 +348,42 @@ module gep_mpcp
         .free_count    (free_count),
         .reg_pending   (reg_pending)
     );
+
+    // Retire the LLID in gep_crypt once gep_dsq has flushed its queue, so its
+    // acknowledgement completes the queue step of the retirement.
+    gep_llid_t                               retire_head;
+    logic                                    retire_empty;
+    logic      [$clog2(RETIRE_DEPTH+1)-1:0] unused_retire_count;
+
+    assign retire_send = !retire_empty && !retire_wait;
+
+    gep_fifo #(
+        .WIDTH(LLID_W),
+        .DEPTH(RETIRE_DEPTH)
+    ) u_retire_fifo (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .push (dsq_flushed.valid),
+        .wdata(dsq_flushed.llid),
+        .pop  (retire_send),
+        .rdata(retire_head),
+        .empty(retire_empty),
+        .full (retire_full),
+        .count(unused_retire_count)
+    );
+
+    // Keep one request outstanding
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        crypt_retire <= '0;
+        retire_wait  <= 1'b0;
+      end else begin
+        crypt_retire.valid <= retire_send;
+        if (retire_send) crypt_retire.llid <= retire_head;
+        if (retire_send) retire_wait <= 1'b1;
+        else if (crypt_retire_ack.valid) retire_wait <= 1'b0;
+      end
+    end
 
     gep_mpcp_reg #(
         .DEPTH(NOTIFY_DEPTH)
@@ -471,13 +520,18 @@ module gep_mpcp
     assign qctl           = '0;
     assign gate_req_ready = 1'b0;
     assign ltim           = '0;
+    assign crypt_retire   = '0;
+    assign retire_full    = 1'b0;
+    assign retire_send    = 1'b0;
+    assign retire_wait    = 1'b0;
     assign free_count     = '0;
     assign reg_pending    = '0;
 
     // OLT inputs, idle in this build
     logic unused_olt;
     assign unused_olt = ^{lookup_req, dba_retired, dsq_flushed, gate_req, gate_req_valid,
-                          ltim_ack, usmon_dereg, tbl_req, sw_dereg.llid};
+                          ltim_ack, usmon_dereg, tbl_req, sw_dereg.llid, crypt_retire_ack,
+                          retire_full, retire_send, retire_wait};
   end
 
 `ifndef SYNTHESIS
@@ -497,6 +551,22 @@ module gep_mpcp
     !cfg_req.valid || cfg_req.unit != GEP_U_MPCP |-> !cfg_rsp.ack || cfg_done || $past(
       cfg_hit
   ));
+  // gep_crypt answers each retirement within its bound, for the LLID asked
+  if (OLT) begin : g_retire_checks
+    a_retire_room :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      dsq_flushed.valid |-> !retire_full);
+    a_retire_ack_expected :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      crypt_retire_ack.valid |-> retire_wait);
+    a_retire_ack_llid :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      crypt_retire_ack.valid |-> crypt_retire_ack.llid == crypt_retire.llid);
+    a_retire_ack_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      crypt_retire.valid |-> ##[0:RETIRE_ACK_BOUND] crypt_retire_ack.valid);
+  end
+
   a_gate_ready_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) gate_req_ready |-> core_ready);
 `endif

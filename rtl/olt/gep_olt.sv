@@ -67,7 +67,7 @@ module gep_olt
 
   logic core_rst_n;
   logic core_ready;
-  logic [9:0] unit_init_done;
+  logic [10:0] unit_init_done;
 
   gep_rst_sync u_core_rst_sync (
     .clk      (clk),
@@ -107,8 +107,10 @@ module gep_olt
   gep_tx_beat_t mac_tx_beat;
   logic         mac_tx_valid;
   logic         mac_tx_ready;
+  gep_xgmii_t   mac_tx_word;
+  gep_tx_meta_t mac_tx_meta;
   gep_xgmii_t   rs_tx_word;
-  gep_llid_t    rs_tx_llid;
+  gep_tx_meta_t rs_tx_meta;
   gep_xgmii_t   xgmii_tx;
 
   assign xgmii_txd = xgmii_tx.data;
@@ -172,6 +174,9 @@ module gep_olt
   logic            gate_req_ready;
   gep_ltim_t       ltim;
   logic            ltim_ack;
+  logic            crypt_any_enabled;
+  gep_llid_msg_t   crypt_retire;
+  gep_llid_msg_t   crypt_retire_ack;
   logic            ring_rd_en;
   logic [7:0]      ring_rd_slot;
   gep_window_t     ring_rd_data;
@@ -196,7 +201,7 @@ module gep_olt
     .cfg_rsp       (cfg_rsp[GEP_U_RS]),
     .cnt_evt       (cnt_evt[GEP_U_RS]),
     .mac_tx        (rs_tx_word),
-    .mac_tx_llid   (rs_tx_llid),
+    .mac_tx_meta   (rs_tx_meta),
     .xgmii_tx      (xgmii_tx),
     .xgmii_rx      (xgmii_rx),
     .mac_rx        (rs_rx_word),
@@ -204,7 +209,8 @@ module gep_olt
     .lookup_req    (lookup_req),
     .lookup_rsp    (lookup_rsp),
     .onu_llid      (LLID_BCAST),
-    .onu_registered(1'b0)
+    .onu_registered(1'b0),
+    .decrypt_en    (1'b0)
   );
 
   assign irq_evt[GEP_U_RS] = '0;
@@ -216,7 +222,8 @@ module gep_olt
     .cfg_req_t  (gep_cfg_req_t),
     .cfg_rsp_t  (gep_cfg_rsp_t),
     .tx_beat_t  (gep_tx_beat_t),
-    .rx_beat_t  (gep_rx_beat_t)
+    .rx_beat_t  (gep_rx_beat_t),
+    .TX_PATH_CLOCKS(CRYPT_TX_LATENCY)
   ) u_mac (
     .clk            (clk),
     .rst_n          (core_rst_n),
@@ -231,8 +238,8 @@ module gep_olt
     .tx_beat        (mac_tx_beat),
     .tx_valid       (mac_tx_valid),
     .tx_ready       (mac_tx_ready),
-    .rs_tx          (rs_tx_word),
-    .rs_tx_llid     (rs_tx_llid),
+    .rs_tx          (mac_tx_word),
+    .rs_tx_meta     (mac_tx_meta),
     .rs_rx          (rs_rx_word),
     .rs_rx_meta     (rs_rx_meta),
     .rx_beat        (rx_beat),
@@ -241,6 +248,47 @@ module gep_olt
     .rx_data_valid  (rx_data_valid),
     .burst_evt      (burst_evt)
   );
+
+  // Downstream encryption, between gep_mac and gep_rs
+
+  logic          crypt_irq;
+  gep_llid_msg_t crypt_ann;
+
+  // gep_dss does not announce frames yet, so every frame leaves in clear
+  assign crypt_ann = '0;
+
+  gep_crypt #(
+    .CFG      (CFG),
+    .cfg_req_t(gep_cfg_req_t),
+    .cfg_rsp_t(gep_cfg_rsp_t),
+    .tx_meta_t(gep_tx_meta_t),
+    .rx_meta_t(gep_rs_rx_meta_t)
+  ) u_crypt (
+    .clk        (clk),
+    .rst_n      (core_rst_n),
+    .now        (now),
+    .init_done  (unit_init_done[10]),
+    .cfg_req    (cfg_req),
+    .cfg_rsp    (cfg_rsp[GEP_U_CRYPT]),
+    .cnt_evt    (cnt_evt[GEP_U_CRYPT]),
+    .irq_crypt  (crypt_irq),
+    .ann        (crypt_ann),
+    .tx_in      (mac_tx_word),
+    .tx_in_meta (mac_tx_meta),
+    .tx_out     (rs_tx_word),
+    .tx_out_meta(rs_tx_meta),
+    .any_enabled(crypt_any_enabled),
+    .retire     (crypt_retire),
+    .retire_ack (crypt_retire_ack),
+    .rx_in      (XGMII_IDLE_WORD),
+    .rx_in_meta ('0),
+    .rx_out     (),
+    .rx_out_meta(),
+    .decrypt_en (),
+    .registered (1'b0)
+  );
+
+  assign irq_evt[GEP_U_CRYPT] = '0;
 
   // Downstream shared buffer
 
@@ -352,6 +400,9 @@ module gep_olt
     .ltim          (ltim),
     .ltim_ack      (ltim_ack),
     .usmon_dereg   (usmon_dereg),
+    .crypt_any_enabled(crypt_any_enabled),
+    .crypt_retire     (crypt_retire),
+    .crypt_retire_ack (crypt_retire_ack),
     .onu_llid      (),
     .onu_registered(),
     .onu_grant     (),
@@ -515,6 +566,7 @@ module gep_olt
     .cfg_rsp    (cfg_rsp),
     .cnt_evt    (cnt_evt),
     .irq_evt    (irq_evt),
+    .irq_crypt  (crypt_irq),
     .rx_beat    (rx_beat),
     .rx_valid   (rx_host_valid),
     .tx_beat    (host_tx_beat),

@@ -62,7 +62,7 @@ module gep_onu
 
   logic core_rst_n;
   logic core_ready;
-  logic [6:0] unit_init_done;
+  logic [7:0] unit_init_done;
 
   gep_rst_sync u_core_rst_sync (
     .clk      (clk),
@@ -103,6 +103,7 @@ module gep_onu
   assign irq_evt[GEP_U_RS]     = '0;
   assign irq_evt[GEP_U_USQ]    = '0;
   assign irq_evt[GEP_U_ORPT]   = '0;
+  assign irq_evt[GEP_U_CRYPT]  = '0;
 
   // Local time and grants
 
@@ -123,7 +124,7 @@ module gep_onu
   logic         mac_tx_valid;
   logic         mac_tx_ready;
   gep_xgmii_t   mac_rs_tx;
-  gep_llid_t    mac_rs_tx_llid;
+  gep_tx_meta_t mac_rs_tx_meta;
   gep_xgmii_t   rs_tx_word;
   gep_xgmii_t   xgmii_tx;
   gep_tx_beat_t mpcp_tx_beat;
@@ -141,6 +142,9 @@ module gep_onu
   gep_xgmii_t      xgmii_rx;
   gep_xgmii_t      rs_rx_word;
   gep_rs_rx_meta_t rs_rx_meta;
+  gep_xgmii_t      mac_rx_word;
+  gep_rs_rx_meta_t mac_rx_meta;
+  logic            decrypt_en;
   gep_rx_beat_t    rx_beat;
   logic            rx_mpcp_valid;
   logic            rx_host_valid;
@@ -164,7 +168,7 @@ module gep_onu
     .cfg_rsp       (cfg_rsp[GEP_U_RS]),
     .cnt_evt       (cnt_evt[GEP_U_RS]),
     .mac_tx        (mac_rs_tx),
-    .mac_tx_llid   (mac_rs_tx_llid),
+    .mac_tx_meta   (mac_rs_tx_meta),
     .xgmii_tx      (rs_tx_word),
     .xgmii_rx      (xgmii_rx),
     .mac_rx        (rs_rx_word),
@@ -172,7 +176,43 @@ module gep_onu
     .lookup_req    (),
     .lookup_rsp    ('0),
     .onu_llid      (onu_llid),
-    .onu_registered(onu_registered)
+    .onu_registered(onu_registered),
+    .decrypt_en    (decrypt_en)
+  );
+
+  // Downstream decryption, between gep_rs and gep_mac
+
+  logic crypt_irq;
+
+  gep_crypt #(
+    .CFG      (CFG),
+    .cfg_req_t(gep_cfg_req_t),
+    .cfg_rsp_t(gep_cfg_rsp_t),
+    .tx_meta_t(gep_tx_meta_t),
+    .rx_meta_t(gep_rs_rx_meta_t)
+  ) u_crypt (
+    .clk        (clk),
+    .rst_n      (core_rst_n),
+    .now        (now),
+    .init_done  (unit_init_done[7]),
+    .cfg_req    (cfg_req),
+    .cfg_rsp    (cfg_rsp[GEP_U_CRYPT]),
+    .cnt_evt    (cnt_evt[GEP_U_CRYPT]),
+    .irq_crypt  (crypt_irq),
+    .ann        ('0),
+    .tx_in      (XGMII_IDLE_WORD),
+    .tx_in_meta ('0),
+    .tx_out     (),
+    .tx_out_meta(),
+    .any_enabled(),
+    .retire     ('0),
+    .retire_ack (),
+    .rx_in      (rs_rx_word),
+    .rx_in_meta (rs_rx_meta),
+    .rx_out     (mac_rx_word),
+    .rx_out_meta(mac_rx_meta),
+    .decrypt_en (decrypt_en),
+    .registered (onu_registered)
   );
 
   // MAC
@@ -182,7 +222,8 @@ module gep_onu
     .cfg_req_t(gep_cfg_req_t),
     .cfg_rsp_t(gep_cfg_rsp_t),
     .tx_beat_t(gep_tx_beat_t),
-    .rx_beat_t(gep_rx_beat_t)
+    .rx_beat_t(gep_rx_beat_t),
+    .RX_PATH_CLOCKS(CRYPT_RX_DELAY)
   ) u_mac (
     .clk            (clk),
     .rst_n          (core_rst_n),
@@ -198,9 +239,9 @@ module gep_onu
     .tx_valid       (mac_tx_valid),
     .tx_ready       (mac_tx_ready),
     .rs_tx          (mac_rs_tx),
-    .rs_tx_llid     (mac_rs_tx_llid),
-    .rs_rx          (rs_rx_word),
-    .rs_rx_meta     (rs_rx_meta),
+    .rs_tx_meta     (mac_rs_tx_meta),
+    .rs_rx          (mac_rx_word),
+    .rs_rx_meta     (mac_rx_meta),
     .rx_beat        (rx_beat),
     .rx_mpcp_valid  (rx_mpcp_valid),
     .rx_host_valid  (rx_host_valid),
@@ -245,6 +286,9 @@ module gep_onu
     .ltim          (),
     .ltim_ack      (1'b0),
     .usmon_dereg   ('0),
+    .crypt_any_enabled(1'b0),
+    .crypt_retire     (),
+    .crypt_retire_ack ('0),
     .onu_llid      (onu_llid),
     .onu_registered(onu_registered),
     .onu_grant     (onu_grant),
@@ -378,6 +422,7 @@ module gep_onu
     .cfg_rsp    (cfg_rsp),
     .cnt_evt    (cnt_evt),
     .irq_evt    (irq_evt),
+    .irq_crypt  (crypt_irq),
     .rx_beat    (rx_beat),
     .rx_valid   (rx_host_valid),
     .tx_beat    (host_tx_beat),

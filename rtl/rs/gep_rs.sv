@@ -17,9 +17,9 @@ module gep_rs
     output gep_cnt_evt_t cnt_evt,
 
     // Transmit
-    input  gep_xgmii_t mac_tx,
-    input  gep_llid_t  mac_tx_llid,
-    output gep_xgmii_t xgmii_tx,
+    input  gep_xgmii_t   mac_tx,
+    input  gep_tx_meta_t mac_tx_meta,
+    output gep_xgmii_t   xgmii_tx,
 
     // Receive
     input  gep_xgmii_t      xgmii_rx,
@@ -30,9 +30,10 @@ module gep_rs
     output gep_lookup_req_t lookup_req,
     input  gep_lookup_rsp_t lookup_rsp,
 
-    // ONU filter
+    // ONU filter and decryption
     input gep_llid_t onu_llid,
-    input logic      onu_registered
+    input logic      onu_registered,
+    input logic      decrypt_en
 );
 
   localparam bit IsOlt = (CFG.variant == GEP_OLT);
@@ -107,6 +108,7 @@ module gep_rs
   logic       tx_is_start;
   logic       tx_second;
   logic [7:0] tx_byte4;
+  logic [7:0] tx_byte5;
   logic [7:0] tx_llid_high;
   logic [7:0] tx_llid_low;
   logic [7:0] tx_crc;
@@ -114,7 +116,7 @@ module gep_rs
   assign tx_is_start = mac_tx.ctrl[0] && (mac_tx.data[7:0] == XGMII_START);
 
   gep_crc8 u_tx_crc8 (
-      .data({tx_llid_low, tx_llid_high, mac_tx.data[7:0], tx_byte4, SLD_BYTE}),
+      .data({tx_llid_low, tx_llid_high, tx_byte5, tx_byte4, SLD_BYTE}),
       .crc (tx_crc)
   );
 
@@ -123,6 +125,7 @@ module gep_rs
       xgmii_tx     <= XGMII_IDLE_WORD;
       tx_second    <= 1'b0;
       tx_byte4     <= '0;
+      tx_byte5     <= '0;
       tx_llid_high <= '0;
       tx_llid_low  <= '0;
     end else if (!core_ready) begin
@@ -130,17 +133,18 @@ module gep_rs
       tx_second <= 1'b0;
     end else if (tx_is_start) begin
       xgmii_tx.ctrl <= mac_tx.ctrl;
-      xgmii_tx.data <= {mac_tx.data[31:24], SLD_BYTE, mac_tx.data[15:0]};
+      xgmii_tx.data <= {mac_tx_meta.pre45[7:0], SLD_BYTE, mac_tx.data[15:0]};
       tx_second     <= 1'b1;
-      tx_byte4      <= mac_tx.data[31:24];
-      tx_llid_high  <= {IsOlt && (mac_tx_llid == LLID_BCAST), mac_tx_llid[14:8]};
-      tx_llid_low   <= mac_tx_llid[7:0];
+      tx_byte4      <= mac_tx_meta.pre45[7:0];
+      tx_byte5      <= mac_tx_meta.pre45[15:8];
+      tx_llid_high  <= {IsOlt && (mac_tx_meta.llid == LLID_BCAST), mac_tx_meta.llid[14:8]};
+      tx_llid_low   <= mac_tx_meta.llid[7:0];
     end else begin
       xgmii_tx  <= mac_tx;
       tx_second <= 1'b0;
-      // Replace bytes 6 to 8 only when the second word is all data
+      // Replace bytes 5 to 8 only when the second word is all data
       if (tx_second && (mac_tx.ctrl == 4'h0)) begin
-        xgmii_tx.data <= {tx_crc, tx_llid_low, tx_llid_high, mac_tx.data[7:0]};
+        xgmii_tx.data <= {tx_crc, tx_llid_low, tx_llid_high, tx_byte5};
       end
     end
   end
@@ -329,29 +333,40 @@ module gep_rs
 
   out_state_e       out_state;
   logic             out_realign;
+  logic             out_restore;
   gep_xgmii_t       shifted;
+  logic       [7:0] next_byte0;
   logic       [7:0] start_byte4;
+  logic       [7:0] start_byte5;
+  logic             start_coded;
 
   // Delay by one byte: lane 0 takes the last lane of the older word
   always_comb begin
+    next_byte0   = line_q[DecideStage-1].data[7:0];
     shifted.data = {decide_word.data[23:0], older_word.data[31:24]};
     shifted.ctrl = {decide_word.ctrl[2:0], older_word.ctrl[3]};
     start_byte4  = decide.realign ? decide_word.data[23:16] : decide_word.data[31:24];
+    start_byte5  = decide.realign ? decide_word.data[31:24] : next_byte0;
   end
+
+  // Restore bytes 4 and 5 of an encrypted frame, so a key byte never looks like an SFD
+  assign start_coded = decrypt_en && start_byte5[7];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_state   <= OUT_IDLE;
       out_realign <= 1'b0;
+      out_restore <= 1'b0;
       mac_rx      <= XGMII_IDLE_WORD;
       mac_rx_meta <= '0;
     end else if (decide.start) begin
       if (decide.pass) begin
         out_state <= OUT_SECOND;
         out_realign <= decide.realign;
+        out_restore <= start_coded;
         mac_rx.ctrl <= 4'b0001;
         mac_rx.data <= {
-          start_byte4,
+          start_coded ? PREAMBLE_BYTE : start_byte4,
           PREAMBLE_BYTE,
           decide.realign ? PREAMBLE_BYTE : decide_word.data[15:8],
           XGMII_START
@@ -361,6 +376,7 @@ module gep_rs
         mac_rx_meta.burst_first <= decide.burst_first;
         mac_rx_meta.rejected <= !decide_accept;
         mac_rx_meta.realigned <= decide.realign;
+        mac_rx_meta.pre45 <= {start_byte5, start_byte4};
       end else begin
         out_state <= OUT_IDLE;
         mac_rx    <= XGMII_IDLE_WORD;
@@ -374,7 +390,7 @@ module gep_rs
             SFD_BYTE,
             PREAMBLE_BYTE,
             PREAMBLE_BYTE,
-            out_realign ? shifted.data[7:0] : decide_word.data[7:0]
+            out_restore ? PREAMBLE_BYTE : (out_realign ? shifted.data[7:0] : decide_word.data[7:0])
           };
         end
         OUT_BODY: begin
@@ -388,7 +404,7 @@ module gep_rs
 
   logic unused_inputs;
 
-  assign unused_inputs = ^cfg_req.table_id;
+  assign unused_inputs = ^{cfg_req.table_id, mac_tx_meta.data};
 
 `ifndef SYNTHESIS
   // Check from the first reset on

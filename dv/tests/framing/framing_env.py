@@ -110,7 +110,8 @@ class FramingEnv:
         self.seed = seed()
         self.rng = random.Random(self.seed)
 
-    async def start(self, link_enabled=0, onu_llid=LLID_BCAST, onu_registered=0, tx_delay=0):
+    async def start(self, link_enabled=0, onu_llid=LLID_BCAST, onu_registered=0, tx_delay=0,
+                    decrypt_en=0):
         dut = self.dut
         for name, value in (
             ("rst_n", 0), ("core_ready", 0), ("cfg_valid", 0), ("cfg_unit", 0),
@@ -120,6 +121,7 @@ class FramingEnv:
             ("tx_eof", 0), ("tx_err", 0), ("tx_llid", 0), ("tx_mpcpdu", 0), ("tx_valid", 0),
             ("xgmii_rxd", 0x07070707), ("xgmii_rxc", 0xF), ("link_enabled", link_enabled),
             ("onu_llid", onu_llid), ("onu_registered", onu_registered),
+            ("decrypt_en", decrypt_en),
         ):
             getattr(dut, name).value = value
         # Give reset a falling edge before the clock starts, which also arms the
@@ -170,7 +172,8 @@ class FramingEnv:
         meta = dict(llid=int(dut.meta_llid.value), mode=int(dut.meta_mode.value),
                     burst_first=int(dut.meta_burst_first.value),
                     rejected=int(dut.meta_rejected.value),
-                    realigned=int(dut.meta_realigned.value))
+                    realigned=int(dut.meta_realigned.value),
+                    pre45=int(dut.meta_pre45.value))
         self.macw.append((cyc, int(dut.mac_rxd.value), int(dut.mac_rxc.value), meta))
         dests = [int(dut.rx_mpcp_valid.value), int(dut.rx_host_valid.value),
                  int(dut.rx_data_valid.value)]

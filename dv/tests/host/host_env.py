@@ -12,7 +12,7 @@ from env.unit_bench import seed
 
 CLK_NS = 3.2
 PCLK_NS = 10.0
-UNITS = 12
+UNITS = 13
 IRQ_W = 12
 
 # Host window, byte offsets (host interface specification, host registers)
@@ -42,8 +42,8 @@ MDIO_STATUS = 0x07C
 MDIO_DIV = 0x080
 
 HOST_ID_VALUE = 0x47450100
-OLT_UNITS = set(range(10))
-ONU_UNITS = {0, 1, 2, 5, 9, 10, 11}
+OLT_UNITS = set(range(10)) | {12}
+ONU_UNITS = {0, 1, 2, 5, 9, 10, 11, 12}
 
 IRQ_CNT_WRAP = 3
 IRQ_RXQ_READY = 4
@@ -53,6 +53,7 @@ IRQ_CNT_OVF_LOST = 12
 IRQ_CNT_EVT_LOST = 15
 IRQ_RXQ_DROP = 13
 IRQ_TBL_DONE = 14
+IRQ_CRYPT = 16
 
 CNT_HOST_RXQ_DROP = 26
 EVENTS_W = 24
@@ -162,6 +163,7 @@ class HostEnv:
         dut.evt_llid.value = 0
         dut.evt_amount.value = 0
         dut.irq_flat.value = 0
+        dut.irq_crypt.value = 0
         dut.rx_valid.value = 0
         dut.rx_data.value = 0
         dut.rx_keep.value = 0

@@ -24,13 +24,13 @@ ACCESS_MARGIN = 12
 
 # Line-rate events of each unit as (events, period in clk), from the event rate table
 LINE_RATE = {1: (1, 21), 2: (2, 21), 3: (1, 20), 4: (1, 21), 5: (2, 21), 6: (0, 21),
-             7: (0, 21), 8: (1, 21), 9: (2, 21), 10: (2, 21), 11: (1, 15)}
+             7: (0, 21), 8: (1, 21), 9: (2, 21), 10: (2, 21), 11: (1, 15), 12: (1, 21)}
 
 # Events per clk that the specification gives for line-rate traffic of a whole build
 BUILD_RATE = {0: 0.38, 1: 0.35}
 
 # Longest wait of an event for its issue slot with every FIFO full, per build
-ENTRY_WORST = {0: 99, 1: 70}
+ENTRY_WORST = {0: 107, 1: 80}
 
 
 def clk_cycle():

@@ -5,8 +5,8 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from host_env import (HOST_BUILD, HOST_ID, HOST_ID_VALUE, HOST_READY, IRQ_ENABLE, IRQ_STATUS,
-                      IRQ_TBL_DONE, IRQ_W, MDIO_DATA, MDIO_DIV, TBL_CTRL, TBL_DATA, TBL_INDEX,
+from host_env import (HOST_BUILD, HOST_ID, HOST_ID_VALUE, HOST_READY, IRQ_CRYPT, IRQ_ENABLE,
+                      IRQ_STATUS, IRQ_TBL_DONE, IRQ_W, MDIO_DATA, MDIO_DIV, TBL_CTRL, TBL_DATA, TBL_INDEX,
                       TBL_STATUS, UNITS, HostEnv, unit_addr)
 
 
@@ -29,7 +29,7 @@ async def test_id_and_build(dut):
 async def test_read_write_and_strobes(dut):
     env = HostEnv(dut)
     await env.reset()
-    model = {IRQ_ENABLE: (0, 0xFFFF), TBL_INDEX: (0, 0xFFFF), MDIO_DATA: (0, 0xFFFF)}
+    model = {IRQ_ENABLE: (0, 0x1FFFF), TBL_INDEX: (0, 0xFFFF), MDIO_DATA: (0, 0xFFFF)}
     for addr in TBL_DATA:
         model[addr] = (0, 0xFFFFFFFF)
     env.log("random writes with random byte strobes")
@@ -213,6 +213,19 @@ async def test_interrupts(dut):
     assert await env.read(IRQ_STATUS) == 0
     await ClockCycles(dut.clk, 3)
     assert int(dut.irq.value) == 0
+
+    env.log("gep_crypt's interrupt pulse sets bit 16")
+    await FallingEdge(dut.clk)
+    dut.irq_crypt.value = 1
+    await FallingEdge(dut.clk)
+    dut.irq_crypt.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert await env.read(IRQ_STATUS) == 1 << IRQ_CRYPT
+    await env.write(IRQ_ENABLE, 1 << IRQ_CRYPT)
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 1, "irq for the CRYPT bit"
+    await env.write(IRQ_STATUS, 1 << IRQ_CRYPT)
+    assert await env.read(IRQ_STATUS) == 0
 
     env.log("the host's own unit slot is ignored")
     dut.irq_flat.value = 0xFFF

@@ -59,7 +59,7 @@ class Env:
                        "dba_retired_llid", "dsq_flushed_valid", "dsq_flushed_llid",
                        "usmon_dereg_valid", "usmon_dereg_llid", "gate_valid", "gate_llid",
                        "gate_start", "gate_length", "gate_deadline", "gate_discovery",
-                       "gate_slot", "ltim_ack"]
+                       "gate_slot", "ltim_ack", "crypt_any_enabled"]
         else:
             inputs += ["time_set_valid", "time_set_tq", "time_set_phase", "exec_valid",
                        "exec_length", "exec_discovery", "exec_force_report", "report_qlen",
