@@ -21,13 +21,22 @@ taken in the cycle it is needed.
 ================================================ =================
 event, counted from the sof handshake in clock c clock
 ================================================ =================
-Start word on ``rs_tx`` (with ``rs_tx_llid``)    c + 1
-Start word on gep_rs's ``xgmii_tx``              c + 2
-DA's first byte on ``xgmii_tx``                  c + 4
+Start word on ``rs_tx`` (with ``rs_tx_meta``)    c + 1
+Start word on gep_rs's ``xgmii_tx``              c + 2 + P
+DA's first byte on ``xgmii_tx``                  c + 4 + P
 ================================================ =================
 
-So gep_mac and gep_rs together add two clocks to the downstream latency, up to
-the Start word at the pins. gep_mac keeps ``tx_ready`` high from the sof
+P is the fixed latency of a unit placed between gep_mac and gep_rs, given to
+gep_mac as the parameter TX_PATH_CLOCKS. In the OLT build gep_crypt sits
+there and P is CRYPT_TX_LATENCY = 4. In the ONU build and in the unit
+testbench P is 0. So gep_mac and gep_rs together add two clocks to the
+downstream latency, up to the Start word at the pins, and gep_crypt adds
+four more in the OLT build.
+
+``rs_tx_meta`` (``gep_tx_meta_t``) is valid with the Start word and holds
+the frame's LLID, ``data`` copied from ``tx_beat.data`` of the sof beat, and
+``pre45`` = 0x5555. gep_crypt replaces ``pre45`` of an encrypted frame, and
+gep_rs sends it as preamble bytes 4 and 5. gep_mac keeps ``tx_ready`` high from the sof
 handshake until it has taken the eof beat. A clock inside a frame without
 ``tx_valid`` is an underrun. gep_mac then sends ``FE FD 07 07`` (Error,
 Terminate, idle) in place of the missing word, counts CNT_MAC_TX_UNDERRUN,
@@ -44,8 +53,8 @@ Timestamps
 ----------
 
 A frame with ``tx_beat.mpcpdu`` set is an MPCPDU. Its DA leaves the XGMII
-transmit pins D = 4 + ``tx_delay_clocks`` clocks after its sof handshake
-(``tx_delay_clocks`` is 0 in the OLT build). gep_mac takes the sof of an
+transmit pins D = 4 + P + ``tx_delay_clocks`` clocks after its sof handshake
+(``tx_delay_clocks`` is 0 in the OLT build, P as above). gep_mac takes the sof of an
 MPCPDU only in a clock whose phase is
 
   HOLD_PHASE = (5 - D mod 5) mod 5
@@ -58,9 +67,11 @@ the timestamp
 into bytes 16 to 19 (counting the DA as byte 0), most significant byte first,
 where ``now.tq`` is sampled in the clock of the sof handshake. T is therefore
 the local time at which the DA's first byte is at the pins. The FCS is computed
-after the insertion. In the OLT build D is 4, HOLD_PHASE is 1 and T is
-``now.tq + 1``. D mod 5 and D / 5 come from a constant multiply, and the value
-of ``tx_delay_clocks`` takes three clocks to reach them, so change it only while
+after the insertion. In the OLT build, with gep_crypt on the transmit path,
+D is 4 + CRYPT_TX_LATENCY = 8, HOLD_PHASE is 2 and T is ``now.tq + 2``. In
+the ONU build D is 4 + ``tx_delay_clocks``. D mod 5 and D / 5 come from a
+multiply by a constant, exact for D below 16,384, and the value of
+``tx_delay_clocks`` takes three clocks to reach them, so change it only while
 no MPCPDU is sent. The time base must not be loaded between the handshake and
 the DA's departure. Data frames are never held.
 
@@ -119,8 +130,14 @@ other      ``rx_data_valid``
 and phase give the local time of the clock in which the DA's first byte was on
 ``xgmii_rx`` at gep_rs. That clock is two clocks after the Start word was at the
 pins, or one clock after it for a realigned frame and for an SFD in byte 4.
-gep_mac computes it from ``now`` and the fixed latency of gep_rs, so the time
-base must not be loaded while a frame is between the pins and gep_mac. A word
+gep_mac computes it from ``now``, the fixed latency of gep_rs and the fixed
+latency R of a unit placed between gep_rs and gep_mac, given as the parameter
+RX_PATH_CLOCKS. In the ONU build gep_crypt sits there and R is
+CRYPT_RX_DELAY = 12, so the arrival of a frame that reaches ``rs_rx`` in
+clock a is 12 clocks earlier than without gep_crypt, and the time adoption
+and the RTT stay exact. In the OLT build and in the unit testbench R is 0.
+The time base must not be loaded while a frame is between the pins and
+gep_mac. A word
 leaves on ``rx_beat`` five clocks after it was on ``rs_rx``, and consecutive
 beats of a frame leave in consecutive clocks.
 
@@ -170,9 +187,12 @@ offset  name            type  reset  fields
 0x000   MAC_MAX_FRAME   RW    2000   bits 15:0, largest good frame, bytes from DA to FCS
 0x004   MAC_IPG_NUM     RW    0      bits 15:0, gap stretch numerator
 0x008   MAC_IPG_DEN     RW    1      bits 15:0, gap stretch denominator
-0x00C   MAC_TX_TIMING   RO    1      bits 15:0, timestamp offset in TQ (T - now.tq),
+0x00C   MAC_TX_TIMING   RO    note   bits 15:0, timestamp offset in TQ (T - now.tq),
                                      bits 18:16, HOLD_PHASE
 ======  ==============  ====  =====  ====================================================
+
+MAC_TX_TIMING follows D (see Timestamps). It reads 0x0002_0002 in the OLT
+build and 0x0001_0001 in the ONU build with no delay line.
 
 MAC_MAX_FRAME applies from the next word received, so change it only while
 no frame arrives. Change MAC_IPG_NUM and MAC_IPG_DEN only between frames.
@@ -182,8 +202,10 @@ RS(255,223), program IPG_NUM = 32 and IPG_DEN = 223.
 Unit tests
 ----------
 
-The unit tests drive gep_mac and gep_rs joined as in the tops, through a
-flat wrapper (``dv/tb/tb_mac_rs.sv``), in both builds. Expected values come
+The unit tests drive gep_mac and gep_rs joined directly, with P and R at 0 and
+the transmit sideband passed straight through, in a flat wrapper
+(``dv/tb/tb_mac_rs.sv``), in both builds. The figures with gep_crypt in place
+are checked by the top-level tests. Expected values come
 from Python: ``zlib.crc32`` for the FCS, a bitwise CRC-8, the accumulator rule
 above, and the testbench's own time counter. Run them with::
 
@@ -221,6 +243,11 @@ test_rx_noise_between_bursts  noise, Error and idle between bursts: nothing pass
 test_burst_first              BURST_GAP threshold on both sides of the limit
 test_loopback                 transmit looped to receive
 test_reset_mid_traffic        core reset inside frames both ways, clean frames after
+test_rx_preamble_code         decryption enabled: bytes 4 and 5 of codes 10 and 11
+                              restored to 0x55, clear and code 00 passed up, sideband
+                              as received
+test_rx_preamble_code_off     decryption disabled: bytes 4 and 5 passed up unaltered
 ============================= ==========================================================
 
-The simulator's own run of these tests and a mutation run were not done.
+The whole list also passes in both builds under the simulator at seed 7. A
+mutation run was not done.

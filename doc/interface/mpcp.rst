@@ -33,6 +33,9 @@ tx_beat, tx_valid,  out/in  both   MPCPDUs towards gep_dss (OLT) or gep_orpt (ON
 tx_ready
 lookup_req,         in/out  OLT    RS filter lookup and its answer
 lookup_rsp
+crypt_any_enabled   in      OLT    gep_crypt has some queue encrypted
+crypt_retire,       out/in  OLT    retirement request to gep_crypt and its answer
+crypt_retire_ack
 report              out     OLT    REPORT contents towards gep_dba
 reg_msg             out     OLT    registration and deregistration to gep_dba and
                                    gep_usmon
@@ -44,7 +47,9 @@ ready
 ltim, ltim_ack      out/in  OLT    link timing write to gep_usched and its ack
 usmon_dereg         in      OLT    deregistration after repeated misses
 onu_llid,           out     ONU    the ONU's LLID (0x7FFF when unregistered) and
-onu_registered                     registration state
+onu_registered                     registration state. ``onu_registered`` also goes to
+                                   gep_crypt, which clears the unicast key enables
+                                   when it falls
 onu_grant           out     ONU    grants towards gep_ogate
 ts_evt              out     ONU    timestamp and arrival of each received MPCPDU
 grant_exec          in      ONU    grant being executed by gep_ogate
@@ -70,8 +75,11 @@ inside the TQ. ``tq`` increments in the cycle where ``phase`` wraps from 4 to
 0. A load takes effect in the cycle after it is requested, so ``now`` holds
 the loaded ``{tq, phase}`` one cycle after the request and counts on from
 there. In the OLT build software loads the time by writing TIME_SET and then
-TIME_LOAD with the phase. In the ONU build ``time_set`` from gep_ogate loads
-it, and the registers only read it.
+TIME_LOAD with the phase. While ``crypt_any_enabled`` is high the TIME_LOAD
+write is answered with an error and the time is not loaded, because a
+backward jump would repeat IV times under a live key. Disable encryption on
+every queue before you load the time. In the ONU build ``time_set`` from
+gep_ogate loads it, and the registers only read it.
 
 Every MPCPDU leaves gep_mpcp with the timestamp field (bytes 16 to 19) set to
 zero. gep_mac writes the timestamp and holds the frame so that its DA leaves
@@ -95,7 +103,9 @@ word    name            access  reset           description
 0x01    TIME_NOW        RO      0               ``now.tq``
 0x02    TIME_SET        RW      0               TQ value for the next load
 0x03    TIME_LOAD       WO      n/a             OLT: loads ``{TIME_SET, wdata[2:0]}``. The
-                                                phase must be 0 to 4. ONU: error
+                                                phase must be 0 to 4. Error without effect
+                                                while ``crypt_any_enabled`` is high. ONU:
+                                                error
 0x04    SA_HI           RW      0               own MAC address bytes 0 and 1 (byte 0 in
                                                 bits 15:8, it leaves first)
 0x05    SA_LO           RW      0               own MAC address bytes 2 to 5 (byte 2 in bits
@@ -157,7 +167,7 @@ bits       field       meaning
 99:96      gen         registration generation
 102:100    state       0 free, 1 pending, 2 registered, 3 retiring, 4 quarantine
 103        dba_done    retiring: ``dba_retired`` seen
-104        dsq_done    retiring: ``dsq_flushed`` seen
+104        dsq_done    retiring: ``dsq_flushed`` and then ``crypt_retire_ack`` seen
 =========  ==========  =========================================================
 
 After reset every entry reads 0 (free, generation 0) and the ring holds LLIDs
@@ -259,7 +269,14 @@ deregistration messages leave in the order their events passed the link
 pipeline, so a link deregistered while its registration is still waiting
 for ``ltim_ack`` is closed after it was opened.
 
-The retiring entry records ``dba_retired`` and ``dsq_flushed`` for its LLID
+The queue step of the retirement has two parts. When ``dsq_flushed`` arrives
+for an LLID, gep_mpcp queues the LLID (8 entries) and sends ``crypt_retire``
+for it, one request at a time. gep_crypt disables the queue's encryption and
+zeroes its keys, then answers with ``crypt_retire_ack`` within 16 clocks, and
+assertions check the bound, the LLID and that the queue never overflows.
+The answer is the event that marks the queue step done.
+
+The retiring entry records ``dba_retired`` and the queue step for its LLID
 in either order. When both are in, the entry enters quarantine with
 ``last`` = now. The timeout scanner returns it to the free ring once
 ``now - last`` exceeds QUARANTINE. A deregistration request for a link that
@@ -279,7 +296,7 @@ Link pipeline
 
 Every event on the link table enters one read-modify-write pipeline through
 its own source FIFO. The sources are the received MPCPDUs (4 entries), the
-timeout scanner (1), ``usmon_dereg``, ``dba_retired``, ``dsq_flushed``, the
+timeout scanner (1), ``usmon_dereg``, ``dba_retired``, ``crypt_retire_ack``, the
 DEREG register (4 each) and software table access (1). Drift is decided
 inside the pipeline on the event that measured it. A round-robin arbiter
 issues at most one event a cycle.
@@ -307,7 +324,7 @@ A received MPCPDU is dropped and counted (CNT_MPCP_STALE) when its source
 FIFO is full. Events are issued only while the deregistration message queue
 (16 entries) has room for four more, so the pipeline never
 has to hold a result. A source FIFO of ``usmon_dereg``, ``dba_retired``,
-``dsq_flushed`` or DEREG must not overflow, and an assertion checks it.
+``crypt_retire_ack`` or DEREG must not overflow, and an assertion checks it.
 
 RS filter lookup
 ~~~~~~~~~~~~~~~~
@@ -329,8 +346,10 @@ the link pipeline, and the directed tests check each of them.
    while a first ONU that missed its deregistering REGISTER still uses it.
 2. Only MPCPDUs with the ONU's own LLID restart its MPCP timeout. A
    discovery GATE or any other broadcast never does.
-3. Retirement needs both ``dba_retired`` and ``dsq_flushed``, in either order
-   and in any cycles, before the quarantine starts.
+3. Retirement needs both ``dba_retired`` and the queue step (``dsq_flushed``
+   followed by ``crypt_retire_ack``), in either order and in any cycles,
+   before the quarantine starts. The model checks were run before the
+   encryption step was added and treat the queue step as one message.
 4. An ONU takes a REGISTER only while it waits for one, and a deregistering
    REGISTER only for its current port. A second REGISTER after a repeated
    REGISTER_REQ is ignored and the OLT times that LLID out.
@@ -393,13 +412,16 @@ Unit tests
 The unit tests are in ``dv/tests/mpcp/`` and run on the testbench wrappers
 ``tb_mpcp_olt`` (16 LLIDs) and ``tb_mpcp_onu``. Expected frames, RTTs and
 REPORT totals come from ``mpcp_frames.py``, which is written from the frame
-formats and not from the RTL. They pass on the simulator and on Verilator
+formats and not from the RTL. ``tb_mpcp_olt`` answers every ``crypt_retire``
+two clocks later in place of gep_crypt. They pass on the simulator and on Verilator
 with assertions on and random initial state.
 
 ===========================================  =========================================================
 test                                         checks
 ===========================================  =========================================================
 test_local_time_and_load                     TQ and phase against a testbench counter, load, 2^32 wrap
+test_time_load_refused_while_encrypted       TIME_LOAD answered with an error and without effect
+                                             while ``crypt_any_enabled`` is high, accepted after
 test_gate_builder                            GATE and discovery GATE bytes and header fields,
                                              ``gate_req_ready`` low with the queue full, backpressure
 test_rtt_rounding_r5                         RTT rounding at every arrival phase (R5)

@@ -12,16 +12,22 @@ Transmit
 --------
 
 gep_mac sends every frame with the standard preamble ``FB 55 55 55 55 55 55
-D5`` and gives the frame's LLID on ``mac_tx_llid`` in the cycle of the Start
-word. gep_rs replaces four bytes and passes every other byte unchanged.
+D5``. The transmit sideband ``mac_tx_meta`` (``gep_tx_meta_t``) is valid in
+the cycle of the Start word and gives the frame's LLID and preamble bytes 4
+and 5 (``pre45``, byte 4 in bits 7:0). In the OLT build the words and the
+sideband come through gep_crypt, which puts an encrypted frame's key code and
+IV time bits in ``pre45`` and leaves 0x5555 for every other frame. gep_rs
+replaces six bytes and passes every other byte unchanged.
 
 ====  =====================================================================
 byte  transmitted value
 ====  =====================================================================
 3     SLD, 0xD5
+4     ``pre45`` bits 7:0, lane 3 of the Start word
+5     ``pre45`` bits 15:8, lane 0 of the next word
 6     mode in bit 7, LLID bits 14:8 in bits 6:0
 7     LLID bits 7:0
-8     CRC-8 over bytes 3 to 7
+8     CRC-8 over bytes 3 to 7, as sent
 ====  =====================================================================
 
 The OLT sends mode 1 when the LLID is 0x7FFF and mode 0 for every other LLID.
@@ -106,7 +112,8 @@ byte      restored value
 1         Start, 0xFB
 2         passed unaltered (0x55 when the frame was realigned)
 3         0x55 (the SLD)
-4, 5      passed unaltered
+4, 5      passed unaltered, or 0x55 for an encrypted frame while
+          ``decrypt_en`` is set (see below)
 6, 7      0x55 (mode and LLID)
 8         0xD5 (the CRC-8)
 9 on      passed unaltered up to and including the first word that holds
@@ -117,6 +124,14 @@ The bytes before and after the SLD are never altered, so the EFM Clause 65
 Test Suite's SLD case h (0xD5 in byte 4) reaches gep_mac as
 ``FB 55 55 D5 00 55 55 D5``, and gep_mac takes byte 4 as the SFD as that case
 expects.
+
+The input ``decrypt_en`` comes from gep_crypt in the ONU build and is tied
+low in the OLT build. While it is set, a frame whose byte 5 has bit 7 set
+(key code 10 or 11) is passed up with 0x55 in bytes 4 and 5, so a key byte
+of 0xD5 never reaches the SFD search of gep_mac. Every other frame, and every
+frame while ``decrypt_en`` is low, keeps bytes 4 and 5 as received, which is
+the behaviour of the reference documents. ``decrypt_en`` is sampled with the
+Start word at the decision stage.
 
 Every word leaves on ``mac_rx`` exactly ``RX_LATENCY`` = ``LOOKUP_LATENCY`` + 5
 = 9 clocks after it was on ``xgmii_rx``, in both builds. A realigned frame is
@@ -137,6 +152,7 @@ field           meaning
 ``burst_first`` the frame followed an idle or noise run longer than BURST_GAP
 ``rejected``    the frame failed the LLID filter
 ``realigned``   the SLD was in byte 2 and the frame was delayed by one byte
+``pre45``       preamble bytes 4 and 5 as received, byte 4 in bits 7:0
 =============== ===========================================================
 
 The burst gap is counted in XGMII words at the receive pins. The run is the

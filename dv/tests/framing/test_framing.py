@@ -561,3 +561,50 @@ async def test_rx_noise_between_bursts(dut):
                and (d & 0xFF) != TERM and ((d >> 8) & 0xFF) != TERM
                and ((d >> 16) & 0xFF) != TERM and ((d >> 24) & 0xFF) != TERM]
     assert not outside, f"control words other than idle and Terminate passed up: {outside[:3]}"
+
+
+def code_preamble(byte4, byte5, mode, llid):
+    """An EPON preamble carrying the given bytes 4 and 5, with its CRC-8."""
+    body = [0xD5, byte4, byte5] + llid_bytes(mode, llid)
+    return [START, 0x55] + body + [crc8(body)]
+
+
+async def run_preamble_code(dut, decrypt_en):
+    env = FramingEnv(dut)
+    await env.start(link_enabled=1 << 4, onu_llid=4, onu_registered=1, decrypt_en=decrypt_en)
+    # Bytes 4 and 5 of a clear frame, codes 10 and 11 (one with 0xD5 in byte 4) and code 00
+    cases = [(0x55, 0x55), (0x12, 0x85), (0xD5, 0xD5), (0x34, 0xC0), (0x3C, 0x22)]
+    sent = []
+    for byte4, byte5 in cases:
+        frame = make_frame(72, rng=env.rng)
+        env.receive(rx_burst(code_preamble(byte4, byte5, 0, 4), frame), idle_after=20)
+        sent.append((byte4, byte5, frame))
+    await with_timeout(env.wait_idle(), TIMEOUT_US, "us")
+
+    starts = [(cyc, data, meta) for cyc, data, ctrl, meta in env.macw
+              if ctrl & 1 and data & 0xFF == START]
+    assert len(starts) == len(cases), f"{len(starts)} frames passed up"
+    for (byte4, byte5, _), (cyc, data, meta) in zip(sent, starts):
+        second = [d for c, d, _, _ in env.macw if c == cyc + 1][0]
+        restore = decrypt_en and byte5 >> 7
+        up4, up5 = (0x55, 0x55) if restore else (byte4, byte5)
+        got = list(data.to_bytes(4, "little")) + list(second.to_bytes(4, "little"))
+        assert got == [START, 0x55, 0x55, up4, up5, 0x55, 0x55, 0xD5], \
+            f"bytes {byte4:02x} {byte5:02x}: passed up {got}"
+        assert meta["pre45"] == byte5 << 8 | byte4, f"sideband {meta['pre45']:#06x}"
+        dut._log.info("bytes %02x %02x passed up as %02x %02x", byte4, byte5, up4, up5)
+    frames = env.rx_frames()
+    assert [got["bytes"] for got in frames] == [frame for _, _, frame in sent]
+    assert all(got["err"] == 0 for got in frames)
+
+
+@cocotb.test()
+async def test_rx_preamble_code(dut):
+    """Decryption enabled: codes 10 and 11 restored to 0x55, sideband as received."""
+    await run_preamble_code(dut, 1)
+
+
+@cocotb.test()
+async def test_rx_preamble_code_off(dut):
+    """Decryption disabled: preamble bytes 4 and 5 passed up unaltered."""
+    await run_preamble_code(dut, 0)

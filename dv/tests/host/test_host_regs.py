@@ -124,7 +124,7 @@ async def test_indirect_tables(dut):
         assert err == 0 and back == words
 
     env.log("table access to an absent unit and unknown host tables fail")
-    absent = 3 if env.variant else 12
+    absent = 3 if env.variant else 10
     assert await env.table_write(absent, 0, 0, [1, 2, 3, 4]) == 1
     err, _ = await env.table_read(0, 5, 0)
     assert err == 1

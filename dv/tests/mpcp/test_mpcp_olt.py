@@ -5,7 +5,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 import mpcp_frames as mf
-from mpcp_env import CNT, Env, IRQ_DEREGISTERED, IRQ_DRIFT, IRQ_REG_DROP, IRQ_REGISTERED, val
+from mpcp_env import CNT, Env, IRQ_DEREGISTERED, IRQ_DRIFT, IRQ_REG_DROP, IRQ_REGISTERED, REG, val
 
 OLT_MAC = 0x0A0B0C0D0E0F
 LLIDS = 16
@@ -95,6 +95,28 @@ async def test_local_time_and_load(dut):
         assert (val(dut.now_tq), val(dut.now_phase)) == (tq, phase)
     assert tq < 2, "the check did not cross the wrap"
     dut._log.info("load and wrap at 2^32 checked")
+
+
+@cocotb.test()
+async def test_time_load_refused_while_encrypted(dut):
+    """A time load answers with an error and has no effect while a queue is encrypted."""
+    env = await setup(dut)
+    await env.write_reg("TIME_SET", 0x8000_0000)
+    dut.crypt_any_enabled.value = 1
+    before = val(dut.now_tq)
+    _, err, _ = await env.cfg(REG["TIME_LOAD"], write=True, wdata=0)
+    await env.clocks(2)
+    after = val(dut.now_tq)
+    assert err, "time load accepted while encryption is enabled"
+    assert after - before < 20 and after < 0x8000_0000, f"time moved from {before} to {after}"
+    dut._log.info("time load refused with encryption enabled, time still %d", after)
+
+    # Accepted once no queue is encrypted
+    dut.crypt_any_enabled.value = 0
+    _, err, _ = await env.cfg(REG["TIME_LOAD"], write=True, wdata=0)
+    await env.clocks(1)
+    assert not err and val(dut.now_tq) >= 0x8000_0000, "time load refused without encryption"
+    dut._log.info("time load accepted with encryption disabled")
 
 
 @cocotb.test()
