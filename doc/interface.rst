@@ -105,7 +105,10 @@ timestamp carried in an MPCPDU is the local time at which the first byte of
 its destination address leaves the XGMII transmit pins. Every MPCPDU leaves
 with its destination address at phase 0. The arrival time of a received frame
 is the local time and phase at which the first byte of its destination address
-was at the XGMII receive pins.
+was at the XGMII receive pins. Both hold with gep_crypt on the transmit path of
+the OLT and on the receive path of the ONU, because its latency is fixed and
+counted in. Software cannot load the OLT's time while any queue is encrypted.
+The load is then answered with ``pslverr`` (MPCP page).
 
 XGMII framing
 -------------
@@ -186,6 +189,10 @@ Unit  Base      Block
 11    0xB000    Priority queues (``gep_orpt``), ONU
 12    0xC000    Encryption (``gep_crypt``)
 ===== ========= =========================================
+
+``irq`` is high while any of the 17 bits of IRQ_STATUS is set together with
+its bit in IRQ_ENABLE (host page). Bits 0 to 15 come from the other units and
+the host, and bit 16 (CRYPT) from gep_crypt in both builds.
 
 Unit pages
 ----------

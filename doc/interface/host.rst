@@ -20,7 +20,8 @@ paddr bits    meaning
 An access to a unit other than the host becomes a register request on the
 configuration bus. An access to a unit id that does not exist in the build
 ends with PSLVERR and has no effect. The OLT build contains units 0 to 9 and
-the ONU build units 0, 1, 2, 5, 9, 10 and 11.
+12, and the ONU build units 0, 1, 2, 5, 9, 10, 11 and 12. Unit 12 is
+gep_crypt in both builds.
 
 Ports
 -----
@@ -44,6 +45,7 @@ cfg_req          out    clk     configuration bus request
 cfg_rsp          in     clk     configuration bus responses, one per unit
 cnt_evt          in     clk     counter events, one port per unit
 irq_evt          in     clk     interrupt event pulses, one vector per unit
+irq_crypt        in     clk     CRYPT interrupt event pulse from gep_crypt
 rx_beat          in     clk     receive frame beats for the host queue
 rx_valid         in     clk     rx_beat is valid
 tx_beat          out    clk     transmit frame beats
@@ -127,8 +129,8 @@ offset  name           type  reset       fields
 0x000   HOST_ID        RO    0x47450100  [31:16] 0x4745, [15:8] major 1, [7:0] minor 0
 0x004   HOST_BUILD     RO    build       [0] variant (0 OLT, 1 ONU), [31:16] LLID count
 0x008   HOST_READY     RO    0           [0] core ready
-0x010   IRQ_STATUS     W1C   0           [15:0] interrupt status, see Interrupts
-0x014   IRQ_ENABLE     RW    0           [15:0] a bit set to 1 lets the status bit drive ``irq``
+0x010   IRQ_STATUS     W1C   0           [16:0] interrupt status, see Interrupts
+0x014   IRQ_ENABLE     RW    0           [16:0] a bit set to 1 lets the status bit drive ``irq``
 0x020   TBL_CTRL       RW    0           [3:0] unit, [11:8] table id, [16] write, [31] go (reads busy)
 0x024   TBL_INDEX      RW    0           [15:0] entry index
 0x028   TBL_STATUS     RO    0           [0] busy, [1] error of the last table access
@@ -138,7 +140,7 @@ offset  name           type  reset       fields
 0x03C   TBL_DATA3      RW    0           entry bits 127:96
 0x040   CNT_OVF        RC    0           counter overflow FIFO head, popped by the read
 0x044   CNT_OVF_LEVEL  RO    0           [4:0] entries in the overflow FIFO
-0x04C   CNT_LOST       RC    0           [15:0] dropped counter events, [27:16] units, see Lost events
+0x04C   CNT_LOST       RC    0           [15:0] dropped counter events, [28:16] units, see Lost events
 0x050   RXQ_INFO       RO    0           [31] frame ready, [30:16] LLID, [11:0] length in bytes
 0x054   RXQ_DATA       RC    0           next 32-bit word of the head frame
 0x058   RXQ_CTRL       WO    0           [0] release the head frame
@@ -164,7 +166,7 @@ The ``irq`` output is high while any bit is set in both IRQ_STATUS and
 IRQ_ENABLE. It is registered, so it follows a change of status or enable by
 one clk cycle. Bits 0 to 11 are the ``gep_irq_e`` events of all units ORed
 together, one cycle after they arrive. Bits 3 to 6 and 12 to 15 are raised
-by the host itself.
+by the host itself. Bit 16 is set one cycle after a pulse on ``irq_crypt``.
 
 ===  ================  ===========================================================
 bit  name              set when
@@ -185,6 +187,8 @@ bit  name              set when
 13   RXQ_DROP          a receive frame was dropped
 14   TBL_DONE          an indirect table access completed
 15   CNT_EVT_LOST      a counter event was dropped at a full unit FIFO
+16   CRYPT             OLT: a key expired. ONU: the last key index of a class
+                       changed (see the encryption page)
 ===  ================  ===========================================================
 
 Indirect table access
@@ -273,8 +277,8 @@ Each unit's events enter a four-entry FIFO. At an issue slot a waiting
 table access always wins. Otherwise a round-robin arbiter takes the event at
 the head of the waiting unit with the next higher id after the unit served
 last (wrapping to the lowest id). The sources are the units of the build:
-10 in the OLT (ids 0 to 9, where unit 0 is the host's own receive queue) and
-7 in the ONU (ids 0, 1, 2, 5, 9, 10 and 11).
+11 in the OLT (ids 0 to 9 and 12, where unit 0 is the host's own receive
+queue) and 8 in the ONU (ids 0, 1, 2, 5, 9, 10, 11 and 12).
 
 ======================================================  ==========================
 figure                                                  value
@@ -282,8 +286,8 @@ figure                                                  value
 issue slots                                             one every 2 clk
 event entry, its FIFO empty and no other source         1 or 2 clk after the event
 waiting                                                 on ``cnt_evt``
-event entry, every FIFO full                            at most 99 clk (OLT),
-                                                        70 clk (ONU)
+event entry, every FIFO full                            at most 107 clk (OLT),
+                                                        80 clk (ONU)
 table access, from the TBL_CTRL write taking effect in  at most 8 clk
 the core to TBL_STATUS busy clearing
 table access, from the counters' start to their answer  at most 5 clk
@@ -359,6 +363,11 @@ ogate    grant drops, up to two per GATE           1 per clk for 2,     2 per 21
 orpt     one per dropped ingress frame, and a      1 per clk            1 per 15 clk
          dropped one-beat frame frees the
          ingress in the next clk
+crypt    OLT: one per data frame blanked for an    1 per 21 clk (OLT),  1 per 21 clk
+         expired key. ONU: one per frame            1 per 3 clk (ONU)
+         discarded for a disabled key or the
+         reserved code (a Start, one preamble
+         word and a Terminate, 3 clk)
 =======  ========================================  ===================  ==============
 
 The line-rate figures do not add up directly, because one received frame
@@ -366,7 +375,12 @@ gives events in several units, at most four in all (gep_mac, gep_mpcp twice
 and gep_usmon for an MPCPDU, for example). With four events per received
 frame, two per sent frame, one per delivered frame and the refused ingress
 frames, the OLT sends at most about 0.38 event per clk and the ONU about
-0.35, below the 5/12 left for events. A mass timeout adds up to one event
+0.35, below the 5/12 left for events. A frame that gep_crypt discards at the
+ONU never reaches gep_mac, so its event takes the place of the MAC's and the
+ONU figure stays. At the OLT a blanked frame adds its gep_crypt event to the
+MAC's, so with every data frame blanked the OLT figure grows to about 0.43,
+above the 5/12, and events can then be lost and counted as below. Blanking
+only happens to queues whose key has expired. A mass timeout adds up to one event
 per SCAN_INTERVAL clk from gep_mpcp on top.
 
 The fastest figures are not absorbed. gep_rs and gep_orpt can send one event
@@ -387,7 +401,7 @@ of the read is kept for the next reading:
 bits     field
 =======  ==================================================================
 15:0     events dropped since the last read, saturating at 65,535
-27:16    one bit per unit (bit 16 + unit id) that dropped an event since
+28:16    one bit per unit (bit 16 + unit id) that dropped an event since
          the last read
 =======  ==================================================================
 
@@ -496,7 +510,8 @@ test module            what it checks
 =====================  ============================================================
 test_host_regs         identification, read and write with random strobes, unknown
                        offsets, unit windows and absent units, unit errors and
-                       timeout, indirect tables, interrupt W1C and enable, an
+                       timeout, indirect tables, interrupt W1C and enable (bit 16
+                       from ``irq_crypt`` included), an
                        event in the cycle of its own clear
 test_host_reset        PSLVERR during core reset, access in the first cycle after
                        each reset, core reset and APB reset in mid-access (also
@@ -504,7 +519,10 @@ test_host_reset        PSLVERR during core reset, access in the first cycle afte
                        an APB reset
 test_host_counters     events from every unit against a Python model, wraps of
                        both fields, overflow FIFO contents and loss, forwarding
-                       under back-to-back events, software reads during events
+                       under back-to-back events, software reads during events.
+                       The run with every unit at its line rate leaves gep_crypt
+                       out, whose figure added to all the others passes the
+                       pipeline rate
 test_host_frameq       receive queue with errored, oversized and cut frames, drop
                        counting, release, transmit queue with backpressure,
                        length errors and a full queue
