@@ -18,6 +18,7 @@
 #define GEP_UNIT_ID_USQ      9u
 #define GEP_UNIT_ID_OGATE    10u
 #define GEP_UNIT_ID_ORPT     11u
+#define GEP_UNIT_ID_CRYPT    12u
 
 #define GEP_HOST_BASE        GEP_UNIT_BASE(GEP_UNIT_ID_HOST)
 #define GEP_RS_BASE          GEP_UNIT_BASE(GEP_UNIT_ID_RS)
@@ -31,6 +32,7 @@
 #define GEP_USQ_BASE         GEP_UNIT_BASE(GEP_UNIT_ID_USQ)
 #define GEP_OGATE_BASE       GEP_UNIT_BASE(GEP_UNIT_ID_OGATE)
 #define GEP_ORPT_BASE        GEP_UNIT_BASE(GEP_UNIT_ID_ORPT)
+#define GEP_CRYPT_BASE       GEP_UNIT_BASE(GEP_UNIT_ID_CRYPT)
 
 /* Interrupt bits of IRQ_STATUS and IRQ_ENABLE */
 #define GEP_IRQ_REGISTERED   (1u << 0)
@@ -49,6 +51,7 @@
 #define GEP_IRQ_RXQ_DROP     (1u << 13)
 #define GEP_IRQ_TBL_DONE     (1u << 14)
 #define GEP_IRQ_CNT_EVT_LOST (1u << 15)
+/* GEP_IRQ_CRYPT, bit 16, is in regs/gep_crypt.h */
 
 /* Counter ids, one counter word per id in every row */
 #define GEP_CNT_RS_SLD_DISCARD     0u
@@ -84,6 +87,8 @@
 #define GEP_CNT_MPCP_REG           30u
 #define GEP_CNT_OGATE_GRANT_DROP   31u
 #define GEP_CNT_IDS                32u
+/* GEP_CNT_CRYPT_BLANKED (OLT) and GEP_CNT_CRYPT_DISCARD (ONU) share ids 27
+ * and 21 with units the same build does not contain, see regs/gep_crypt.h */
 
 /*
  * Counter table: unit 0, table 0. Row r holds the counters of LLID r, and
@@ -108,5 +113,6 @@
 #include "regs/gep_usq.h"
 #include "regs/gep_ogate.h"
 #include "regs/gep_orpt.h"
+#include "regs/gep_crypt.h"
 
 #endif

@@ -17,7 +17,7 @@
 /* Interrupts, bits as GEP_IRQ_* */
 #define GEP_HOST_IRQ_STATUS           0x010u
 #define GEP_HOST_IRQ_ENABLE           0x014u
-#define GEP_HOST_IRQ_MASK             0x0000ffffu
+#define GEP_HOST_IRQ_MASK             0x0001ffffu
 
 /* Indirect table access */
 #define GEP_HOST_TBL_CTRL             0x020u
@@ -48,7 +48,7 @@
 #define GEP_HOST_CNT_LOST             0x04Cu
 #define GEP_HOST_CNT_LOST_COUNT_MASK  0x0000ffffu
 #define GEP_HOST_CNT_LOST_UNITS_SHIFT 16u
-#define GEP_HOST_CNT_LOST_UNITS_MASK  0x0fff0000u
+#define GEP_HOST_CNT_LOST_UNITS_MASK  0x1fff0000u
 
 /* Receive queue */
 #define GEP_HOST_RXQ_INFO             0x050u
