@@ -26,9 +26,9 @@ module gep_mac
     input logic [9:0] tx_delay_clocks,
 
     // Transmit frames
-    input  tx_beat_t   tx_beat,
-    input  logic       tx_valid,
-    output logic       tx_ready,
+    input  tx_beat_t     tx_beat,
+    input  logic         tx_valid,
+    output logic         tx_ready,
     output gep_xgmii_t   rs_tx,
     output gep_tx_meta_t rs_tx_meta,
 

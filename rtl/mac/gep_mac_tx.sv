@@ -16,9 +16,9 @@ module gep_mac_tx
     input logic [15:0] ipg_num,
     input logic [15:0] ipg_den,
 
-    input  tx_beat_t   tx_beat,
-    input  logic       tx_valid,
-    output logic       tx_ready,
+    input  tx_beat_t     tx_beat,
+    input  logic         tx_valid,
+    output logic         tx_ready,
     output gep_xgmii_t   rs_tx,
     output gep_tx_meta_t rs_tx_meta,
 

@@ -351,8 +351,8 @@ module gep_mpcp
 
     // Retire the LLID in gep_crypt once gep_dsq has flushed its queue, so its
     // acknowledgement completes the queue step of the retirement.
-    gep_llid_t                               retire_head;
-    logic                                    retire_empty;
+    gep_llid_t                              retire_head;
+    logic                                   retire_empty;
     logic      [$clog2(RETIRE_DEPTH+1)-1:0] unused_retire_count;
 
     assign retire_send = !retire_empty && !retire_wait;
