@@ -254,9 +254,6 @@ module gep_olt
   logic          crypt_irq;
   gep_llid_msg_t crypt_ann;
 
-  // gep_dss does not announce frames yet, so every frame leaves in clear
-  assign crypt_ann = '0;
-
   gep_crypt #(
     .CFG      (CFG),
     .cfg_req_t(gep_cfg_req_t),
@@ -360,7 +357,8 @@ module gep_olt
     .mac_beat        (mac_tx_beat),
     .mac_valid       (mac_tx_valid),
     .mac_ready       (mac_tx_ready),
-    .gate_late       (gate_late)
+    .gate_late       (gate_late),
+    .crypt_ann       (crypt_ann)
   );
 
   // MPCP engine
