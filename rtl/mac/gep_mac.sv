@@ -8,7 +8,7 @@ module gep_mac
     parameter type cfg_rsp_t = gep_cfg_rsp_t,
     parameter type tx_beat_t = gep_tx_beat_t,
     parameter type rx_beat_t = gep_rx_beat_t,
-    // Fixed latency of a unit placed between gep_mac and gep_rs
+    // Fixed latency of a unit placed between gep_mac and gep_rs, per direction
     parameter int unsigned TX_PATH_CLOCKS = 0,
     parameter int unsigned RX_PATH_CLOCKS = 0
 ) (
