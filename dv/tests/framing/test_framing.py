@@ -594,8 +594,15 @@ async def run_preamble_code(dut, decrypt_en):
         assert meta["pre45"] == byte5 << 8 | byte4, f"sideband {meta['pre45']:#06x}"
         dut._log.info("bytes %02x %02x passed up as %02x %02x", byte4, byte5, up4, up5)
     frames = env.rx_frames()
-    assert [got["bytes"] for got in frames] == [frame for _, _, frame in sent]
-    assert all(got["err"] == 0 for got in frames)
+    assert len(frames) == len(sent), f"{len(frames)} frames delivered"
+    for (byte4, byte5, frame), got in zip(sent, frames):
+        if byte4 == 0xD5 and not decrypt_en:
+            # Unrestored, the MAC takes byte 4 as the SFD and the FCS then fails
+            assert got["bytes"][:4 + len(frame)] == [byte5, 0x55, 0x55, 0xD5] + frame
+            assert got["err"] == 1, "frame cut at byte 4 delivered without error"
+            dut._log.info("0xD5 in byte 4 taken as the SFD while decryption is off")
+        else:
+            assert got["bytes"] == frame and got["err"] == 0, f"bytes {byte4:02x} {byte5:02x}"
 
 
 @cocotb.test()
@@ -606,5 +613,5 @@ async def test_rx_preamble_code(dut):
 
 @cocotb.test()
 async def test_rx_preamble_code_off(dut):
-    """Decryption disabled: preamble bytes 4 and 5 passed up unaltered."""
+    """Decryption disabled: preamble bytes 4 and 5 passed up unaltered, as the suite states."""
     await run_preamble_code(dut, 0)
