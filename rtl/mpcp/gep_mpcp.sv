@@ -379,9 +379,12 @@ module gep_mpcp
         retire_wait  <= 1'b0;
       end else begin
         crypt_retire.valid <= retire_send;
-        if (retire_send) crypt_retire.llid <= retire_head;
-        if (retire_send) retire_wait <= 1'b1;
-        else if (crypt_retire_ack.valid) retire_wait <= 1'b0;
+        if (retire_send) begin
+          crypt_retire.llid <= retire_head;
+          retire_wait       <= 1'b1;
+        end else if (crypt_retire_ack.valid) begin
+          retire_wait <= 1'b0;
+        end
       end
     end
 
