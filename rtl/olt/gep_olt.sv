@@ -270,6 +270,7 @@ module gep_olt
     .cnt_evt    (cnt_evt[GEP_U_CRYPT]),
     .irq_crypt  (crypt_irq),
     .ann        (crypt_ann),
+    .rd_done    (dsq_rd_done),
     .tx_in      (mac_tx_word),
     .tx_in_meta (mac_tx_meta),
     .tx_out     (rs_tx_word),
