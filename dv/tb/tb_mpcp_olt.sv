@@ -72,6 +72,7 @@ module tb_mpcp_olt
     input logic [14:0] dsq_flushed_llid,
     input logic        usmon_dereg_valid,
     input logic [14:0] usmon_dereg_llid,
+    input logic        crypt_any_enabled,
 
     output logic        qctl_valid,
     output logic [14:0] qctl_llid,
@@ -109,6 +110,20 @@ module tb_mpcp_olt
   gep_qctl_t       qctl;
   gep_gate_req_t   gate_req;
   gep_ltim_t       ltim;
+  gep_llid_msg_t   crypt_retire;
+  gep_llid_msg_t   crypt_retire_ack;
+  gep_llid_msg_t   crypt_retire_q;
+
+  // Answer each retirement two clocks later, as gep_crypt may
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crypt_retire_q   <= '0;
+      crypt_retire_ack <= '0;
+    end else begin
+      crypt_retire_q   <= crypt_retire;
+      crypt_retire_ack <= crypt_retire_q;
+    end
+  end
 
   tb_cfg_port u_cfg (
       .cfg_valid   (cfg_valid),
@@ -184,41 +199,44 @@ module tb_mpcp_olt
   gep_mpcp #(
       .CFG(CFG)
   ) u_mpcp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .core_ready    (core_ready),
-      .init_done     (init_done),
-      .cfg_req       (cfg_req),
-      .cfg_rsp       (cfg_rsp),
-      .cnt_evt       (cnt_evt),
-      .irq_evt       (irq),
-      .now           (now),
-      .time_set      ('0),
-      .rx_beat       (rx_beat),
-      .rx_valid      (rx_valid),
-      .tx_beat       (tx_beat),
-      .tx_valid      (tx_valid),
-      .tx_ready      (tx_ready),
-      .lookup_req    (lookup_req),
-      .lookup_rsp    (lookup_rsp),
-      .report        (report),
-      .reg_msg       (reg_msg),
-      .dba_retired   ('{valid: dba_retired_valid, llid: dba_retired_llid}),
-      .qctl          (qctl),
-      .dsq_flushed   ('{valid: dsq_flushed_valid, llid: dsq_flushed_llid}),
-      .gate_req      (gate_req),
-      .gate_req_valid(gate_valid),
-      .gate_req_ready(gate_ready),
-      .ltim          (ltim),
-      .ltim_ack      (ltim_ack),
-      .usmon_dereg   ('{valid: usmon_dereg_valid, llid: usmon_dereg_llid}),
-      .onu_llid      (),
-      .onu_registered(),
-      .onu_grant     (),
-      .ts_evt        (),
-      .grant_exec    ('0),
-      .onu_report    ('0),
-      .onu_dereg     (1'b0)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .core_ready       (core_ready),
+      .init_done        (init_done),
+      .cfg_req          (cfg_req),
+      .cfg_rsp          (cfg_rsp),
+      .cnt_evt          (cnt_evt),
+      .irq_evt          (irq),
+      .now              (now),
+      .time_set         ('0),
+      .rx_beat          (rx_beat),
+      .rx_valid         (rx_valid),
+      .tx_beat          (tx_beat),
+      .tx_valid         (tx_valid),
+      .tx_ready         (tx_ready),
+      .lookup_req       (lookup_req),
+      .lookup_rsp       (lookup_rsp),
+      .report           (report),
+      .reg_msg          (reg_msg),
+      .dba_retired      ('{valid: dba_retired_valid, llid: dba_retired_llid}),
+      .qctl             (qctl),
+      .dsq_flushed      ('{valid: dsq_flushed_valid, llid: dsq_flushed_llid}),
+      .gate_req         (gate_req),
+      .gate_req_valid   (gate_valid),
+      .gate_req_ready   (gate_ready),
+      .ltim             (ltim),
+      .ltim_ack         (ltim_ack),
+      .usmon_dereg      ('{valid: usmon_dereg_valid, llid: usmon_dereg_llid}),
+      .crypt_any_enabled(crypt_any_enabled),
+      .crypt_retire     (crypt_retire),
+      .crypt_retire_ack (crypt_retire_ack),
+      .onu_llid         (),
+      .onu_registered   (),
+      .onu_grant        (),
+      .ts_evt           (),
+      .grant_exec       ('0),
+      .onu_report       ('0),
+      .onu_dereg        (1'b0)
   );
 
 endmodule
