@@ -107,11 +107,14 @@ or has been taken. A cancelled announcement opens no frame, its keystream
 blocks are dropped, and its IV time is never used. An ``rd_done`` with a
 nonzero byte count has no effect.
 
-The keystream schedule below rests on one rule that the OLT meets. The Start
-word of a data frame enters gep_crypt at least 6 clocks after the frame's
-announcement. The shortest path is the next frame of the same queue, with 4
-clocks of gep_dsq from the read request to the first beat, one of gep_dss's
-selection and one of gep_mac. gep_crypt asserts the rule
+The keystream schedule below needs the Start word of a data frame to reach
+its transmit path at least 6 clocks after the frame's announcement. The
+transmit path begins behind two input stages, so the Start word must reach
+the port of gep_crypt at least 4 clocks after the announcement. The shortest
+path in the OLT is a resumed read of the same queue, for which gep_dsq offers
+the first beat in the cycle after the request at the earliest, and which
+reaches the port 5 clocks after the announcement through gep_dss's selection
+and gep_mac. gep_crypt asserts the rule at its transmit path
 (a_announcement_lead).
 
 At the announcement gep_crypt reads the queue's key state and its keys. If
@@ -131,10 +134,10 @@ Datapath and latency
 ~~~~~~~~~~~~~~~~~~~~
 
 Every XGMII word, of a clear or an encrypted frame or idle, leaves gep_crypt
-exactly CRYPT_TX_LATENCY = 4 clocks after it entered, so gep_crypt never
+exactly CRYPT_TX_LATENCY = 6 clocks after it entered, so gep_crypt never
 delays a frame by a variable amount. A frame ends at the first word after its
 Start word that holds a control character, normally its Terminate, but also
-an Error (an underrun) or a new Start. gep_mac's timestamps include these 4
+an Error (an underrun) or a new Start. gep_mac's timestamps include these 6
 clocks (gep_mac page), so MPCPDU timestamps stay exact. gep_mac marks every
 data frame in the sideband that comes with its Start word (``tx_meta.data``),
 and every such frame must match the head of the announcement FIFO.
@@ -151,22 +154,22 @@ the cycle in which the first AXI beat is accepted, is then as follows.
 =====  ============================================================
 cycle  step
 =====  ============================================================
-7      ``rd_req`` and announcement from gep_dss, announcement taken,
+6      ``rd_req`` and announcement from gep_dss, announcement taken,
        key state and key row read
-8      key state and key row registered, engine chosen
-9      first block enters an engine
-16     gep_mac takes sof
-17     Start word enters gep_crypt
-18     last round of the first block, written to its bank
-21     Start word leaves gep_crypt
-22     XGMII Start at the pins (unicast, 21 for broadcast), frame
-       byte 12 enters gep_crypt
-25     frame byte 12 XORed in the last stage of gep_crypt
+7      key state and key row registered, engine chosen
+8      first block enters an engine
+13     gep_mac takes sof
+14     Start word enters gep_crypt
+16     Start word enters the transmit path
+17     last round of the first block, written to its bank
+20     Start word leaves gep_crypt
+21     XGMII Start at the pins, frame byte 12 enters gep_crypt
+24     frame byte 12 XORed in the last stage of gep_crypt
 =====  ============================================================
 
-So encryption adds 4 cycles to the latency, which was measured at 18 cycles
-for unicast and 17 for broadcast before encryption, and the first block is
-ready 6 cycles before it is needed.
+So encryption adds 6 cycles to the latency of an empty queue, 15 cycles
+without it, and the first block is ready 7 cycles before it is needed. The
+downstream latency tests measure 21 cycles (``make test VARIANT=olt``).
 
 Keystream scheduling
 ~~~~~~~~~~~~~~~~~~~~
@@ -189,7 +192,7 @@ issued in clock L can be XORed from clock L + 10.
 
 In every clock in which an engine is free, the next block goes to whichever
 of the two contexts needs its next block first. Block j of a frame whose
-Start word entered gep_crypt in clock S is XORed in clock S + 8 + 4j. For a
+Start word entered the transmit path in clock S is XORed in clock S + 8 + 4j. For a
 frame that has not started, gep_crypt takes the earliest Start the rest of
 the OLT allows:
 
@@ -205,7 +208,8 @@ frame enters gep_crypt, its block count is known, the blocks beyond it are
 stopped and their engines are free a clock later. The bank of a frame is
 cleared when that word leaves the XOR stage.
 
-The worst case is a frame announced 6 clocks before its Start word enters,
+The worst case is a frame announced 6 clocks before its Start word enters the
+transmit path,
 right behind a frame whose blocks hold all three engines. Its block 0 is
 needed 14 clocks after the announcement. The earliest issue is 2 clocks after
 the announcement, so the block must find an engine within 2 clocks, which is

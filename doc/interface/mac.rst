@@ -28,10 +28,10 @@ DA's first byte on ``xgmii_tx``                  c + 4 + P
 
 P is the fixed latency of a unit placed between gep_mac and gep_rs, given to
 gep_mac as the parameter TX_PATH_CLOCKS. In the OLT build gep_crypt sits
-there and P is CRYPT_TX_LATENCY = 4. In the ONU build and in the unit
+there and P is CRYPT_TX_LATENCY = 6. In the ONU build and in the unit
 testbench P is 0. So gep_mac and gep_rs together add two clocks to the
 downstream latency, up to the Start word at the pins, and gep_crypt adds
-four more in the OLT build.
+six more in the OLT build.
 
 ``rs_tx_meta`` (``gep_tx_meta_t``) is valid with the Start word and holds
 the frame's LLID, ``data`` copied from ``tx_beat.data`` of the sof beat, and
@@ -68,7 +68,7 @@ into bytes 16 to 19 (counting the DA as byte 0), most significant byte first,
 where ``now.tq`` is sampled in the clock of the sof handshake. T is therefore
 the local time at which the DA's first byte is at the pins. The FCS is computed
 after the insertion. In the OLT build, with gep_crypt on the transmit path,
-D is 4 + CRYPT_TX_LATENCY = 8, HOLD_PHASE is 2 and T is ``now.tq + 2``. In
+D is 4 + CRYPT_TX_LATENCY = 10, HOLD_PHASE is 0 and T is ``now.tq + 2``. In
 the ONU build D is 4 + ``tx_delay_clocks``. D mod 5 and D / 5 come from a
 multiply by a constant, exact for D below 16,384, and the value of
 ``tx_delay_clocks`` takes three clocks to reach them, so change it only while

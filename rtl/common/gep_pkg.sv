@@ -297,7 +297,7 @@ package gep_pkg;
 
   // Fixed latency of gep_crypt on the OLT transmit path and on the ONU
   // receive path, in clocks.
-  localparam int unsigned CRYPT_TX_LATENCY = 4;
+  localparam int unsigned CRYPT_TX_LATENCY = 6;
   localparam int unsigned CRYPT_RX_DELAY = 12;
 
   // Link and registration messages

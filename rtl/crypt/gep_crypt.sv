@@ -44,6 +44,12 @@ module gep_crypt
   localparam int unsigned DEPARTURE_BOUND = 2048;
   localparam int unsigned ANNOUNCE_LEAD = 6;
 
+  // The keystream schedule needs its announcement 6 clocks ahead of a Start
+  // word at the transmit path, while a resumed broadcast read reaches the
+  // port 5 clocks after its request. Two input stages take the rest of the
+  // fixed latency and give that margin.
+  localparam int unsigned TX_IN_STAGES = CRYPT_TX_LATENCY - 4;
+
   // Keystream contexts
   logic           alloc;
   logic           alloc_started;
@@ -232,13 +238,38 @@ module gep_crypt
 
     logic frame_mismatch;
 
+    // Delay the transmit input
+    gep_xgmii_t tx_stage     [TX_IN_STAGES];
+    tx_meta_t   tx_meta_stage[TX_IN_STAGES];
+    gep_xgmii_t tx_path;
+    tx_meta_t   tx_path_meta;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int index = 0; index < TX_IN_STAGES; index++) begin
+          tx_stage[index]      <= XGMII_IDLE_WORD;
+          tx_meta_stage[index] <= '0;
+        end
+      end else begin
+        tx_stage[0]      <= tx_in;
+        tx_meta_stage[0] <= tx_in_meta;
+        for (int index = 1; index < TX_IN_STAGES; index++) begin
+          tx_stage[index]      <= tx_stage[index-1];
+          tx_meta_stage[index] <= tx_meta_stage[index-1];
+        end
+      end
+    end
+
+    assign tx_path      = tx_stage[TX_IN_STAGES-1];
+    assign tx_path_meta = tx_meta_stage[TX_IN_STAGES-1];
+
     gep_crypt_olt_tx #(
         .tx_meta_t(tx_meta_t)
     ) u_tx (
         .clk           (clk),
         .rst_n         (rst_n),
-        .tx_in         (tx_in),
-        .tx_in_meta    (tx_in_meta),
+        .tx_in         (tx_path),
+        .tx_in_meta    (tx_path_meta),
         .tx_out        (tx_out),
         .tx_out_meta   (tx_out_meta),
         .start         (start),
@@ -300,7 +331,7 @@ module gep_crypt
     logic        rd_cancel;
     int unsigned start_lead;
 
-    assign data_start = tx_in.ctrl[0] && (tx_in.data[7:0] == XGMII_START) && tx_in_meta.data;
+    assign data_start = tx_path.ctrl[0] && (tx_path.data[7:0] == XGMII_START) && tx_path_meta.data;
     assign rd_cancel  = rd_done.valid && (rd_done.bytes == '0);
     assign start_lead = clock_count - ann_stamp[stamp_head];
 
