@@ -8,7 +8,7 @@ PAGES = ROOT / "doc" / "interface"
 PACKAGE = ROOT / "rtl" / "common" / "gep_pkg.sv"
 
 UNITS = {"host": 0, "rs": 1, "mac": 2, "dsq": 3, "dss": 4, "mpcp": 5, "dba": 6,
-         "usched": 7, "usmon": 8, "usq": 9, "ogate": 10, "orpt": 11}
+         "usched": 7, "usmon": 8, "usq": 9, "ogate": 10, "orpt": 11, "crypt": 12}
 
 RULE = re.compile(r"^=+(\s+=+)+\s*$")
 ROW = re.compile(r"^\s*(0x[0-9A-Fa-f_]+)\s+([A-Z][A-Z0-9_]+)\b")

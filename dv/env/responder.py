@@ -159,3 +159,47 @@ async def register_links(bench, count, limit=200000, disc_period=2000, responder
     llids = [onu.llid for onu in responder.onus]
     bench.say(f"registered LLIDs {llids}")
     return responder, llids
+
+
+class QuickResponder(OnuResponder):
+    """Answers each discovery GATE with several waiting ONUs at once.
+
+    A REGISTER_REQ that got no REGISTER by the next discovery GATE was dropped
+    by the OLT, so its ONU tries again in that window."""
+
+    SPACING_TQ = 30
+
+    def __init__(self, bench, macs, per_window=8):
+        super().__init__(bench, macs)
+        self.per_window = per_window
+
+    def on_frame(self, line):
+        if line.error or len(line.data) < 7 + 24:
+            return
+        body = line.body[:-4]
+        if frames.classify(body) != "discovery_gate" or not self.enabled:
+            super().on_frame(line)
+            return
+
+        # Retry the ONUs whose REGISTER_REQ was dropped
+        for onu in self.onus:
+            if onu.state == "requested":
+                onu.state = "unregistered"
+        self.base_cycle = line.start_cycle + DA_OFFSET
+        self.base_tq = frames.timestamp(body)
+        grants, _ = frames.gate_grants(body)
+        if not grants:
+            return
+        start, length = grants[0]
+        waiting = [onu for onu in self.onus if onu.state == "unregistered"]
+        room = max(1, min(self.per_window, (length - 250) // self.SPACING_TQ))
+        for slot, onu in enumerate(waiting[:room]):
+            onu.state = "requested"
+            self.schedule(start + 200 + slot * self.SPACING_TQ, [(onu, "register_req")])
+
+
+async def register_quick(bench, count, limit=200000, disc_period=2000, per_window=8):
+    """Register count ONUs, several per discovery window; returns the responder and LLIDs."""
+    macs = [bytes([0x02, 0x0E, 0x00, 0x00, 0x00, index + 1]) for index in range(count)]
+    responder = QuickResponder(bench, macs, per_window)
+    return await register_links(bench, count, limit, disc_period, responder)
