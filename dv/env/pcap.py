@@ -37,11 +37,12 @@ class DissectorError(AssertionError):
     pass
 
 
-def tshark_check(path, expected_frames):
+def tshark_check(path, expected_frames, fcs_of=None):
     """Run the EPON dissector over a capture and return its per-frame fields.
 
     Fails when tshark or its EPON dissector is missing, when the frame count
-    differs, or when any CRC-8 or FCS is reported bad."""
+    differs, or when any CRC-8 or FCS is reported bad. fcs_of, when given,
+    names the frames whose FCS is checked, because an encrypted FCS is not."""
     tshark = shutil.which("tshark")
     if tshark is None:
         raise DissectorError("tshark is not installed, so the CRC-8 cannot be checked")
@@ -65,7 +66,7 @@ def tshark_check(path, expected_frames):
         if status != "1":
             raise DissectorError(f"frame {number}: EPON CRC-8 {checksum} reported bad "
                                  f"(status {status or 'missing'})")
-        if fcs_status != "1":
+        if fcs_status != "1" and (fcs_of is None or fcs_of[number - 1]):
             raise DissectorError(f"frame {number}: FCS reported bad (status {fcs_status})")
         if sld_bad:
             raise DissectorError(f"frame {number}: dissector found no SLD")

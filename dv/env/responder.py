@@ -198,6 +198,14 @@ class QuickResponder(OnuResponder):
             self.schedule(start + 200 + slot * self.SPACING_TQ, [(onu, "register_req")])
 
 
+    async def _send(self, tq, items):
+        # Drop the answers of an ONU deregistered while they waited
+        kept = [(onu, kind) for onu, kind in items
+                if kind == "register_req" or onu.llid is not None]
+        if kept:
+            await super()._send(tq, kept)
+
+
 async def register_quick(bench, count, limit=200000, disc_period=2000, per_window=8):
     """Register count ONUs, several per discovery window; returns the responder and LLIDs."""
     macs = [bytes([0x02, 0x0E, 0x00, 0x00, 0x00, index + 1]) for index in range(count)]
