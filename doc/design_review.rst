@@ -147,3 +147,71 @@ Second review
      - Link stalled
      - Every queue open at registration sends an XON event.
      - ``test_dsq.test_dsq_open_sends_xon``, ``test_olt_reset.test_xon_after_core_reset``
+
+Downstream encryption
+---------------------
+
+The encryption added after the release was reviewed in the same way, against
+the requirements and the whole plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 30 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - LLID 9 is enabled with ONU A's key. A registers again under a new LLID,
+       9 times out and is retired, and ONU B is given 9. B's first frames
+       leave under A's key, readable by A and discarded by B, and B's key
+       cannot be installed because the active slot refuses writes.
+     - Traffic leaks between subscribers
+     - gep_crypt is a step of retirement. It disables the queue, zeroes both
+       keys, clears the loaded bits and the expiry, and acknowledges before
+       the LLID is freed. The ONU clears its unicast key enables when it
+       deregisters.
+     - ``test_olt_crypt.test_retire_and_reuse``, ``test_onu_crypt.test_onu_dereg_clears_unicast``
+   * - E2
+     - A key is activated at T = 10,000. Software then loads 2^32 - 1,000 to
+       set up the wrap test, and 11,000 TQ later the IV times of the first
+       frames come round again under the same key. The signed age reads
+       negative, so the key never expires, and a lifetime of 2^31 never
+       expires either.
+     - Keystream reuse, silent
+     - The age is the unsigned 32-bit difference, the lifetime is at most
+       2^31 TQ, the sweep visits every queue well within 2^16 TQ, and a time
+       load is refused while any queue is enabled.
+     - ``test_olt_crypt.test_refused_accesses``, ``test_olt_crypt.test_time_wrap_encrypted``, ``test_olt_crypt.test_sweep_expires_idle``, ``test_olt_crypt.test_key_switch_16_links``
+   * - E3
+     - Near the end of key 0's lifetime software switches to slot 1 and
+       straight back. The switch restamps the activation time and clears the
+       expiry, so key 0 runs a second lifetime and its IV times repeat. A
+       disable and enable does the same, and an enable after reset uses the
+       all-zero key.
+     - Keystream reuse or a public key
+     - Each slot has a loaded bit, set by a key write and cleared at
+       activation. An enable or switch to a slot that is not loaded is
+       refused.
+     - ``test_olt_crypt.test_refused_accesses``, ``test_olt_crypt.test_key_switch_16_links``, ``test_olt_crypt.test_expired_key``, ``test_olt_crypt.test_core_reset_mid_frame``
+   * - E4
+     - An ONU out of reset with no key receives a frame for its LLID with a
+       good CRC-8 and 0xD5 or 0x00 in byte 5. The reference rule passes the
+       byte up unaltered, but the plan read it as key 1 or the reserved code
+       and discarded the frame, so an ONU might never register.
+     - Interoperability rule broken
+     - A decryption enable, clear at reset. While it is clear, bytes 4 and 5
+       pass unaltered and the test suite's receive cases run unchanged.
+     - ``test_onu_crypt.test_onu_decrypt_off``, ``test_onu_framing.test_onu_sld_parsing``, ``test_onu_framing.test_onu_llid_parsing``, ``test_onu_framing.test_onu_crc8_checking``
+   * - E5
+     - Three AES rounds in series take 4 to 6.6 ns against the 3.2 ns clock,
+       and with one round a clock the first keystream block comes about 13
+       cycles after the announcement, which the 24-cycle latency budget did
+       not carry.
+     - Clock or latency target missed
+     - Three interleaved engines of one round a clock. The round unit is
+       synthesized alone first, and the 13 cycles are in the latency budget
+       of the specification.
+     - ``make synth UNIT=crypt_round``, ``test_olt_crypt.test_latency_encrypted``

@@ -199,6 +199,11 @@ class QuickResponder(OnuResponder):
 
 
     async def _send(self, tq, items):
+        bench = self.bench
+        wait = self.cycle_of(tq) - DA_OFFSET - 1 - bench.cycle
+        if wait > 0:
+            await ClockCycles(bench.dut.clk, wait)
+
         # Drop the answers of an ONU deregistered while they waited
         kept = [(onu, kind) for onu, kind in items
                 if kind == "register_req" or onu.llid is not None]

@@ -608,6 +608,9 @@ async def test_retire_and_reuse(dut):
             while bench.cycle < limit and not any(o.llid is not None and id(o) not in handled
                                                   for o in added):
                 await bench.clocks(100)
+            if not any(o.llid is not None and id(o) not in handled for o in added):
+                kinds = [kind for _, _, _, kind in responder.downstream[-6:]]
+                bench.say(f"no REGISTER within 4,000 clocks, last downstream kinds {kinds}")
             for other in added:
                 if other.llid is None or id(other) in handled:
                     continue
