@@ -580,7 +580,8 @@ async def test_retire_and_reuse(dut):
         bench.check(len(records) == 3 and all(r.action == "encrypt" for r in records),
                     f"first owner's frames: {[r.action for r in records]}")
 
-        # Retire the LLID
+        # Retire the LLID, and keep its ONU from asking again
+        responder.onus.clear()
         await bench.write("DEREG", old, unit="mpcp")
         first = bench.cycle
         while await link_state(bench, old) not in (LINK_STATE_QUARANTINE, LINK_STATE_FREE):

@@ -1,0 +1,97 @@
+Verification of downstream encryption
+=====================================
+
+The encryption tests drive ``gep_olt``, ``gep_onu`` and the end-to-end
+wrapper ``tb_e2e`` at their ports only. Every expected value comes from the
+encryption model in ``dv/model/crypt.py``, whose keystream is computed by the
+AES of the ``cryptography`` package, and from the rules of the gep_crypt page
+of the interface specification.
+
+How the checks work
+-------------------
+
+At the OLT, a scoreboard in ``dv/env/cipher.py`` reads every frame on the
+XGMII transmit pins. It takes the key code and the 14 IV bits from preamble
+bytes 4 and 5, rebuilds the IV time from the OLT's local time at the DA with
+the ONU's rule, and decrypts the span from byte 12 under the key that the
+test's own commands made active at that IV time. The result must equal the
+frame given to the ingress, FCS included. Frames of one LLID leave in order,
+so each line frame is matched with the next frame sent to its LLID. The local
+time is taken from the timestamp of each downstream MPCPDU, whose DA leaves
+at phase 0, or from a TIME_NOW read where no MPCPDU is sent. The scoreboard
+also checks that the IV time lies at most 2,048 TQ before the DA, that no IV
+time repeats under one key, and that a blanked frame carries zeros after the
+SA and ends with an Error character.
+
+Every key write and command is mirrored in the model, and the test checks
+that PSLVERR or the TBL_STATUS error bit matches the model's answer. The
+key-state table is read back and compared with the model, with the activation
+time inside the TQ window of the command's APB access.
+
+At the ONU, the tests build the encrypted frames themselves from the model's
+keystream, with the key code and IV bits in bytes 4 and 5 and the CRC-8
+computed over the bytes as sent. The model of the ONU decides for each frame
+whether it is passed, decrypted or discarded, whether the CRYPT interrupt
+rises and what CRYPT_ONU_LAST reads.
+
+Note that tshark's EPON dissector accepts a preamble only with 0x55 in
+byte 4, which holds IV time bits 7:0 in an encrypted frame. The capture test
+therefore hands tshark the clear frames and the encrypted frames whose IV
+time ends in 0x55, and checks the FCS only of the clear ones. The CRC-8 of
+every frame is also checked by the model.
+
+Running the tests
+-----------------
+
+Run one module from the repository root, for example::
+
+  python3 dv/run_cocotb.py --top gep_olt --module test_olt_crypt --testdir dv/tests/top \
+      --build build/crypt --seed 7 -f rtl/olt.f -f rtl/macros.f -G LLIDS=64
+
+The tests that need registered links register several ONUs in each discovery
+window, so 16 links take about as long as one, about 75,000 clocks after
+reset.
+
+Test plan
+---------
+
+================================== =============================================================
+test                               what it checks
+================================== =============================================================
+test_olt_crypt.                    three unicast LLIDs and broadcast encrypted, one LLID clear:
+test_capture_decrypts              every frame decrypts to the frame sent, clear frames exact,
+                                   tshark on the capture, no frame blanked
+test_olt_crypt.                    16 LLIDs and broadcast switched twice under traffic: keys in
+test_key_switch_16_links           order on the line, every frame announced after a switch's
+                                   answer under the new key, no IV time repeated, the way back
+                                   to an activated slot refused
+test_olt_crypt.                    first AXI beat to XGMII Start on empty encrypted broadcast and
+test_latency_encrypted             unicast queues, at most 24 clocks
+test_olt_crypt.                    time loaded 2,500 TQ before the wrap, IV times on both sides
+test_time_wrap_encrypted           of it under one key, no repeat and no expiry
+test_olt_crypt.                    every refused case of the error table, with no effect on the
+test_refused_accesses              key state or on the frames, time load refused while a queue
+                                   is enabled and accepted after the disable
+test_olt_crypt.test_expired_key    frames blanked after the lifetime, CNT_CRYPT_BLANKED, one
+                                   CRYPT_EXPIRED event, IRQ_STATUS bit 16, encryption again
+                                   after a switch to a fresh key
+test_olt_crypt.                    ten idle queues expired by the sweep within its bound, eight
+test_sweep_expires_idle            events in the FIFO and two counted in CRYPT_EXP_LOST
+test_olt_crypt.                    frames announced after a disable leave in clear, none
+test_disable_mid_traffic           encrypted after the first clear one
+test_olt_crypt.                    a retired LLID loses its key state, its next owner starts in
+test_retire_and_reuse              clear and installs its own key
+test_olt_crypt.                    core reset in mid-frame, PSLVERR in the first cycle after it,
+test_core_reset_mid_frame          every key state zero, enable refused until a key is written
+test_onu_crypt.                    both keys of both classes decrypted, CRYPT_ONU_LAST and the
+test_onu_decrypt_and_last_index    interrupt on each new index, 0xD5 in bytes 4 and 5
+test_onu_crypt.test_onu_discards   disabled key, reserved code and wrong key deliver no good
+                                   frame, CNT_CRYPT_DISCARD and CNT_MAC_RX_FCS_ERR
+test_onu_crypt.                    decryption off with any bytes 4 and 5 before and after
+test_onu_decrypt_off               registration: frames delivered unaltered, nothing discarded
+test_onu_crypt.                    deregistration clears both unicast key enables and keeps the
+test_onu_dereg_clears_unicast      broadcast ones
+test_e2e_crypt.                    OLT and two ONUs through the fiber, the OLT switches twice
+test_e2e_key_switch                under traffic, the ONU's software reloads the old slot after
+                                   CRYPT_ONU_LAST changes, every frame delivered in order
+================================== =============================================================
