@@ -311,6 +311,20 @@ async def test_refused_accesses(dut):
         bench.check(not error and entry == 0, f"key table read returned {entry:#x}, error "
                                               f"{error}, zero expected")
 
+        # Check the lifetime limits while no key is active
+        address = bench.regs.address("CRYPT_LIFETIME", "crypt")
+        for value, good in ((0, False), ((1 << 31) + 1, False), (0xFFFFFFFF, False),
+                            (1 << 31, True), (1000, True)):
+            result = await bench.apb.access(address, write=True, data=value)
+            bench.check(result is not None and result.error == (not good),
+                        f"CRYPT_LIFETIME write of {value:#x}: {result}")
+            if good:
+                keys.model.write_lifetime(value)
+        readback = await reg_read(bench, "CRYPT_LIFETIME")
+        bench.check(readback == 1000, f"CRYPT_LIFETIME reads {readback}, 1000 expected")
+        await reg_write(bench, "CRYPT_LIFETIME", 1 << 31)
+        keys.model.write_lifetime(1 << 31)
+
         # Enable, then refuse a second enable and a write to the active slot
         first = await keys.install(BROADCAST_LLID, 0)
         await keys.write_key(BROADCAST_LLID, 1, new_key(bench.rng))
@@ -331,20 +345,6 @@ async def test_refused_accesses(dut):
         await keys.command(BROADCAST_LLID, model.OP_SWITCH, 0, expect_ok=False)
         await keys.check_state(BROADCAST_LLID, "after switching to slot 1")
         await enabled_count(bench, keys, "one queue enabled")
-
-        # Check the lifetime limits
-        address = bench.regs.address("CRYPT_LIFETIME", "crypt")
-        for value, good in ((0, False), ((1 << 31) + 1, False), (0xFFFFFFFF, False),
-                            (1 << 31, True), (1000, True)):
-            result = await bench.apb.access(address, write=True, data=value)
-            bench.check(result is not None and result.error == (not good),
-                        f"CRYPT_LIFETIME write of {value:#x}: {result}")
-            if good:
-                keys.model.write_lifetime(value)
-        readback = await reg_read(bench, "CRYPT_LIFETIME")
-        bench.check(readback == 1000, f"CRYPT_LIFETIME reads {readback}, 1000 expected")
-        await reg_write(bench, "CRYPT_LIFETIME", 1 << 31)
-        keys.model.write_lifetime(1 << 31)
 
         # Refuse a time load while a queue is enabled
         now = await time.read()
@@ -569,6 +569,8 @@ async def test_retire_and_reuse(dut):
         await bench.write("QUARANTINE", 50, unit="mpcp")
         time = TimeBase(bench)
         await bench.clocks(2000)
+        if time.tq is None:
+            await time.read()
         keys = OltKeys(bench, time)
         board = CryptScoreboard(bench, keys, time)
         await keys.install(old, 0)
