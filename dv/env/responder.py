@@ -164,14 +164,18 @@ async def register_links(bench, count, limit=200000, disc_period=2000, responder
 class QuickResponder(OnuResponder):
     """Answers each discovery GATE with several waiting ONUs at once.
 
-    A REGISTER_REQ that got no REGISTER by the next discovery GATE was dropped
-    by the OLT, so its ONU tries again in that window."""
+    A REGISTER_REQ that got no REGISTER within two discovery GATEs was dropped
+    by the OLT, so its ONU tries again. The REGISTER can follow the next GATE,
+    and an earlier retry would take a second LLID."""
 
     SPACING_TQ = 30
+    RETRY_GATES = 2
 
     def __init__(self, bench, macs, per_window=8):
         super().__init__(bench, macs)
         self.per_window = per_window
+        self.gates = 0
+        self.asked = {}
 
     def on_frame(self, line):
         if line.error or len(line.data) < 7 + 24:
@@ -182,8 +186,10 @@ class QuickResponder(OnuResponder):
             return
 
         # Retry the ONUs whose REGISTER_REQ was dropped
+        self.gates += 1
         for onu in self.onus:
-            if onu.state == "requested":
+            if onu.state == "requested" and \
+                    self.gates - self.asked.get(id(onu), 0) >= self.RETRY_GATES:
                 onu.state = "unregistered"
         self.base_cycle = line.start_cycle + DA_OFFSET
         self.base_tq = frames.timestamp(body)
@@ -195,6 +201,7 @@ class QuickResponder(OnuResponder):
         room = max(1, min(self.per_window, (length - 250) // self.SPACING_TQ))
         for slot, onu in enumerate(waiting[:room]):
             onu.state = "requested"
+            self.asked[id(onu)] = self.gates
             self.schedule(start + 200 + slot * self.SPACING_TQ, [(onu, "register_req")])
 
 

@@ -102,7 +102,7 @@ async def test_e2e_key_switch(dut):
                 await ClockCycles(dut.clk, network.rng.randint(20, 300))
 
         flow = cocotb.start_soon(traffic())
-        await ClockCycles(dut.clk, 5000)
+        await ClockCycles(dut.clk, 2500)
 
         # Switch to key 1, then let the ONU's software reload slot 0 and switch back
         switches = []
@@ -129,11 +129,11 @@ async def test_e2e_key_switch(dut):
             network.say(f"ONU saw slot {new_slot} after {network.cycle - waited} clocks")
             if new_slot == 1:
                 await onu_key(onu, 0, keys[2])
-            await ClockCycles(dut.clk, 5000)
+            await ClockCycles(dut.clk, 2500)
 
         stop.append(True)
         await flow
-        await ClockCycles(dut.clk, 5000)
+        await ClockCycles(dut.clk, 2500)
 
         # Check every frame at both ONUs, in order
         for index, port in enumerate(network.onus):
