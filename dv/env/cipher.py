@@ -199,7 +199,12 @@ class OltKeys:
         seen = key_state_fields(entry)
         expected = key_state_fields(self.model.key_state(queue))
         state = self.model.queues[queue]
-        for name in ("enabled", "active", "expired", "loaded0", "loaded1"):
+
+        # Leave the active index and expiry of a disabled queue open, as the page does
+        names = ["enabled", "loaded0", "loaded1"]
+        if state.enabled or state.cleared:
+            names += ["active", "expired"]
+        for name in names:
             bench.check(seen[name] == expected[name], f"{what}: queue {queue} key state {name} "
                                                       f"{seen[name]}, model {expected[name]}")
         if state.enabled:
