@@ -89,3 +89,10 @@ failing the run. The two refill tests below are the only failing tests.
        such code in the packages of ``gep_dsq``, ``gep_host`` and
        ``gep_mpcp`` and in ``gep_usq_store`` is counted as missed although it
        runs.
+   * - CRC-8 of encrypted frames in tshark
+     - tshark's EPON dissector decodes a preamble only with 0x55 in byte 4,
+       which holds IV time bits 7:0 in an encrypted frame. The capture test
+       of ``test_olt_crypt`` hands it the clear frames and the encrypted
+       frames whose IV time ends in 0x55, and it cannot check the FCS of an
+       encrypted frame. The CRC-8 of every frame is also checked by the
+       model.
