@@ -387,7 +387,12 @@ class CryptScoreboard:
 def onu_line(body, mode, llid, code=model.CODE_CLEAR, iv=0, key=None, pre45=None):
     """Line bytes from byte 1 of a frame as the OLT would send it to an ONU."""
     line = bytearray(rs.preamble(mode, llid))
-    value = model.pre45_encode(code, iv) if pre45 is None else pre45
+    if pre45 is not None:
+        value = pre45
+    elif code == model.CODE_CLEAR:
+        value = model.PRE45_CLEAR
+    else:
+        value = model.pre45_encode(code, iv)
     line[3] = value & 0xFF
     line[4] = value >> 8
     line[7] = rs.crc8(line[2:7])

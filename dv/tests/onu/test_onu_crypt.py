@@ -55,7 +55,7 @@ class OnuDecrypt:
         if key is None and key_class is not None:
             key = self.keys[(key_class, index)]
         line = onu_line(body, mode, llid, code, iv, key, pre45)
-        value = model.pre45_encode(code, iv) if pre45 is None else pre45
+        value = line[4] << 8 | line[3]
 
         # Predict with the models of the RS filter and of decryption
         accepted = rs.RsReceiver(rs.ONU, onu_llid=self.llid,
