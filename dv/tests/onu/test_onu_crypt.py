@@ -93,7 +93,9 @@ class OnuDecrypt:
         else:
             bench.check(not raised, f"{where}: CRYPT interrupt raised without a new index")
         await self.check_last(where)
-        return decision.action if accepted else "rejected"
+        if not accepted:
+            return "rejected"
+        return "fcs" if decision.action != "discard" and not good else decision.action
 
     async def irq_status(self):
         return (await reg_read(self.bench, "IRQ_STATUS", unit="host")) >> IRQ_CRYPT & 1
@@ -162,13 +164,14 @@ async def test_onu_decrypt_and_last_index(dut):
         # Carry 0xD5 in byte 4 and byte 5 of encrypted frames
         now = olt.now()
         iv = (now - ((now - 0x15D5) % (1 << 14))) % model.TIME_MOD
-        if (now - iv) % model.TIME_MOD > (1 << 14) - 2000:
+        if (now - iv) % model.TIME_MOD > (1 << 14) - model.IV_MARGIN - 1:
             iv = (iv + (1 << 14)) % model.TIME_MOD
-        await onu.send(0, LLID, model.CODE_KEY1, "unicast", 1, iv=iv, size=60,
-                       what="frame with 0xD5 in bytes 4 and 5")
-        await onu.send(0, LLID, model.CODE_KEY1, "unicast", 1, size=61)
-        bench.check(actions.count("decrypt") >= 9, f"only {actions.count('decrypt')} frames "
-                                                    "decrypted")
+        actions.append(await onu.send(0, LLID, model.CODE_KEY1, "unicast", 1, iv=iv, size=60,
+                                      what="frame with 0xD5 in bytes 4 and 5"))
+        actions.append(await onu.send(0, LLID, model.CODE_KEY1, "unicast", 1, size=61))
+        bench.check(actions[-2:] == ["decrypt", "decrypt"], f"model actions {actions[-2:]}")
+        bench.check(actions.count("decrypt") >= 11, f"only {actions.count('decrypt')} frames "
+                                                     "decrypted")
         cover("crypt_onu_decrypt_both_classes", "decrypt" in actions)
         await onu.check_counters(*before)
 
@@ -204,8 +207,12 @@ async def test_onu_discards(dut):
 
         # Decrypt with the wrong key, then with the right one
         wrong = new_key(bench.rng)
-        await onu.send(0, LLID, model.CODE_KEY0, key=wrong, what="wrong unicast key")
-        await onu.send(1, BROADCAST_LLID, model.CODE_KEY1, key=wrong, what="wrong broadcast key")
+        wrong_results = [
+            await onu.send(0, LLID, model.CODE_KEY0, key=wrong, what="wrong unicast key"),
+            await onu.send(1, BROADCAST_LLID, model.CODE_KEY1, key=wrong,
+                           what="wrong broadcast key"),
+        ]
+        bench.check(wrong_results == ["fcs", "fcs"], f"model actions {wrong_results}")
         after = await onu.send(0, LLID, model.CODE_KEY0, "unicast", 0, what="right key")
         bench.check(after == "decrypt", f"model action {after}")
         cover("crypt_onu_discards", results == ["discard"] * 4)
