@@ -72,6 +72,10 @@ async def steady_traffic(bench, board, targets, sizes, stop):
         turn += 1
 
 
+def frame_llid(line):
+    return ((line.data[4] & 0x7F) << 8) | line.data[5]
+
+
 def by_llid(records):
     result = {}
     for record in records:
@@ -84,10 +88,10 @@ def check_tshark(bench, board, name):
         checked, clear = board.tshark(build_dir() / name)
         bench.say(f"tshark checked the CRC-8 of {checked} frames ({clear} clear, "
                   f"{checked - clear} encrypted with 0x55 in byte 4)")
-        return checked
+        return checked, clear
     except DissectorError as error:
         bench.check(False, f"EPON dissector: {error}")
-        return 0
+        return 0, 0
 
 
 @cocotb.test()
@@ -95,7 +99,7 @@ async def test_capture_decrypts(dut):
     """Frames of encrypted queues decrypt under the model, clear queues stay clear."""
 
     async def body(bench):
-        _, llids, _, keys, board = await prepare(bench, 4)
+        _, llids, time, keys, board = await prepare(bench, 4)
         encrypted = llids[:3] + [BROADCAST_LLID]
         slots = {}
         for llid in encrypted:
@@ -129,7 +133,18 @@ async def test_capture_decrypts(dut):
         bench.say(f"{done} encrypted and {len(records) - done} clear frames matched the model")
         cover("crypt_olt_decrypts", done > 0)
 
-        check_tshark(bench, board, "crypt_capture.pcap")
+        # Time a few frames so that an IV time ends in 0x55, which the dissector can read
+        for attempt in range(6):
+            if any(r.iv is not None and r.iv & 0xFF == 0x55 for r in board.records):
+                break
+            while (time.at(bench.cycle) + attempt % 3) & 0xFF != 0x54:
+                await bench.clocks(TQ_CLOCKS)
+            await board.send(BROADCAST_LLID, 60)
+            await drain(bench)
+            board.check()
+        checked, clear = check_tshark(bench, board, "crypt_capture.pcap")
+        bench.check(clear > 0 and checked > clear, f"tshark checked {clear} clear and "
+                                                   f"{checked - clear} encrypted frames")
         for llid in encrypted:
             bench.check(await blanked(bench, llid) == 0, f"CNT_CRYPT_BLANKED of {llid:#x}")
 
@@ -218,9 +233,17 @@ async def test_latency_encrypted(dut):
             await bench.wait_for(lambda: len(bench.xgmii_tx.frames) > mark_out, 5000,
                                  f"latency trial {trial}")
             await bench.clocks(300)
-            start = bench.xgmii_tx.frames[mark_out].start_cycle
+
+            # Skip an MPCPDU still left from the polling
+            line = next((item for item in bench.xgmii_tx.frames[mark_out:]
+                         if frame_llid(item) == llid and (item.data[3] >> 6 != model.CODE_CLEAR
+                                                          or frames.classify(item.body[:-4])
+                                                          == "data")), None)
+            if not bench.check(line is not None, f"latency trial {trial}: no frame to {llid:#x}"):
+                continue
             kind = "broadcast" if llid == BROADCAST_LLID else "unicast"
-            samples.setdefault(kind, []).append(start - bench.ingress_handshakes[mark_in][0])
+            samples.setdefault(kind, []).append(line.start_cycle
+                                                - bench.ingress_handshakes[mark_in][0])
         records = board.check()
         bench.check(len(records) == len(plan) and all(r.action == "encrypt" for r in records),
                     f"{len(records)} of {len(plan)} frames encrypted and matched")
@@ -688,8 +711,14 @@ async def test_core_reset_mid_frame(dut):
         cover("crypt_olt_reset_first_access", result is not None and result.error)
         # Leave the rest of the cut frame to the ingress, which discards it after the reset
         await bench.wait_ready()
-        cut = bench.xgmii_tx.frames[mark:]
-        bench.check(len(cut) <= 1, f"{len(cut)} frames around the reset")
+        around = bench.xgmii_tx.frames[mark:]
+        cut = [line for line in around if line.error]
+        other = [line for line in around if not line.error
+                 and (line.data[3] >> 6 != model.CODE_CLEAR
+                      or frames.classify(line.body[:-4]) == "data")]
+        bench.check(len(cut) == 1 and cut[0].data[3] >> 6 == model.CODE_KEY0,
+                    f"{len(cut)} frames cut by the reset, one under key 0 expected")
+        bench.check(not other, f"{len(other)} data frames around the reset")
         board.mark = len(bench.xgmii_tx.frames)
         board.pending.clear()
 
