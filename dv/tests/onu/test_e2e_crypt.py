@@ -133,7 +133,17 @@ async def test_e2e_key_switch(dut):
 
         stop.append(True)
         await flow
-        await ClockCycles(dut.clk, 2500)
+        last_sent = network.cycle
+
+        def delivered():
+            return all(len([d for d, u in port.data_frames() if u & 0x7FFF == llids[index]])
+                       >= len(sent[llids[index]]) for index, port in enumerate(network.onus))
+
+        try:
+            await network.wait_for(delivered, 20000, "the last frames at both ONUs")
+        except AssertionError as error:
+            network.check(False, str(error))
+        network.say(f"last frames delivered {network.cycle - last_sent} clocks after the last send")
 
         # Check every frame at both ONUs, in order
         for index, port in enumerate(network.onus):
