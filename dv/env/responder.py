@@ -164,17 +164,16 @@ async def register_links(bench, count, limit=200000, disc_period=2000, responder
 class QuickResponder(OnuResponder):
     """Answers each discovery GATE with several waiting ONUs at once.
 
-    A REGISTER_REQ that got no REGISTER within two discovery GATEs was dropped
-    by the OLT, so its ONU tries again. The REGISTER can follow the next GATE,
-    and an earlier retry would take a second LLID."""
+    Discovery GATEs can arrive long before their windows, so an ONU asks once
+    and tries again only when its REGISTER_REQ went out and no REGISTER came
+    within RETRY_CLOCKS, because the OLT dropped it."""
 
     SPACING_TQ = 30
-    RETRY_GATES = 2
+    RETRY_CLOCKS = 3000
 
     def __init__(self, bench, macs, per_window=8):
         super().__init__(bench, macs)
         self.per_window = per_window
-        self.gates = 0
         self.asked = {}
 
     def on_frame(self, line):
@@ -186,10 +185,10 @@ class QuickResponder(OnuResponder):
             return
 
         # Retry the ONUs whose REGISTER_REQ was dropped
-        self.gates += 1
         for onu in self.onus:
-            if onu.state == "requested" and \
-                    self.gates - self.asked.get(id(onu), 0) >= self.RETRY_GATES:
+            sent = self.asked.get(id(onu))
+            if onu.state == "requested" and sent is not None \
+                    and self.bench.cycle - sent > self.RETRY_CLOCKS:
                 onu.state = "unregistered"
         self.base_cycle = line.start_cycle + DA_OFFSET
         self.base_tq = frames.timestamp(body)
@@ -201,9 +200,8 @@ class QuickResponder(OnuResponder):
         room = max(1, min(self.per_window, (length - 250) // self.SPACING_TQ))
         for slot, onu in enumerate(waiting[:room]):
             onu.state = "requested"
-            self.asked[id(onu)] = self.gates
+            self.asked[id(onu)] = None
             self.schedule(start + 200 + slot * self.SPACING_TQ, [(onu, "register_req")])
-
 
     async def _send(self, tq, items):
         bench = self.bench
@@ -213,7 +211,11 @@ class QuickResponder(OnuResponder):
 
         # Drop the answers of an ONU deregistered while they waited
         kept = [(onu, kind) for onu, kind in items
-                if kind == "register_req" or onu.llid is not None]
+                if (kind == "register_req" and onu.state == "requested")
+                or (kind != "register_req" and onu.llid is not None)]
+        for onu, kind in kept:
+            if kind == "register_req":
+                self.asked[id(onu)] = bench.cycle
         if kept:
             await super()._send(tq, kept)
 

@@ -226,27 +226,46 @@ async def test_latency_encrypted(dut):
         samples = {}
         plan = [(BROADCAST_LLID, size) for size in (60, 200, 1514) * 3]
         plan += [(llid, size) for size in (60, 200, 1514) for llid in llids]
-        for trial, (llid, size) in enumerate(plan):
-            mark_in = len(bench.ingress_handshakes)
-            mark_out = len(bench.xgmii_tx.frames)
-            await board.send(llid, size)
-            await bench.wait_for(lambda: len(bench.xgmii_tx.frames) > mark_out, 5000,
-                                 f"latency trial {trial}")
-            await bench.clocks(300)
 
-            # Skip an MPCPDU still left from the polling
-            line = next((item for item in bench.xgmii_tx.frames[mark_out:]
-                         if frame_llid(item) == llid and (item.data[3] >> 6 != model.CODE_CLEAR
-                                                          or frames.classify(item.body[:-4])
-                                                          == "data")), None)
-            if not bench.check(line is not None, f"latency trial {trial}: no frame to {llid:#x}"):
-                continue
-            kind = "broadcast" if llid == BROADCAST_LLID else "unicast"
-            samples.setdefault(kind, []).append(line.start_cycle
-                                                - bench.ingress_handshakes[mark_in][0])
+        def measured(llid, mark_out, first_beat):
+            for index in range(mark_out, len(bench.xgmii_tx.frames)):
+                item = bench.xgmii_tx.frames[index]
+                if frame_llid(item) == llid and item.start_cycle >= first_beat \
+                        and (item.data[3] >> 6 != model.CODE_CLEAR
+                             or frames.classify(item.body[:-4]) == "data"):
+                    return index
+            return None
+
+        sent = 0
+        for trial, (llid, size) in enumerate(plan):
+            for attempt in range(3):
+                mark_in = len(bench.ingress_handshakes)
+                mark_out = len(bench.xgmii_tx.frames)
+                await board.send(llid, size)
+                sent += 1
+                await bench.wait_for(lambda: len(bench.ingress_handshakes) > mark_in, 2000,
+                                     f"latency trial {trial} at the ingress")
+                first_beat = bench.ingress_handshakes[mark_in][0]
+                await bench.wait_for(lambda: measured(llid, mark_out, first_beat) is not None,
+                                     5000, f"latency trial {trial}")
+                await bench.clocks(300)
+
+                # Measure only a frame that found the line idle, not one behind a late MPCPDU
+                index = measured(llid, mark_out, first_beat)
+                line = bench.xgmii_tx.frames[index]
+                before = bench.xgmii_tx.frames[index - 1] if index else None
+                if before is not None and before.end_cycle >= first_beat - 2:
+                    bench.say(f"latency trial {trial}: line busy until clock "
+                              f"{before.end_cycle}, measured again")
+                    continue
+                kind = "broadcast" if llid == BROADCAST_LLID else "unicast"
+                samples.setdefault(kind, []).append(line.start_cycle - first_beat)
+                break
+            else:
+                bench.check(False, f"latency trial {trial}: the line was never idle")
         records = board.check()
-        bench.check(len(records) == len(plan) and all(r.action == "encrypt" for r in records),
-                    f"{len(records)} of {len(plan)} frames encrypted and matched")
+        bench.check(len(records) == sent and all(r.action == "encrypt" for r in records),
+                    f"{len(records)} of {sent} frames encrypted and matched")
         for kind, values in samples.items():
             worst = max(values)
             bench.record(f"downstream_latency_encrypted_{kind}_clocks_worst", worst)
