@@ -204,7 +204,7 @@ the requirements and the whole plan.
      - Interoperability rule broken
      - A decryption enable, clear at reset. While it is clear, bytes 4 and 5
        pass unaltered and the test suite's receive cases run unchanged.
-     - ``test_onu_crypt.test_onu_decrypt_off``, ``test_onu_framing.test_onu_sld_parsing``, ``test_onu_framing.test_onu_llid_parsing``, ``test_onu_framing.test_onu_crc8_checking``
+     - ``test_onu_crypt.test_onu_decrypt_off``, ``test_framing.test_rx_preamble_code_off``, ``test_onu_framing.test_onu_sld_parsing``, ``test_onu_framing.test_onu_llid_parsing``, ``test_onu_framing.test_onu_crc8_checking``
    * - E5
      - Three AES rounds in series take 4 to 6.6 ns against the 3.2 ns clock,
        and with one round a clock the first keystream block comes about 13

@@ -49,12 +49,10 @@ async def test_e2e_key_switch(dut):
     line = XgmiiMonitor(dut.olt_xgmii_txd, dut.olt_xgmii_txc, name="olt tx")
 
     async def watch_line():
-        cycle = 0
         while True:
             await RisingEdge(dut.clk)
-            cycle += 1
             if network.reset_seen and dut.rst_n.value == 1:
-                line.sample(cycle)
+                line.sample(network.cycle)
 
     async def body():
         await start(network)
@@ -87,6 +85,7 @@ async def test_e2e_key_switch(dut):
 
         # Keep frames flowing to both ONUs
         sent = {llid: [], llids[1]: []}
+        queued = {}
         stop = []
 
         async def traffic():
@@ -95,6 +94,7 @@ async def test_e2e_key_switch(dut):
                 target = llid if number % 4 else llids[1]
                 frame = frames.data_frame(network.rng.randint(60, 700), network.rng, target,
                                           number)
+                queued.setdefault(target, []).append(network.cycle)
                 await olt.ingress.send(AxiStreamFrame(frame, tuser=target))
                 await olt.ingress.wait()
                 sent[target].append(frame)
@@ -175,6 +175,17 @@ async def test_e2e_key_switch(dut):
             if not codes or codes[-1] != code:
                 codes.append(code)
         network.say(f"codes on the line for LLID {llid:#x} in order: {codes}")
+
+        # Report how long each frame waited before it left the OLT
+        for target, cycles in queued.items():
+            starts = [item.start_cycle for item in line.frames
+                      if len(item.data) > 7 + 16 and ((item.data[4] & 0x7F) << 8 | item.data[5])
+                      == target and (item.data[3] >> 6 != model.CODE_CLEAR
+                                     or frames.classify(bytes(item.data[7:-4])) == "data")]
+            waits = [start - cycle for start, cycle in zip(starts, cycles)]
+            network.say(f"LLID {target:#x}: {len(starts)} frames on the line, wait from the "
+                        f"send to the Start {min(waits, default=0)} to {max(waits, default=0)} "
+                        "clocks")
         network.check(codes in ([model.CODE_KEY0, model.CODE_KEY1, model.CODE_KEY0],
                                 [model.CODE_CLEAR, model.CODE_KEY0, model.CODE_KEY1,
                                  model.CODE_KEY0]),
