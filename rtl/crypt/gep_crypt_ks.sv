@@ -134,11 +134,15 @@ module gep_crypt_ks
   logic                     load_from_fill;
 
   // Load the engine chosen a clock earlier, from the fill port for a context
-  // opened in that clock
+  // opened in that clock. A block whose context stops in the same clock is
+  // loaded anyway without a tag and stopped in the next clock, which keeps
+  // the stop off the path into the first round.
+  logic                     load_doomed;
+
   assign load_from_fill = fill && (issue_q.ctx == ctx_fill);
-  assign load_go = issue_q.valid && (!load_from_fill || fill_encrypt) &&
-      !(finish && (issue_q.ctx == ctx_finish) && (issue_q.block >= finish_blocks)) &&
-      !(cancel && (issue_q.ctx == ctx_cancel)) && !(release_ctx && (issue_q.ctx == ctx_head));
+  assign load_go = issue_q.valid && (!load_from_fill || fill_encrypt);
+  assign load_doomed = (finish && (issue_q.ctx == ctx_finish) && (issue_q.block >= finish_blocks)) ||
+      (cancel && (issue_q.ctx == ctx_cancel)) || (release_ctx && (issue_q.ctx == ctx_head));
 
   always_comb begin
     if (load_from_fill) begin
@@ -163,11 +167,12 @@ module gep_crypt_ks
   always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
       engine_load[engine] = load_go && (issue_q.engine == engine[$clog2(ENGINES)-1:0]);
-      engine_kill[engine] = engine_tag[engine].valid &&
-          ((finish && (engine_tag[engine].ctx == ctx_finish) &&
-            (engine_tag[engine].block >= finish_blocks)) ||
-           (cancel && (engine_tag[engine].ctx == ctx_cancel)) ||
-           (release_ctx && (engine_tag[engine].ctx == ctx_head)));
+      engine_kill[engine] = (engine_busy[engine] && !engine_tag[engine].valid) ||
+          (engine_tag[engine].valid &&
+           ((finish && (engine_tag[engine].ctx == ctx_finish) &&
+             (engine_tag[engine].block >= finish_blocks)) ||
+            (cancel && (engine_tag[engine].ctx == ctx_cancel)) ||
+            (release_ctx && (engine_tag[engine].ctx == ctx_head))));
     end
   end
 
@@ -188,7 +193,7 @@ module gep_crypt_ks
       if (!rst_n) begin
         engine_tag[engine] <= '0;
       end else if (engine_load[engine]) begin
-        engine_tag[engine] <= '{valid: 1'b1, ctx: issue_q.ctx, block: issue_q.block};
+        engine_tag[engine] <= '{valid: !load_doomed, ctx: issue_q.ctx, block: issue_q.block};
       end else if (engine_kill[engine] || engine_final[engine]) begin
         engine_tag[engine] <= '0;
       end
@@ -197,6 +202,8 @@ module gep_crypt_ks
 
   // Write each finished block into the bank of its context. Blocks finish in
   // issue order, at most one a clock, because every engine takes ten clocks.
+  // A block stopped in its last round is still written, which keeps the stop
+  // off the write path. The bank has room for it, and it is never read.
   logic       [       1:0] bank_write;
   gep_block_t              done_block;
   logic                    done_valid;
@@ -211,7 +218,7 @@ module gep_crypt_ks
     done_bank  = 1'b0;
     done_block = engine_result[0];
     for (int engine = 0; engine < ENGINES; engine++) begin
-      if (engine_final[engine] && engine_tag[engine].valid && !engine_kill[engine]) begin
+      if (engine_final[engine] && engine_tag[engine].valid) begin
         done_valid = 1'b1;
         done_bank  = engine_tag[engine].ctx[0];
         done_block = engine_result[engine];
@@ -279,11 +286,13 @@ module gep_crypt_ks
   stamp_t stamp_behind;
   stamp_t stamp_soon_next;
 
+  // The bounds are registered for use in the next clock, so each stamp runs
+  // one clock ahead of its name
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stamp_soon      <= STAMP_W'(1);
-      stamp_behind    <= STAMP_W'(NEXT_AFTER_NOW);
-      stamp_soon_next <= STAMP_W'(1 + NEXT_AFTER_START);
+      stamp_soon      <= STAMP_W'(2);
+      stamp_behind    <= STAMP_W'(1 + NEXT_AFTER_NOW);
+      stamp_soon_next <= STAMP_W'(2 + NEXT_AFTER_START);
     end else begin
       stamp_soon      <= stamp_soon + 1'b1;
       stamp_behind    <= stamp_behind + 1'b1;
@@ -294,13 +303,24 @@ module gep_crypt_ks
   stamp_t     bound_head;
   stamp_t     bound_head_next;
   stamp_t     bound_second;
-  ctx_t       cand_ctx        [2];
-  logic       cand_ok         [2];
-  block_idx_t cand_issued     [2];
+  stamp_t     bound_head_q;
+  stamp_t     bound_second_q;
+  logic       release_q;
+  ctx_t       cand_ctx             [2];
+  logic       cand_ok              [2];
+  block_idx_t cand_issued          [2];
   stamp_t     deadline_gap;
+  stamp_t     gap_second_issued;
+  stamp_t     gap_head_issued;
+  logic       prefer_plain;
+  logic       prefer_second_issued;
+  logic       prefer_head_issued;
+  logic       issued_second;
+  logic       issued_head;
   logic       prefer_second;
   logic       issue_go;
   ctx_t       issue_ctx;
+  logic       pick_second;
 
   assign cand_ctx[0] = ctx_head;
   assign cand_ctx[1] = ctx_head + 1'b1;
@@ -324,13 +344,15 @@ module gep_crypt_ks
       bound_second = later(ctx_lead[cand_ctx[1]], stamp_soon);
     end
 
-    // Count the block issued in this clock
-    for (int cand = 0; cand < 2; cand++) begin
-      cand_issued[cand] = ctx_issued[cand_ctx[cand]] +
-          $bits(gep_block_idx_t)'(issue_go && (issue_ctx == cand_ctx[cand]));
-    end
-    deadline_gap = (bound_second + STAMP_W'({cand_issued[1], 2'b00})) -
-        (bound_head + STAMP_W'({cand_issued[0], 2'b00}));
+    // Compare with and without the block issued in this clock, which is
+    // chosen only after the comparison
+    for (int cand = 0; cand < 2; cand++) cand_issued[cand] = ctx_issued[cand_ctx[cand]];
+    deadline_gap = (bound_second_q + STAMP_W'({cand_issued[1], 2'b00})) -
+        (bound_head_q + STAMP_W'({cand_issued[0], 2'b00}));
+    gap_second_issued = (bound_second_q + STAMP_W'({cand_issued[1], 2'b00}) + STAMP_W'(4)) -
+        (bound_head_q + STAMP_W'({cand_issued[0], 2'b00}));
+    gap_head_issued = (bound_second_q + STAMP_W'({cand_issued[1], 2'b00})) -
+        (bound_head_q + STAMP_W'({cand_issued[0], 2'b00}) + STAMP_W'(4));
 
     for (int cand = 0; cand < 2; cand++) begin
       cand_ok[cand] = ctx_valid[cand_ctx[cand]] && ctx_encrypt[cand_ctx[cand]] &&
@@ -343,16 +365,37 @@ module gep_crypt_ks
     end
   end
 
-  // Compare the deadlines a clock ahead of their use, which keeps the
-  // comparison off the issue path. After a release the head is preferred
-  // for that one clock, because both candidates move up.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) prefer_second <= 1'b0;
-    else prefer_second <= deadline_gap[STAMP_W-1] && !release_ctx;
+  // Bound the starts in one clock and compare the deadlines in the next, a
+  // clock ahead of their use, which keeps both off the issue path. For two
+  // clocks after a release the head is preferred, because both candidates
+  // have moved up.
+  always_ff @(posedge clk) begin
+    bound_head_q   <= bound_head;
+    bound_second_q <= bound_second;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q            <= 1'b0;
+      prefer_plain         <= 1'b0;
+      prefer_second_issued <= 1'b0;
+      prefer_head_issued   <= 1'b0;
+      issued_second        <= 1'b0;
+      issued_head          <= 1'b0;
+    end else begin
+      release_q            <= release_ctx;
+      prefer_plain         <= deadline_gap[STAMP_W-1] && !release_ctx && !release_q;
+      prefer_second_issued <= gap_second_issued[STAMP_W-1] && !release_ctx && !release_q;
+      prefer_head_issued   <= gap_head_issued[STAMP_W-1] && !release_ctx && !release_q;
+      issued_second        <= issue_go && pick_second;
+      issued_head          <= issue_go && !pick_second;
+    end
+  end
+
+  assign prefer_second = issued_second ? prefer_second_issued :
+      (issued_head ? prefer_head_issued : prefer_plain);
+
   // Pick the earlier deadline, the head on a tie
-  logic                       pick_second;
   logic [$clog2(ENGINES)-1:0] free_engine;
   logic                       engine_free;
 

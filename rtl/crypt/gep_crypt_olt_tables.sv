@@ -84,8 +84,17 @@ module gep_crypt_olt_tables
     return (llid == LLID_BCAST) ? QW'(CFG.llids) : QW'(llid);
   endfunction
 
+  // Signals used ahead of the step that drives them
+  logic   [COUNT_W-1:0] count_enabled;
+  logic                 seq_write_needed;
+  logic                 seq_leave;
+  state_t               seq_state_out;
+  logic                 expfifo_empty;
+  queue_t               expfifo_queue;
+  logic   [ LOST_W-1:0] exp_lost;
+
   // Walk both tables to zero after reset
-  queue_t init_index;
+  queue_t               init_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,7 +264,7 @@ module gep_crypt_olt_tables
     if (ann_q) fresh_queue_q <= queue_of(ann_llid);
   end
 
-  assign ann_age          = now.tq - ann_state.act_time;
+  assign ann_age          = ann_tq - ann_state.act_time;
   assign ann_fresh_expiry = ann_state.enable && !ann_state.expired && (ann_age >= lifetime);
 
   assign fill             = ann_q;
@@ -470,6 +479,15 @@ module gep_crypt_olt_tables
     end
   end
 
+  // Register the local time for the sequencer, whose ages and activation
+  // times may lag by a clock
+  gep_time_t now_tq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now_tq <= '0;
+    else now_tq <= now.tq;
+  end
+
   // Run one read-modify-write at a time: read, register, decide, write
   typedef enum logic [2:0] {
     S_IDLE,
@@ -479,20 +497,19 @@ module gep_crypt_olt_tables
     S_WRITE
   } seq_state_e;
 
-  seq_state_e               seq_state;
-  op_e                      seq_op;
-  logic                     seq_slot;
-  cmd_e                     seq_cmd;
-  gep_block_t               seq_key;
-  logic       [      255:0] row_key;
-  state_t                   row_state;
-  gep_time_t                row_age;
-  logic                     seq_refuse;
-  logic                     seq_do_write;
-  logic                     seq_expire;
-  logic                     seq_enabled_up;
-  logic                     seq_enabled_down;
-  logic       [COUNT_W-1:0] count_enabled;
+  seq_state_e         seq_state;
+  op_e                seq_op;
+  logic               seq_slot;
+  cmd_e               seq_cmd;
+  gep_block_t         seq_key;
+  logic       [255:0] row_key;
+  state_t             row_state;
+  gep_time_t          row_age;
+  logic               seq_refuse;
+  logic               seq_do_write;
+  logic               seq_expire;
+  logic               seq_enabled_up;
+  logic               seq_enabled_down;
 
   assign seq_idle  = (seq_state == S_IDLE);
   assign seq_read  = (seq_state == S_READ) && init_done;
@@ -543,7 +560,7 @@ module gep_crypt_olt_tables
       row_key   <= key_rdata;
       row_state <= state_rdata;
     end
-    if (seq_state == S_DECIDE) row_age <= now.tq - row_state.act_time;
+    if (seq_state == S_DECIDE) row_age <= now_tq - row_state.act_time;
   end
 
   // Decide the outcome from the registered rows
@@ -578,7 +595,7 @@ module gep_crypt_olt_tables
                 seq_enabled_up                 <= (seq_cmd == CMD_ENABLE);
                 seq_state_row.enable           <= 1'b1;
                 seq_state_row.active           <= seq_slot;
-                seq_state_row.act_time         <= now.tq;
+                seq_state_row.act_time         <= now_tq;
                 seq_state_row.expired          <= 1'b0;
                 seq_state_row.loaded[seq_slot] <= 1'b0;
               end
@@ -603,11 +620,8 @@ module gep_crypt_olt_tables
   end
 
   // Expire from the age, one stage after it is formed
-  logic   seq_write_needed;
-  logic   seq_leave;
-  logic   seq_from_cfg;
-  logic   retire_ack_now;
-  state_t seq_state_out;
+  logic seq_from_cfg;
+  logic retire_ack_now;
 
   assign seq_expire = (seq_op == OP_CHECK) && seq_state_row.enable && !seq_state_row.expired &&
       (row_age >= lifetime);
@@ -637,12 +651,9 @@ module gep_crypt_olt_tables
   end
 
   // Keep the expiry events for software
-  logic                expfifo_empty;
-  logic                expfifo_full;
-  queue_t              expfifo_queue;
-  logic   [       3:0] expfifo_count;
-  logic                exp_push;
-  logic   [LOST_W-1:0] exp_lost;
+  logic       expfifo_full;
+  logic [3:0] expfifo_count;
+  logic       exp_push;
 
   assign exp_push = seq_leave && seq_expire;
 
