@@ -411,10 +411,6 @@ async def onu_key(bench, key_class, index, key):
                     f"write of {key_class} key {index} word {word}: {result}")
 
 
-def broadcast(llid):
-    return llid == BROADCAST_LLID
-
-
 # Counter ids of the encryption events, shared with units the other build lacks
 CNT_CRYPT_BLANKED = 27
 CNT_CRYPT_DISCARD = 21
