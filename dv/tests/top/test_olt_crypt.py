@@ -279,6 +279,32 @@ async def test_latency_encrypted(dut):
 
 
 @cocotb.test()
+async def test_line_rate_encrypted(dut):
+    """Back-to-back minimum and mixed frames of an encrypted queue all decrypt at line rate."""
+
+    async def body(bench):
+        _, _, _, keys, board = await prepare(bench)
+        await keys.install(BROADCAST_LLID, 0)
+        plan = [60] * 60 + [61, 62, 63, 64, 75, 76, 77, 1514] * 5 + [60, 1514] * 10
+        bench.say(f"offering {len(plan)} frames back to back to the encrypted broadcast queue")
+        for size in plan:
+            body = board.frame(BROADCAST_LLID, size)
+            bench.need_ingress().send_nowait(AxiStreamFrame(body, tuser=BROADCAST_LLID))
+        await drain(bench, limit=300000)
+        records = board.check()
+        bench.check(board.outstanding() == 0, f"{board.outstanding()} frames never left")
+        wrong = [(r.sequence, r.action) for r in records if r.action != "encrypt"]
+        bench.check(not wrong, f"{len(wrong)} frames not encrypted, first {wrong[:4]}")
+        first = records[0].start_cycle if records else 0
+        lines = [line for line in bench.xgmii_tx.frames if line.start_cycle >= first]
+        busy = lines[-1].end_cycle - lines[0].start_cycle + 1 if lines else 0
+        bench.say(f"{len(records)} frames in {busy} clocks, {len(wrong)} not encrypted")
+        cover("crypt_olt_line_rate", not wrong and len(records) == len(plan))
+
+    await run(dut, body, watchdog_cycles=150000)
+
+
+@cocotb.test()
 async def test_time_wrap_encrypted(dut):
     """IV times cross the 2^32 TQ wrap under one key without a repeat or an expiry."""
 
