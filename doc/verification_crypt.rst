@@ -67,6 +67,8 @@ test_key_switch_16_links           order on the line, every frame announced afte
                                    to an activated slot refused
 test_olt_crypt.                    first AXI beat to XGMII Start on empty encrypted broadcast and
 test_latency_encrypted             unicast queues, at most 24 clocks
+test_olt_crypt.                    120 back-to-back minimum, odd-length and maximum frames of
+test_line_rate_encrypted           the encrypted broadcast queue, every one encrypted and exact
 test_olt_crypt.                    time loaded 2,500 TQ before the wrap, IV times on both sides
 test_time_wrap_encrypted           of it under one key, no repeat and no expiry
 test_olt_crypt.                    every refused case of the error table, with no effect on the
