@@ -91,3 +91,10 @@ failing the run. The refill test below is the only failing test.
        frames whose IV time ends in 0x55, and it cannot check the FCS of an
        encrypted frame. The CRC-8 of every frame is also checked by the
        model.
+   * - ``test_olt_crypt.test_capture_decrypts``
+     - The second frame after the keys are enabled, 61 bytes to LLID 1 right
+       behind 60 bytes to LLID 0, finds its keystream late
+       (``a_keystream_never_late`` of ``gep_crypt_ks`` fires). It leaves with
+       zeros after the SA and an Error character, but with the key code and
+       IV bits in bytes 4 and 5. The same frames to one queue pass in
+       ``test_olt_crypt.test_line_rate_encrypted``.

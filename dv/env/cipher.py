@@ -314,7 +314,9 @@ class CryptScoreboard:
             bench.check(line.ended_by == ERROR_CHARACTER,
                         f"{where}: frame {sequence} cut by {line.ended_by}, not an Error")
             bench.check(pre45 == model.PRE45_CLEAR,
-                        f"{where}: blanked frame {sequence} with bytes 4 and 5 {pre45:04x}")
+                        f"{where}: frame {sequence} of LLID {llid:#x} ended by "
+                        f"{line.ended_by or 0:02x} carries code {code} in byte 5 (bytes 4 and 5 "
+                        f"{pre45:04x}), a blanked frame carries 0x55")
             bench.check(wire == model.blank_span(expected),
                         f"{where}: blanked frame {sequence} of LLID {llid:#x} differs from the "
                         f"SA followed by {len(expected) - 12} zero bytes ({len(wire)} bytes seen)")
