@@ -4,7 +4,8 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. The refill test below is the only failing test.
+failing the run. The refill test and the encryption capture test below are
+the only failing tests.
 
 .. list-table::
    :header-rows: 1
