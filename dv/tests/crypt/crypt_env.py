@@ -20,6 +20,8 @@ PREAMBLE = [START, 0x55, 0x55, 0x55, 0x55, 0x55, 0x55, 0xD5]
 CNT_CRYPT_BLANKED = 27
 CNT_CRYPT_DISCARD = 21
 ANN_LEAD = 10
+UNDERRUN_END = (ERROR, TERM)
+WRITE_SLACK = 2
 
 OLT_INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write", "cfg_wdata",
               "ann_valid", "ann_llid", "tx_in_llid", "tx_in_is_data", "retire_valid",
@@ -37,10 +39,10 @@ def make_frame(rng, length, da=None, ethertype=0x88B5):
     return body + zlib.crc32(body).to_bytes(4, "little")
 
 
-def frame_lanes(frame, preamble=PREAMBLE, end=TERM):
-    """(byte, is_control) lanes from the Start through the end character, padded with idle."""
+def frame_lanes(frame, preamble=PREAMBLE, end=(TERM,)):
+    """(byte, is_control) lanes from the Start through the end characters, padded with idle."""
     lanes = [(preamble[0], True)] + [(b, False) for b in preamble[1:]]
-    lanes += [(b, False) for b in frame] + [(end, True)]
+    lanes += [(b, False) for b in frame] + [(b, True) for b in end]
     while len(lanes) % 4:
         lanes.append((IDLE, True))
     return lanes
@@ -106,12 +108,12 @@ class CryptBench(CycleBench):
         self.tq0 = tq
         self.cycle0 = 0
         self.accesses = []
+        self.answered = []
         self.current = None
         self.idle_after = 0
         self.irqs = []
         self.cnt_events = []
         self.in_reset = False
-        self.hold_cfg = False
 
     def check(self, cond, msg):
         if cond:
@@ -173,7 +175,7 @@ class CryptBench(CycleBench):
         if self.idle_after > 0:
             self.idle_after -= 1
             return
-        if not self.accesses or self.hold_cfg:
+        if not self.accesses:
             return
         request = self.accesses.pop(0)
         request.start = self.cycle
@@ -203,6 +205,7 @@ class CryptBench(CycleBench):
             return None
         request.err = val(self.dut.cfg_err)
         request.rdata = val(self.dut.cfg_rdata)
+        self.answered.append(request)
         self.check(request.cycles <= self.limit,
                    f"access to index {request.index} answered after {request.cycles} clocks, "
                    f"bound {self.limit}")
@@ -276,13 +279,14 @@ class OltBench(CryptBench):
         self.retire_current = None
         self.out_frame = None
         self.alt_lanes_seen = 0
-        self.expiry_events = []
-        self.check_from = 0
+        self.awaiting = []
+        self.optional_irqs = 0
         self.idle_until_start = None
         self.checked_words = 0
         self.lead = ANN_LEAD
         self.init_ok = True
         self.ann_now = None
+        self.last_ann = -1
 
     async def start(self, watchdog_cycles=200000):
         self.model = OltCrypt(int(self.dut.LLIDS.value))
@@ -292,30 +296,30 @@ class OltBench(CryptBench):
 
     # Stimulus
 
-    def send(self, frame, llid, is_data=True, gap_bytes=12, lead=None):
+    def send(self, frame, llid, is_data=True, gap_bytes=12, lead=None, exact=False, end=(TERM,)):
         """Queue a frame on tx_in at the next free word, announced lead clocks ahead."""
-        adjust = lead is None
         lead = self.lead if lead is None else lead
         first = max(self.next_free, self.cycle + lead + 3)
-        # Keep announcements off phase 4, where the spec leaves the TQ open
-        if is_data and adjust and self.phase_at(first - lead) == 4:
-            lead += 1
-        words = pack(frame_lanes(frame))
+        if is_data:
+            # Announce in frame order, and off phase 4 where the page leaves the TQ open
+            lead = max(self.lead, min(lead, first - self.last_ann - 1))
+            if not exact and self.phase_at(first - lead) == 4:
+                lead += 1 if lead == self.lead else -1
+        words = pack(frame_lanes(frame, end=end))
         item = TxFrame(bytes(frame), llid, is_data, words, start=first)
+        item.end = end
         for index, word in enumerate(words):
             self.plan[first + index] = (word, item, index)
         if is_data:
             item.ann_cycle = first - lead
-            self.check(item.ann_cycle not in self.anns, f"two announcements in cycle {item.ann_cycle}")
+            self.check(item.ann_cycle > self.last_ann, f"announcement at cycle {item.ann_cycle} out of order")
             self.anns[item.ann_cycle] = item
+            self.last_ann = item.ann_cycle
         else:
             item.expected = words
         self.next_free = first + len(words) + gap_words(len(frame), gap_bytes)
         self.frames.append(item)
         return item
-
-    def busy(self):
-        return bool(self.plan) or self.cycle < self.next_free + crypt.CFG_CLOCKS
 
     async def drain(self, extra=12):
         await self.wait_for(lambda: not self.plan and self.cycle > self.next_free + extra,
@@ -379,16 +383,20 @@ class OltBench(CryptBench):
         if answered is not None:
             self._apply(answered, self.model)
         self._sample_retire()
+        self._match_irq()
         self._sweep()
         self._check_output()
 
     def _after_reset(self):
         self.model.reset()
         self.anns.clear()
+        self.last_ann = self.cycle
         self.retires.clear()
         self.retire_current = None
         self.idle_until_start = self.cycle
         self.init_ok = False
+        self.awaiting.clear()
+        self.optional_irqs = 0
 
     # Model side
 
@@ -410,12 +418,44 @@ class OltBench(CryptBench):
             options.append(crypt.TxDecision(item.decision.queue, item.llid, item.decision.iv_time,
                                             "blank"))
         item.options = [item.decision] + [o for o in options if o.pre45 != item.decision.pre45]
-        item.expected = expected_words(item.frame, item.decision)
+        item.expected = expected_words(item.frame, item.decision, item.end)
 
     def _note_expiry(self, before, tq):
+        """Await an interrupt for each event the model pushed, and allow one for each it lost."""
         pushed, lost = before
-        for _ in range(len(self.model.pushed) - pushed + self.model.lost_total - lost):
-            self.expiry_events.append(tq)
+        for _ in range(len(self.model.pushed) - pushed):
+            # The page gives no latency from finding an expiry to the interrupt, so allow 5 TQ
+            self.awaiting.append((tq + 5) % TIME_MOD)
+        self.optional_irqs += self.model.lost_total - lost
+
+    def _match_irq(self):
+        """Pair each CRYPT interrupt with an expiry event of the model."""
+        now = self.tq
+        if self.awaiting and 0 < crypt.age(now, self.awaiting[0]) < crypt.MAX_LIFETIME:
+            self.check(False, f"cycle {self.cycle}: no CRYPT interrupt by TQ {self.awaiting[0]:#x} "
+                              f"for an expiry event")
+            self.awaiting.pop(0)
+        if not val(self.dut.irq_crypt):
+            return
+        if self.awaiting:
+            self.awaiting.pop(0)
+            return
+        # The sweep found a key that the model holds as due but not yet expired
+        model = self.model
+        due = [q for q, state in enumerate(model.queues) if state.enabled and not state.expired
+               and crypt.age(now, state.activated[0]) >= model.lifetime]
+        if due:
+            before = len(model.pushed), model.lost_total
+            model.expire(min(due, key=lambda q: model.queues[q].activated[0]))
+            self._note_expiry(before, now)
+            if self.awaiting:
+                self.awaiting.pop(0)
+            else:
+                self.optional_irqs -= 1
+        elif self.optional_irqs > 0:
+            self.optional_irqs -= 1
+        else:
+            self.check(False, f"cycle {self.cycle}: CRYPT interrupt with no expiry due")
 
     def _apply(self, request, model, check=True):
         """Run an answered access through the model and compare the answer."""
@@ -507,7 +547,7 @@ class OltBench(CryptBench):
             if state.enabled and not state.expired:
                 if crypt.age(now, state.activated[0]) >= model.lifetime + self.sweep_tq:
                     before = len(model.pushed), model.lost_total
-                    model._check_age(queue, now)
+                    model.check_age(queue, now)
                     self._note_expiry(before, now)
 
     # Output check
@@ -516,7 +556,7 @@ class OltBench(CryptBench):
         dut = self.dut
         got = (val(dut.tx_out_data), val(dut.tx_out_ctrl))
         source = self.inputs.pop(self.cycle - crypt.CRYPT_TX_LATENCY, None)
-        if source is None or self.cycle < self.check_from:
+        if source is None:
             return
         word, item, index = source
         if self.idle_until_start is not None:
@@ -557,7 +597,7 @@ class OltBench(CryptBench):
         for option in item.options:
             if option.pre45 == pre45:
                 item.decision = option
-                item.expected = expected_words(item.frame, option)
+                item.expected = expected_words(item.frame, option, item.end)
                 return
 
     def _check_meta(self, item):
@@ -599,20 +639,15 @@ class OltBench(CryptBench):
         self.check(counted == blanked, f"blanked-frame counts per row {counted}, model {blanked}")
 
     def _check_irqs(self):
-        pushed, lost = len(self.model.pushed), self.model.lost_total
-        self.check(pushed <= len(self.irqs) <= pushed + lost,
-                   f"{len(self.irqs)} CRYPT interrupts, model {pushed} expiry events pushed "
-                   f"and {lost} lost")
-        for index, tq in enumerate(self.expiry_events[:len(self.irqs)]):
-            irq_tq = self.irqs[index][1]
-            self.check(crypt.age(tq, irq_tq) < crypt.MAX_LIFETIME,
-                       f"expiry event {index}: interrupt at TQ {irq_tq:#x}, after the model's "
-                       f"latest TQ {tq:#x}")
+        self.check(not self.awaiting, f"{len(self.awaiting)} expiry events without a CRYPT interrupt")
+        self.log.info(f"{len(self.irqs)} CRYPT interrupts, {len(self.model.pushed)} expiry events "
+                      f"pushed and {self.model.lost_total} lost")
 
 
-def expected_words(frame, decision):
+def expected_words(frame, decision, end=(TERM,)):
     out = decision.frame_out(frame)
-    end = ERROR if decision.action == "blank" else TERM
+    if decision.action == "blank":
+        end = tuple(ERROR if b == TERM else b for b in end)
     return pack(frame_lanes(out, end=end))
 
 
@@ -630,17 +665,22 @@ class OnuBench(CryptBench):
         self.irq_frames = []
         self.checked_words = 0
         self.words = {}
+        self.started = []
+        self.last_write = None
 
     async def start(self, watchdog_cycles=200000):
         await super().start(watchdog_cycles)
         self.log.info("ONU gep_crypt")
 
-    def send(self, frame, llid, mode, pre45, rejected=False, realigned=False, gap_bytes=12):
+    def send(self, frame, llid, mode, pre45, rejected=False, realigned=False, gap_bytes=12,
+             end=(TERM,)):
         first = max(self.next_free, self.cycle + 3)
         item = TxFrame(bytes(frame), llid, False, [], start=first)
+        item.end = end
         item.mode, item.pre45, item.rejected, item.realigned = mode, pre45, rejected, realigned
+        item.burst_first = self.rng.random() < 0.3
         self.plan[first] = item
-        self.next_free = first + len(pack(frame_lanes(frame))) + gap_words(len(frame), gap_bytes)
+        self.next_free = first + len(pack(frame_lanes(frame, end=end))) + gap_words(len(frame), gap_bytes)
         self.frames.append(item)
         return item
 
@@ -669,7 +709,7 @@ class OnuBench(CryptBench):
         if item is not None and index == 0:
             dut.rx_in_llid.value = item.llid
             dut.rx_in_mode.value = item.mode
-            dut.rx_in_burst_first.value = 0
+            dut.rx_in_burst_first.value = int(item.burst_first)
             dut.rx_in_rejected.value = int(item.rejected)
             dut.rx_in_realigned.value = int(item.realigned)
             dut.rx_in_pre45.value = item.pre45
@@ -680,22 +720,42 @@ class OnuBench(CryptBench):
         restore = val(self.dut.decrypt_en) and code in (crypt.CODE_KEY0, crypt.CODE_KEY1)
         byte4, byte5 = (0x55, 0x55) if restore else (item.pre45 & 0xFF, item.pre45 >> 8)
         preamble = [START, 0x55, 0x55, byte4, byte5, 0x55, 0x55, 0xD5]
-        item.words = pack(frame_lanes(item.frame, preamble))
+        item.words = pack(frame_lanes(item.frame, preamble, item.end))
         for index, word in enumerate(item.words):
             self.words[self.cycle + index] = (word, item, index)
         # Local TQ when the DA's first byte was at the pins, nine clocks ahead of gep_rs's output
-        arrival = self.tq_at(self.cycle + 2 - 9 - int(item.realigned))
-        item.decision = self.model.receive(item.frame, item.pre45, item.mode, item.llid, arrival,
-                                           item.rejected)
-        item.arrival = arrival
-        if item.decision.action == "discard":
-            item.expected = [IDLE_WORD] * len(item.words)
+        item.arrival = self.tq_at(self.cycle + 2 - 9 - int(item.realigned))
+        item.preamble = preamble
+        item.decision = self._decide(item, self.model)
+        item.options = [item.decision]
+        # A register write answered next to the Start word may act on this frame or not
+        if self.last_write is not None and self.cycle - self.last_write[0] <= WRITE_SLACK:
+            self._add_option(item, self.last_write[1])
+        self.started = [i for i in self.started if i.start >= self.cycle - WRITE_SLACK] + [item]
+
+    def _decide(self, item, model):
+        decision = model.receive(item.frame, item.pre45, item.mode, item.llid, item.arrival,
+                                 item.rejected)
+        if decision.action == "discard":
+            decision.words = [IDLE_WORD] * len(item.words)
+        else:
+            decision.words = pack(frame_lanes(decision.frame, item.preamble, item.end))
+        return decision
+
+    def _add_option(self, item, model):
+        option = self._decide(item, copy.deepcopy(model))
+        if option.words != item.decision.words:
+            item.options.append(option)
+
+    def _settle(self, item, decision):
+        """Count the outcome the frame took."""
+        item.decision = decision
+        item.expected = decision.words
+        if decision.action == "discard":
             row = self.row(item.llid)
             self.discards[row] = self.discards.get(row, 0) + 1
-        else:
-            item.expected = pack(frame_lanes(item.decision.frame, preamble))
-        if item.decision.irq:
-            self.irq_frames.append(self.cycle)
+        if decision.irq:
+            self.irq_frames.append(item.start)
 
     def row(self, llid):
         return llid if llid < self.llids else "global"
@@ -714,6 +774,7 @@ class OnuBench(CryptBench):
         model = self.model
         if request.table is not None or getattr(request, "after_reset", False):
             return
+        before = copy.deepcopy(model)
         if request.write:
             if request.index not in (crypt.REG_ONU_CTRL,) and not (
                     crypt.REG_ONU_KEYS <= request.index < crypt.REG_ONU_KEYS + 16):
@@ -729,6 +790,11 @@ class OnuBench(CryptBench):
                            f"model {rdata:#x}")
         self.check(request.err == int(not ok), f"cycle {self.cycle}: {self.describe(request)} "
                                                f"answered err {request.err}")
+        if request.write:
+            for item in self.started:
+                if item.start >= self.cycle - WRITE_SLACK:
+                    self._add_option(item, model)
+            self.last_write = (self.cycle, copy.deepcopy(before))
 
     def _check_output(self):
         dut = self.dut
@@ -741,14 +807,26 @@ class OnuBench(CryptBench):
         if item is None:
             self.check(got == IDLE_WORD, f"cycle {self.cycle}: {word_str(got)} where idle went in")
             return
-        self.check(got == item.expected[index],
-                   f"cycle {self.cycle}: word {index} of the frame to LLID {item.llid:#x} mode "
-                   f"{item.mode} pre45 {item.pre45:#06x} ({item.decision.action}) is {word_str(got)}, "
-                   f"expected {word_str(item.expected[index])}")
+        if item.expected is None:
+            matching = [o for o in item.options if o.words[index] == got]
+            self.check(bool(matching),
+                       f"cycle {self.cycle}: word {index} of the frame to LLID {item.llid:#x} mode "
+                       f"{item.mode} pre45 {item.pre45:#06x} ({item.decision.action}) is "
+                       f"{word_str(got)}, expected {word_str(item.decision.words[index])}")
+            item.options = matching or item.options[:1]
+            item.decision = item.options[0]
+            if len(item.options) == 1 or index == len(item.words) - 1:
+                self._settle(item, item.options[0])
+        else:
+            self.check(got == item.expected[index],
+                       f"cycle {self.cycle}: word {index} of the frame to LLID {item.llid:#x} mode "
+                       f"{item.mode} pre45 {item.pre45:#06x} ({item.decision.action}) is "
+                       f"{word_str(got)}, expected {word_str(item.expected[index])}")
         if index == 0 and item.decision.action != "discard":
             meta = (val(dut.rx_out_llid), val(dut.rx_out_mode), val(dut.rx_out_rejected),
-                    val(dut.rx_out_realigned))
-            want = (item.llid, item.mode, int(item.rejected), int(item.realigned))
+                    val(dut.rx_out_realigned), val(dut.rx_out_burst_first))
+            want = (item.llid, item.mode, int(item.rejected), int(item.realigned),
+                    int(item.burst_first))
             self.check(meta == want, f"cycle {self.cycle}: rx_out_meta {meta}, expected {want}")
             pre45 = val(dut.rx_out_pre45)
             allowed = {item.pre45}

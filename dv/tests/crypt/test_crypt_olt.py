@@ -2,7 +2,7 @@
 
 import cocotb
 
-from crypt_env import FIPS_KEY, Access, OltBench, make_frame, val
+from crypt_env import FIPS_KEY, UNDERRUN_END, Access, OltBench, make_frame, val
 from model import crypt
 from model.crypt import (OP_DISABLE, OP_ENABLE, OP_REFUSED, OP_SWITCH, REG_CMD, REG_EXP_LOST,
                          REG_EXPIRED, REG_LIFETIME, REG_STATUS, TBL_KEY, TBL_KEY_STATE)
@@ -96,6 +96,74 @@ async def test_crypt_olt_line_rate(dut):
 
 
 @cocotb.test()
+async def test_crypt_olt_cut_frames(dut):
+    """Frames that gep_mac cuts with its underrun word, and the frames behind them."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    bench.log.info("queue 2 expired, queues 1 and broadcast encrypted")
+    await bench.reg_write(REG_LIFETIME, 50, expect_err=False)
+    await enable(bench, 2, random_key(rng))
+    await bench.clocks(5 * (50 + bench.sweep_tq + 10))
+    await bench.reg_write(REG_LIFETIME, 1 << 31, expect_err=False)
+    for queue in (1, bench.llids):
+        await enable(bench, queue, random_key(rng))
+    for index in range(80):
+        frame = make_frame(rng, rng.randint(64, 1518))
+        llid = rng.choice([1, 2, 3, crypt.BCAST_LLID])
+        if index % 3 == 0:
+            # An underrun replaces a whole word with Error, Terminate and idle
+            cut = 4 * rng.randint(3, (len(frame) + 8) // 4 - 1) - 8
+            item = bench.send(frame[:cut], llid, end=UNDERRUN_END, gap_bytes=16)
+        else:
+            item = bench.send(frame, llid)
+        if index < 6:
+            bench.log.info(f"frame {index} to LLID {llid:#x}: {len(item.frame)} bytes from cycle "
+                           f"{item.start}{', cut' if index % 3 == 0 else ''}")
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_busy_tables(dut):
+    """Early announcements at line rate while software and a retirement use the tables."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    queues = [1, 2, 3, 4, bench.llids]
+    for queue in queues:
+        await enable(bench, queue, random_key(rng))
+    llids = [1, 2, 3, 4, crypt.BCAST_LLID, 5]
+
+    async def traffic():
+        for _ in range(250):
+            length = rng.choice([64, 64, 64, rng.randint(65, 600)])
+            bench.send(make_frame(rng, length), rng.choice(llids), lead=rng.randint(10, 45))
+            while len(bench.plan) > 120:
+                await bench.clocks(4)
+
+    feeder = cocotb.start_soon(traffic())
+    accesses = 0
+    while not feeder.done():
+        choice = rng.randrange(5)
+        queue = rng.choice(queues)
+        if choice == 0:
+            await load_key(bench, queue, 1 - bench.model.queues[queue].active, random_key(rng))
+        elif choice == 1:
+            await key_state(bench, rng.randrange(bench.llids + 1))
+        elif choice == 2:
+            await bench.reg_read(rng.choice([REG_STATUS, REG_LIFETIME, REG_EXPIRED]), expect_err=False)
+        elif choice == 3:
+            await load_key(bench, 12, rng.randrange(2), random_key(rng))
+            await bench.retire(12)
+        else:
+            await bench.access(2 * rng.randrange(bench.llids + 1), False, 0, TBL_KEY, expect_err=False)
+        accesses += 1
+    await bench.drain()
+    worst = max(r.cycles for r in bench.answered) if bench.answered else 0
+    bench.log.info(f"{accesses} accesses during traffic, slowest answer {worst} clocks")
+    bench.finish()
+
+
+@cocotb.test()
 async def test_crypt_olt_one_announcement_per_tq(dut):
     """A second announcement in one TQ carries the next TQ, and phase 4 announcements."""
     bench = await bench_up(dut)
@@ -109,7 +177,7 @@ async def test_crypt_olt_one_announcement_per_tq(dut):
             first += 1
         bench.next_free = first
         bench.send(make_frame(rng, 64), 6)
-        bench.send(make_frame(rng, 64), 6, lead=bench.lead + 18)
+        bench.send(make_frame(rng, 64), 6, lead=bench.lead + 18, exact=True)
         bench.log.info(f"round {round_index}: announcements at cycles "
                        f"{bench.frames[-2].ann_cycle} and {bench.frames[-1].ann_cycle}")
     await bench.drain()
@@ -119,7 +187,7 @@ async def test_crypt_olt_one_announcement_per_tq(dut):
         while bench.phase_at(first - bench.lead) != 4:
             first += 1
         bench.next_free = first
-        bench.send(make_frame(rng, 100), 6, lead=bench.lead)
+        bench.send(make_frame(rng, 100), 6, lead=bench.lead, exact=True)
     await bench.drain()
     late = sum(1 for f in bench.frames[-6:] if f.decision.iv_time != bench.tq_at(f.ann_cycle))
     bench.log.info(f"{late} of 6 phase 4 announcements took the next TQ")
@@ -232,6 +300,16 @@ async def test_crypt_olt_expiry(dut):
     await bench.reg_read(REG_EXP_LOST, expect_err=False)
     await bench.reg_read(REG_EXP_LOST, expect_err=False)
     await bench.reg_read(REG_STATUS, expect_err=False)
+
+    bench.log.info("the broadcast queue expires idle, then blanks its frames")
+    await enable(bench, bench.llids, random_key(rng))
+    await bench.clocks(5 * (100 + bench.sweep_tq + 10))
+    for _ in range(4):
+        bench.send(make_frame(rng, rng.randint(64, 300)), crypt.BCAST_LLID)
+    await bench.drain()
+    await bench.reg_read(REG_EXPIRED, expect_err=False)
+    await bench.reg_read(REG_EXPIRED, expect_err=False)
+    await key_state(bench, bench.llids)
     bench.finish()
 
 
@@ -285,6 +363,15 @@ async def test_crypt_olt_retire(dut):
     for _ in range(6):
         bench.send(make_frame(rng, 128), rng.choice([4, 6]))
     await bench.drain()
+
+    bench.log.info("retirement while a frame announced under the old key is in flight")
+    await enable(bench, 5, random_key(rng))
+    item = bench.send(make_frame(rng, 1518), 5)
+    await bench.wait_for(lambda: bench.cycle > item.ann_cycle + 2, 100, "the announcement")
+    await bench.retire(5)
+    bench.send(make_frame(rng, 200), 5)
+    await bench.drain()
+    bench.check(item.decision.action == "encrypt", "frame in flight at retirement not encrypted")
 
     bench.log.info("the new owner of LLID 4 installs its own key")
     await enable(bench, 4, random_key(rng), slot=1)
@@ -380,5 +467,77 @@ async def test_crypt_olt_refusals(dut):
     bench.log.info("traffic after the refusals")
     for _ in range(10):
         bench.send(make_frame(rng, rng.randint(64, 300)), rng.choice([2, crypt.BCAST_LLID]))
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_command_race(dut):
+    """Switches and disables answered around an announcement, and the old slot rewritten at once."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    queue = 7
+    await enable(bench, queue, random_key(rng))
+    for offset in range(-30, 10):
+        await bench.drain(extra=4)
+        state = bench.model.queues[queue]
+        active = state.active
+        await load_key(bench, queue, 1 - active, random_key(rng))
+        bench.next_free = bench.cycle + 80
+        item = bench.send(make_frame(rng, 1518 if offset % 3 == 0 else 128), queue)
+        await bench.wait_for(lambda: bench.cycle >= item.ann_cycle + offset - 1, 200, "the command slot")
+        if offset % 2:
+            request = await command(bench, queue, OP_DISABLE)
+            await load_key(bench, queue, active, random_key(rng))
+            await command(bench, queue, OP_ENABLE, 1 - active)
+        else:
+            request = await command(bench, queue, OP_SWITCH, 1 - active)
+            # Rewrite the old slot while the frame announced under it may still be in flight
+            await load_key(bench, queue, active, random_key(rng))
+        bench.send(make_frame(rng, 100), queue)
+        await bench.wait_for(lambda: item.decision is not None and bench.cycle > item.start + 4, 200,
+                             "the frame's decision")
+        answered = request.start + request.cycles - item.ann_cycle
+        bench.log.info(f"command answered {answered:+d} clocks from the announcement: "
+                       f"frame {item.decision.action} under index {item.decision.key_index}, "
+                       f"old index {active}")
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_sweep_race(dut):
+    """Switches and announcements land on the sweep visit that finds the key expired."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    queue = 9
+    period = (bench.llids + 1) * crypt.SWEEP_CLOCKS
+    await bench.reg_write(REG_LIFETIME, 300, expect_err=False)
+    await enable(bench, queue, random_key(rng))
+    await load_key(bench, queue, 1, random_key(rng))
+    await bench.wait_for(lambda: bench.irqs, 5 * (300 + bench.sweep_tq + 20), "the first expiry")
+    visit = bench.irqs[-1][0]
+    bench.log.info(f"sweep found queue {queue} at cycle {visit}, period {period} clocks")
+    await bench.wait_for(lambda: bench.cycle >= visit + 100, 200, "the first switch")
+    await command(bench, queue, OP_SWITCH, 1)
+
+    for round_index, offset in enumerate(range(-12, 13)):
+        visit += 2 * period
+        active = bench.model.queues[queue].active
+        await load_key(bench, queue, 1 - active, random_key(rng))
+        if round_index % 2:
+            # An announcement of the queue at the visit, the switch well after it
+            bench.next_free = max(bench.next_free, visit + offset + bench.lead)
+            bench.send(make_frame(rng, 100), queue, lead=bench.lead, exact=True)
+            switch_at = visit + 60
+        else:
+            switch_at = visit + offset
+        await bench.wait_for(lambda: bench.cycle >= switch_at - 1, 3 * period, "the switch slot")
+        await command(bench, queue, OP_SWITCH, 1 - active)
+        await bench.clocks(20)
+        await key_state(bench, queue)
+        bench.send(make_frame(rng, 80), queue)
+        bench.log.info(f"round {round_index}: {'announcement' if round_index % 2 else 'switch'} "
+                       f"{offset:+d} clocks from the expected visit, {len(bench.irqs)} interrupts")
     await bench.drain()
     bench.finish()
