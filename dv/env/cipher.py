@@ -41,6 +41,12 @@ def tq_between(value, early, late):
     return (value - early) % TIME_MOD <= (late - early) % TIME_MOD
 
 
+def expiry_window(crypt_model, queue):
+    """Earliest and latest TQ at which the active key of a queue reaches its lifetime."""
+    early, late = crypt_model.queues[queue].activated
+    return (early + crypt_model.lifetime) % TIME_MOD, (late + crypt_model.lifetime) % TIME_MOD
+
+
 async def table_access(bench, unit, table, index, write=False, data=0, words=4):
     """Indirect table access that returns (entry, error) where bench.table would fail."""
     if write:

@@ -7,7 +7,7 @@ from cocotbext.axi import AxiStreamFrame
 from env.bench import BROADCAST_LLID, build_dir, run
 from env.cipher import (CNT_CRYPT_BLANKED, CRYPT_UNIT, IRQ_CRYPT, KEY_TABLE, STATE_TABLE,
                         TIME_MOD, TQ_CLOCKS, CryptScoreboard, OltKeys, TimeBase, crypt_counter,
-                        new_key, reg_read, reg_write, table_access)
+                        expiry_window, new_key, reg_read, reg_write, table_access)
 from env.cover import cover
 from env.pcap import DissectorError
 from env.responder import Onu, register_quick
@@ -454,7 +454,7 @@ async def test_expired_key(dut):
         await bench.write("IRQ_ENABLE", 1 << IRQ_CRYPT)
         await keys.install(BROADCAST_LLID, 0)
         queue = keys.queue(BROADCAST_LLID)
-        early, late = keys.model.expiry_due(queue)
+        early, late = expiry_window(keys.model, queue)
         bench.say(f"key enabled, expiry due from TQ {early} to {late}")
 
         # Send frames until well past the expiry
@@ -529,14 +529,14 @@ async def test_sweep_expires_idle(dut):
             await keys.install(llid, 0)
         await enabled_count(bench, keys, "ten queues enabled")
         now = time.at(bench.cycle)
-        latest = max((keys.model.expiry_due(keys.queue(llid))[1] - now) % TIME_MOD
+        latest = max((expiry_window(keys.model, keys.queue(llid))[1] - now) % TIME_MOD
                      for llid in queues)
         bound = (bench.llids + 1) * SWEEP_CLOCKS // TQ_CLOCKS + 50
         bench.say(f"ten idle queues expire within {latest} TQ, sweep bound {bound} TQ")
         last_due = (now + latest) % TIME_MOD
 
         # Check that nothing expires early
-        first = min(keys.model.expiry_due(keys.queue(llid))[0] for llid in queues)
+        first = min(expiry_window(keys.model, keys.queue(llid))[0] for llid in queues)
         await bench.clocks(max(0, ((first - time.at(bench.cycle)) % TIME_MOD) - 100)
                            * TQ_CLOCKS)
         lost = await reg_read(bench, "CRYPT_EXP_LOST")
