@@ -4,8 +4,8 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. The refill test, the ONU line-error test of gep_crypt and the
-encryption capture test below are the only failing tests.
+failing the run. The refill test and the ONU line-error test of gep_crypt
+below are the only failing tests.
 
 .. list-table::
    :header-rows: 1
@@ -107,10 +107,3 @@ encryption capture test below are the only failing tests.
        frames whose IV time ends in 0x55, and it cannot check the FCS of an
        encrypted frame. The CRC-8 of every frame is also checked by the
        model.
-   * - ``test_olt_crypt.test_capture_decrypts``
-     - The second frame after the keys are enabled, 61 bytes to LLID 1 right
-       behind 60 bytes to LLID 0, finds its keystream late
-       (``a_keystream_never_late`` of ``gep_crypt_ks`` fires). It leaves with
-       zeros after the SA and an Error character, but with the key code and
-       IV bits in bytes 4 and 5. The same frames to one queue pass in
-       ``test_olt_crypt.test_line_rate_encrypted``.
