@@ -97,3 +97,21 @@ test_e2e_crypt.                    OLT and two ONUs through the fiber, the OLT s
 test_e2e_key_switch                under traffic, the ONU's software reloads the old slot after
                                    CRYPT_ONU_LAST changes, every frame delivered in order
 ================================== =============================================================
+
+Results
+-------
+
+All 16 tests pass on the simulator at seed 7, with every assertion on. The
+downstream latency with encryption on was 20 clocks for both the broadcast
+queue and the unicast queues, against the target of 24. On Verilator the 16
+tests were run once, at seed 7, on an integration a few commits older, where
+all passed. That older integration let the second frame of the capture test
+find its keystream late on the simulator (the assertion
+``a_keystream_never_late`` fired and the frame left zeroed with an Error), so
+the two simulators disagreed on it, and the current RTL passes on the
+simulator. Other seeds were not run, apart from seed 1 of the capture test
+on that older integration.
+
+The longest cases are the end-to-end test (about 100,000 clocks, most of
+them the first discovery window) and the tests that register links (about
+80,000 clocks).
