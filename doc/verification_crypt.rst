@@ -101,17 +101,15 @@ test_e2e_key_switch                under traffic, the ONU's software reloads the
 Results
 -------
 
-All 16 tests pass on the simulator at seed 7, with every assertion on. The
-downstream latency with encryption on was 20 clocks for both the broadcast
-queue and the unicast queues, against the target of 24. On Verilator the 16
-tests were run once, at seed 7, on an integration a few commits older, where
-all passed. That older integration let the second frame of the capture test
-find its keystream late on the simulator (the assertion
-``a_keystream_never_late`` fired and the frame left zeroed with an Error), so
-the two simulators disagreed on it, and the current RTL passes on the
-simulator. Other seeds were not run, apart from seed 1 of the capture test
-on that older integration.
+All 16 tests pass at seed 7 on the simulator and on Verilator, with every
+assertion on. The downstream latency with encryption on was 20 clocks for
+both the broadcast queue and the unicast queues, against the target of 24.
+An earlier integration let the second frame of the capture test, 61 bytes to
+LLID 1 right behind 60 bytes to LLID 0, find its keystream late on the
+simulator (the assertion ``a_keystream_never_late`` fired and the frame left
+zeroed with an Error but with its key code), at seeds 1 and 7, while Verilator
+passed it. Other seeds were not run.
 
 The longest cases are the end-to-end test (about 100,000 clocks, most of
-them the first discovery window) and the tests that register links (about
-80,000 clocks).
+them before the first registration) and the tests that register links
+(about 80,000 clocks).
