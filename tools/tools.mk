@@ -31,7 +31,7 @@ synth:
 # Layout through the stock flow with the router, then the report check. The
 # OLT build is laid out unit by unit, each unit at its default parameters,
 # which are those of its instance at 512 LLIDs.
-OLT_UNITS := rs mac dsq dss mpcp dba usched usmon usq host
+OLT_UNITS := rs mac dsq dss mpcp dba usched usmon usq host crypt
 PNR_REPORTS = $(BUILD)/pnr/$(1)/reports/asap7/$(2)/$(1)
 PNR_NETLIST = $(BUILD)/pnr/$(1)/results/asap7/$(2)/$(1)/6_final.v
 
