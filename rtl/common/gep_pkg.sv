@@ -297,8 +297,8 @@ package gep_pkg;
 
   // Fixed latency of gep_crypt on the OLT transmit path and on the ONU
   // receive path, in clocks.
-  localparam int unsigned CRYPT_TX_LATENCY = 6;
-  localparam int unsigned CRYPT_RX_DELAY = 12;
+  localparam int unsigned CRYPT_TX_LATENCY = 7;
+  localparam int unsigned CRYPT_RX_DELAY = 13;
 
   // Link and registration messages
 

@@ -46,7 +46,7 @@ module gep_crypt
 
   // The keystream schedule needs its announcement 6 clocks ahead of a Start
   // word at the transmit path, while a resumed broadcast read reaches the
-  // port 5 clocks after its request. Two input stages take the rest of the
+  // port 5 clocks after its request. Three input stages take the rest of the
   // fixed latency and give that margin.
   localparam int unsigned TX_IN_STAGES = CRYPT_TX_LATENCY - 4;
 

@@ -212,14 +212,19 @@ module gep_crypt_ks
     end
   end
 
-  // Write each finished block into the bank of its context. Blocks finish in
-  // issue order, at most one a clock, because every engine takes ten clocks.
-  // A block stopped in its last round is still written, which keeps the stop
-  // off the write path. The bank has room for it, and it is never read.
+  // Write each finished block into the bank of its context a clock after its
+  // last round. Blocks finish in issue order, at most one a clock, because
+  // every engine takes ten clocks. A block stopped in its last round is still
+  // written, which keeps the stop off the write path. The bank has room for
+  // it, and it is never read. The result register keeps the engines' load
+  // path, which shares the round logic, off the bank.
   logic       [       1:0] bank_write;
   gep_block_t              done_block;
   logic                    done_valid;
   logic                    done_bank;
+  gep_block_t              done_block_q;
+  logic                    done_valid_q;
+  logic                    done_bank_q;
   gep_block_t              bank_data  [2] [SLOTS];
   logic       [SLOT_W-1:0] bank_wr    [2];
   logic       [SLOT_W-1:0] bank_rd    [2];
@@ -237,7 +242,7 @@ module gep_crypt_ks
       end
     end
     bank_write = '0;
-    if (done_valid) bank_write[done_bank] = 1'b1;
+    if (done_valid_q) bank_write[done_bank_q] = 1'b1;
   end
 
   function automatic logic [SLOT_W-1:0] slot_next(logic [SLOT_W-1:0] slot);
@@ -255,6 +260,21 @@ module gep_crypt_ks
 
     // Clear the bank of a dropped context only while it issues into one
     if (drop_near) bank_clear[ctx_drop[0]] = 1'b1;
+  end
+
+  // Register the finished block, unless its bank is cleared meanwhile
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+      done_bank_q  <= 1'b0;
+    end else begin
+      done_valid_q <= done_valid && !bank_clear[done_bank];
+      done_bank_q  <= done_bank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid) done_block_q <= done_block;
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -275,7 +295,7 @@ module gep_crypt_ks
     end
 
     always_ff @(posedge clk) begin
-      if (bank_write[bank]) bank_data[bank][bank_wr[bank]] <= done_block;
+      if (bank_write[bank]) bank_data[bank][bank_wr[bank]] <= done_block_q;
     end
   end
 
