@@ -109,8 +109,8 @@ nonzero byte count has no effect.
 
 The keystream schedule below needs the Start word of a data frame to reach
 its transmit path at least 6 clocks after the frame's announcement. The
-transmit path begins behind two input stages, so the Start word must reach
-the port of gep_crypt at least 4 clocks after the announcement. The shortest
+transmit path begins behind three input stages, so the Start word must reach
+the port of gep_crypt at least 3 clocks after the announcement. The shortest
 path in the OLT is a resumed read of the same queue, for which gep_dsq offers
 the first beat in the cycle after the request at the earliest, and which
 reaches the port 5 clocks after the announcement through gep_dss's selection
@@ -134,10 +134,10 @@ Datapath and latency
 ~~~~~~~~~~~~~~~~~~~~
 
 Every XGMII word, of a clear or an encrypted frame or idle, leaves gep_crypt
-exactly CRYPT_TX_LATENCY = 6 clocks after it entered, so gep_crypt never
+exactly CRYPT_TX_LATENCY = 7 clocks after it entered, so gep_crypt never
 delays a frame by a variable amount. A frame ends at the first word after its
 Start word that holds a control character, normally its Terminate, but also
-an Error (an underrun) or a new Start. gep_mac's timestamps include these 6
+an Error (an underrun) or a new Start. gep_mac's timestamps include these 7
 clocks (gep_mac page), so MPCPDU timestamps stay exact. gep_mac marks every
 data frame in the sideband that comes with its Start word (``tx_meta.data``),
 and every such frame must match the head of the announcement FIFO.
@@ -160,16 +160,17 @@ cycle  step
 8      first block enters an engine
 13     gep_mac takes sof
 14     Start word enters gep_crypt
-16     Start word enters the transmit path
-17     last round of the first block, written to its bank
-20     Start word leaves gep_crypt
-21     XGMII Start at the pins, frame byte 12 enters gep_crypt
-24     frame byte 12 XORed in the last stage of gep_crypt
+17     Start word enters the transmit path
+18     last round of the first block
+19     first block written to its bank
+21     Start word leaves gep_crypt
+22     XGMII Start at the pins, frame byte 12 enters gep_crypt
+25     frame byte 12 XORed in the last stage of gep_crypt
 =====  ============================================================
 
-So encryption adds 6 cycles to the latency of an empty queue, 15 cycles
-without it, and the first block is ready 7 cycles before it is needed. The
-downstream latency tests measure 21 cycles (``make test VARIANT=olt``).
+So encryption adds 7 cycles to the latency of an empty queue, 15 cycles
+without it, and the first block is ready 6 cycles before it is needed. The
+downstream latency tests measure 22 cycles (``make test VARIANT=olt``).
 
 Keystream scheduling
 ~~~~~~~~~~~~~~~~~~~~
@@ -187,8 +188,8 @@ announcement removes its context, which is always the youngest, and stops
 its blocks. Each has a bank of six
 blocks, and a block is issued only while its context has fewer than six blocks
 issued and not yet used. The two banks alternate between contexts. An engine
-writes its block into the bank as it computes the last round, so a block
-issued in clock L can be XORed from clock L + 10.
+finishes its block in its tenth clock, and the block is written into the bank
+one clock later, so a block issued in clock L can be XORed from clock L + 11.
 
 In every clock in which an engine is free, the next block goes to whichever
 of the two contexts needs its next block first. Block j of a frame whose
@@ -212,8 +213,8 @@ The worst case is a frame announced 6 clocks before its Start word enters the
 transmit path,
 right behind a frame whose blocks hold all three engines. Its block 0 is
 needed 14 clocks after the announcement. The earliest issue is 2 clocks after
-the announcement, so the block must find an engine within 2 clocks, which is
-the whole margin. Blocks of the current frame that lie beyond its end are
+the announcement, so the block must find an engine within 1 clock, which is
+the whole margin. The shortest path of the OLT leaves 2 clocks more. Blocks of the current frame that lie beyond its end are
 stopped at the word that ends it, which comes at least 4 clocks before the
 next Start, and the deadline order gives the next frame's first blocks the
 engines ahead of any block of the current frame that is needed later.
@@ -398,7 +399,7 @@ Error (a line error) or cut short by a new Start closes its context there.
 CNT_CRYPT_DISCARD is counted in the row of the frame's LLID (the global row
 for LLIDs at or above the counter table's row count).
 
-gep_crypt delays every received word by CRYPT_RX_DELAY = 12 clocks, enough for
+gep_crypt delays every received word by CRYPT_RX_DELAY = 13 clocks, enough for
 the key selection and the engines to produce the first block before byte 12. A
 frame whose Start word enters in clock S opens its context in S + 1, its first
 block enters an engine in S + 3 and is in its bank from S + 13, and byte 12 is

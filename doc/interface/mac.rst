@@ -28,10 +28,10 @@ DA's first byte on ``xgmii_tx``                  c + 4 + P
 
 P is the fixed latency of a unit placed between gep_mac and gep_rs, given to
 gep_mac as the parameter TX_PATH_CLOCKS. In the OLT build gep_crypt sits
-there and P is CRYPT_TX_LATENCY = 6. In the ONU build and in the unit
+there and P is CRYPT_TX_LATENCY = 7. In the ONU build and in the unit
 testbench P is 0. So gep_mac and gep_rs together add two clocks to the
 downstream latency, up to the Start word at the pins, and gep_crypt adds
-six more in the OLT build.
+seven more in the OLT build.
 
 ``rs_tx_meta`` (``gep_tx_meta_t``) is valid with the Start word and holds
 the frame's LLID, ``data`` copied from ``tx_beat.data`` of the sof beat, and
@@ -68,7 +68,7 @@ into bytes 16 to 19 (counting the DA as byte 0), most significant byte first,
 where ``now.tq`` is sampled in the clock of the sof handshake. T is therefore
 the local time at which the DA's first byte is at the pins. The FCS is computed
 after the insertion. In the OLT build, with gep_crypt on the transmit path,
-D is 4 + CRYPT_TX_LATENCY = 10, HOLD_PHASE is 0 and T is ``now.tq + 2``. In
+D is 4 + CRYPT_TX_LATENCY = 11, HOLD_PHASE is 4 and T is ``now.tq + 3``. In
 the ONU build D is 4 + ``tx_delay_clocks``. D mod 5 and D / 5 come from a
 multiply by a constant, exact for D below 16,384, and the value of
 ``tx_delay_clocks`` takes three clocks to reach them, so change it only while
@@ -133,8 +133,8 @@ pins, or one clock after it for a realigned frame and for an SFD in byte 4.
 gep_mac computes it from ``now``, the fixed latency of gep_rs and the fixed
 latency R of a unit placed between gep_rs and gep_mac, given as the parameter
 RX_PATH_CLOCKS. In the ONU build gep_crypt sits there and R is
-CRYPT_RX_DELAY = 12, so the arrival of a frame that reaches ``rs_rx`` in
-clock a is 12 clocks earlier than without gep_crypt, and the time adoption
+CRYPT_RX_DELAY = 13, so the arrival of a frame that reaches ``rs_rx`` in
+clock a is 13 clocks earlier than without gep_crypt, and the time adoption
 and the RTT stay exact. In the OLT build and in the unit testbench R is 0.
 The time base must not be loaded while a frame is between the pins and
 gep_mac. A word

@@ -42,12 +42,12 @@ module gep_crypt
 
   localparam int unsigned ANSWER_BOUND = 24;
   localparam int unsigned DEPARTURE_BOUND = 2048;
-  localparam int unsigned ANNOUNCE_LEAD = 6;
+  localparam int unsigned ANNOUNCE_LEAD = 7;
 
-  // The keystream schedule needs its announcement 6 clocks ahead of a Start
-  // word at the transmit path, while a resumed broadcast read reaches the
-  // port 5 clocks after its request. Three input stages take the rest of the
-  // fixed latency and give that margin.
+  // The keystream schedule needs its announcement, registered once, 6 clocks
+  // ahead of a Start word at the transmit path, while a resumed broadcast
+  // read reaches the port 5 clocks after its request. Three input stages take
+  // the rest of the fixed latency and give that margin.
   localparam int unsigned TX_IN_STAGES = CRYPT_TX_LATENCY - 4;
 
   // Keystream contexts
@@ -170,6 +170,25 @@ module gep_crypt
                           next_encrypt, next_blank, next_iv, next_index, next_llid, ks_idle,
                           alloc_started, fill_encrypt, fill_blank, cancel, drop, start};
   end else begin : g_olt
+    // Register the announcement with its time and the read ends, because
+    // gep_dss makes the announcement late in its cycle. The tables then see
+    // exactly what they would have seen a clock earlier.
+    gep_llid_msg_t    ann_q;
+    gep_dsq_rd_done_t rd_done_q;
+    gep_now_t         now_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ann_q     <= '0;
+        rd_done_q <= '0;
+        now_q     <= '0;
+      end else begin
+        ann_q     <= ann;
+        rd_done_q <= rd_done;
+        now_q     <= now;
+      end
+    end
+
     gep_crypt_olt_tables #(
         .CFG      (CFG),
         .cfg_req_t(cfg_req_t),
@@ -177,13 +196,13 @@ module gep_crypt
     ) u_tables (
         .clk         (clk),
         .rst_n       (rst_n),
-        .now         (now),
+        .now         (now_q),
         .init_done   (init_done),
         .cfg_req     (cfg_req),
         .cfg_rsp     (cfg_rsp),
         .irq_crypt   (irq_crypt),
-        .ann         (ann),
-        .rd_done     (rd_done),
+        .ann         (ann_q),
+        .rd_done     (rd_done_q),
         .retire      (retire),
         .retire_ack  (retire_ack),
         .any_enabled (any_enabled),
