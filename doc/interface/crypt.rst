@@ -107,10 +107,13 @@ or has been taken. A cancelled announcement opens no frame, its keystream
 blocks are dropped, and its IV time is never used. An ``rd_done`` with a
 nonzero byte count has no effect.
 
-The keystream schedule below needs the Start word of a data frame to reach
-its transmit path at least 6 clocks after the frame's announcement. The
-transmit path begins behind three input stages, so the Start word must reach
-the port of gep_crypt at least 3 clocks after the announcement. The shortest
+gep_crypt registers ``ann``, ``rd_done`` and ``now`` at its input, so its
+tables take every announcement one clock after gep_dss makes it, with the
+local time of the clock in which it was made. The keystream schedule below
+needs the Start word of a data frame to reach the transmit path at least 6
+clocks after the announcement is registered. The transmit path begins behind
+three input stages, so the Start word must reach the port of gep_crypt at
+least 4 clocks after the announcement. The shortest
 path in the OLT is a resumed read of the same queue, for which gep_dsq offers
 the first beat in the cycle after the request at the earliest, and which
 reaches the port 5 clocks after the announcement through gep_dss's selection
@@ -154,10 +157,10 @@ the cycle in which the first AXI beat is accepted, is then as follows.
 =====  ============================================================
 cycle  step
 =====  ============================================================
-6      ``rd_req`` and announcement from gep_dss, announcement taken,
-       key state and key row read
-7      key state and key row registered, engine chosen
-8      first block enters an engine
+6      ``rd_req`` and announcement from gep_dss
+7      announcement registered and taken, key state and key row read
+8      key state and key row registered, engine chosen
+9      first block enters an engine
 13     gep_mac takes sof
 14     Start word enters gep_crypt
 17     Start word enters the transmit path
@@ -169,7 +172,7 @@ cycle  step
 =====  ============================================================
 
 So encryption adds 7 cycles to the latency of an empty queue, 15 cycles
-without it, and the first block is ready 6 cycles before it is needed. The
+without it, and the first block is ready 5 cycles before it is needed. The
 downstream latency tests measure 22 cycles (``make test VARIANT=olt``).
 
 Keystream scheduling
@@ -209,15 +212,16 @@ frame enters gep_crypt, its block count is known, the blocks beyond it are
 stopped and their engines are free a clock later. The bank of a frame is
 cleared when that word leaves the XOR stage.
 
-The worst case is a frame announced 6 clocks before its Start word enters the
-transmit path,
-right behind a frame whose blocks hold all three engines. Its block 0 is
-needed 14 clocks after the announcement. The earliest issue is 2 clocks after
-the announcement, so the block must find an engine within 1 clock, which is
-the whole margin. The shortest path of the OLT leaves 2 clocks more. Blocks of the current frame that lie beyond its end are
-stopped at the word that ends it, which comes at least 4 clocks before the
-next Start, and the deadline order gives the next frame's first blocks the
-engines ahead of any block of the current frame that is needed later.
+The worst case is a frame whose registered announcement comes 6 clocks
+before its Start word enters the transmit path, right behind a frame whose
+blocks hold all three engines. Its block 0 is needed 14 clocks after the
+announcement. The earliest issue is 2 clocks after the announcement, so the
+block must find an engine within 1 clock, which is the whole margin. The
+shortest path of the OLT leaves 1 clock more. Blocks of the current frame
+that lie beyond its end are stopped at the word that ends it, which comes at
+least 4 clocks before the next Start, and the deadline order gives the next
+frame's first blocks the engines ahead of any block of the current frame
+that is needed later.
 
 gep_crypt asserts that the block is in its bank whenever a word of the
 encrypted span reaches the XOR stage (a_keystream_never_late). Should a block
