@@ -12,6 +12,22 @@ failing the run. No failing test is listed at present.
 
    * - Item
      - Reason
+   * - Clock of the OLT build
+     - ``make synth VARIANT=olt LLIDS=512`` misses 3.2 ns by 41.4 ps on a
+       path of ``gep_crypt`` from its issue register through the key
+       selection and an engine's first round into the finished-block
+       register. The load of an engine and the capture of its result never
+       fall in one clock (assertion ``a_load_when_free``), so the path is
+       false in operation, but it is timed. Two changes were tried. A
+       register after the last round took the miss from 57.7 to 41.4 ps. An
+       engine that only adds the first round key in its load clock met the
+       clock, but took eleven clocks a block, and the unit tests then found
+       late keystream at line rate, so it was taken back. gep_crypt alone
+       meets its port budget (+7.9 ps, ``make synth UNIT=crypt``).
+       ``make synth VARIANT=olt LLIDS=64`` misses by 99.1 ps on a path from
+       the visit stage of ``gep_dss`` through the read request to
+       ``gep_dsq``, its same-cycle read start and the transmit selection into
+       the FCS register of ``gep_mac``, which the refill fixes opened.
    * - Layout of the OLT top level
      - The OLT build has about 90,000 cells, so ``make pnr VARIANT=olt``
        lays out its ten units one by one against ``syn/unit.sdc``. The logic
@@ -61,7 +77,7 @@ failing the run. No failing test is listed at present.
        of ``gep_ogate`` by its unit tests.
    * - Checks of gep_crypt that the page leaves open
      - The unit bench accepts either outcome where the gep_crypt page does
-       not fix one: a command answered in the clock of an announcement, an
+       not fix one: a command answered in the clock after an announcement, an
        ONU register write answered within two clocks of a Start word, the
        preamble lanes of ``tx_out``, the
        interrupt of an expiry event lost at a full FIFO, and up to 5 TQ from

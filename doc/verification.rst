@@ -575,9 +575,9 @@ The OLT suite has 154 test cases and the ONU suite 76.
 ==========================================  ======================================
 measurement                                 result
 ==========================================  ======================================
-downstream latency, first AXI beat to       17 clocks in each of 12 samples
+downstream latency, first AXI beat to       22 clocks in each of 12 samples
 XGMII Start, empty broadcast queue          (target 24)
-downstream latency, empty unicast queues    18 clocks worst of 48 samples
+downstream latency, empty unicast queues    22 clocks worst of 48 samples
 of 16 registered LLIDs                      (target 24)
 line rate, back-to-back frames with the     every gap exactly 3 + E idle words
 stretch 32/223

@@ -272,8 +272,11 @@ You install and switch keys as follows:
    old slot can then be rewritten.
 
 Every command and key write is executed by gep_crypt's own pipeline, in order
-with the announcements. A frame announced before the access is answered
-uses the old state, and a frame announced after it the new state. Frames
+with the announcements. A frame announced two or more clocks before the
+access is answered uses the old state, and a frame announced in the clock of
+the answer or later uses the new state. A frame announced in the clock
+before the answer can use either, because gep_crypt takes an announcement a
+clock after it is made. Frames
 leave in announcement order, so once an ONU has seen a frame under the new
 index, no frame under the old one follows. The time base is never loaded
 while any queue is enabled (see Errors), and after a core reset the time

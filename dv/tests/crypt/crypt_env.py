@@ -291,6 +291,7 @@ class OltBench(CryptBench):
         self.rd_dones = {}
         self.rd_now = None
         self.cancelled = []
+        self.deferred = None
 
     async def start(self, watchdog_cycles=200000):
         self.model = OltCrypt(int(self.dut.LLIDS.value))
@@ -416,11 +417,17 @@ class OltBench(CryptBench):
                                               f"accepted before init_done")
                 answered = None
         self.init_ok = bool(val(self.dut.init_done))
-        if self.rd_now is not None:
-            self._rd_done(*self.rd_now[:2])
-        ann = self.ann_now
-        if ann is not None:
-            self._announce(ann, answered)
+
+        # Take announcements and read ends a clock after they are made, with
+        # the time of their own clock, as the page says the unit does
+        deferred = self.deferred
+        self.deferred = (self.rd_now, self.ann_now, self.tq, self.phase_at(self.cycle))
+        if deferred is not None:
+            rd_now, ann, tq, phase = deferred
+            if rd_now is not None:
+                self._rd_done(*rd_now[:2], tq=tq, phase=phase)
+            if ann is not None:
+                self._announce(ann, answered, tq=tq, phase=phase)
         if answered is not None:
             self._apply(answered, self.model)
         self._sample_retire()
@@ -439,11 +446,12 @@ class OltBench(CryptBench):
         self.init_ok = False
         self.awaiting.clear()
         self.optional_irqs = 0
+        self.deferred = None
 
     # Model side
 
-    def _rd_done(self, llid, length):
-        target = self.model.rd_done(length, self.tq, self.phase_at(self.cycle))
+    def _rd_done(self, llid, length, tq, phase):
+        target = self.model.rd_done(length, tq, phase)
         if length:
             return
         self.check(target is not None and target.llid == llid,
@@ -459,11 +467,10 @@ class OltBench(CryptBench):
         self.log.info(f"cycle {self.cycle}: announcement to LLID {llid:#x} at IV {target.iv_time:#x} "
                       f"cancelled, {'taken' if target.taken else 'still held'}")
 
-    def _announce(self, item, answered):
-        tq, phase = self.tq, self.phase_at(self.cycle)
+    def _announce(self, item, answered, tq, phase):
         options = []
         if answered is not None:
-            # An access answered in the announcement's own cycle may come before or after it
+            # An access answered in the clock after the announcement may come before or after it
             other = copy.deepcopy(self.model)
             self._apply(copy.copy(answered), other, check=False)
             options.append(other.announce(item.llid, tq, phase))
