@@ -24,9 +24,9 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    147.7                  13,390               81     148,784           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   75.7                   14,019               136    210,311           ``make synth VARIANT=olt LLIDS=512``
-ONU build      64    122.1                  8,512                25     37,896            ``make synth VARIANT=onu``
+OLT build      64    -99.1                  18,270               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   -41.4                  18,983               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+ONU build      64    85.7                   12,903               25     37,896            ``make synth VARIANT=onu``
 ``gep_rs``     512   636.5                  339                  0      0                 ``make synth UNIT=rs``
 ``gep_mac``    512   88.8                   875                  0      0                 ``make synth UNIT=mac``
 ``gep_dsq``    512   53.3                   2,183                46     111,176           ``make synth UNIT=dsq``
@@ -39,11 +39,14 @@ ONU build      64    122.1                  8,512                25     37,896  
 ``gep_host``   512   362.3                  2,735                25     56,093            ``make synth UNIT=host``
 ``gep_ogate``  512   155.3                  1,307                2      550               ``make synth UNIT=ogate``
 ``gep_orpt``   512   66.1                   2,798                12     28,207            ``make synth UNIT=orpt``
-``gep_crypt``  512   4.5                    4,622                8      8,204             ``make synth UNIT=crypt``
+``gep_crypt``  512   7.9                    4,770                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
-The OLT build and ONU build rows were measured before ``gep_crypt`` was in
-the file lists. ``gep_crypt`` is synthesized alone in its OLT configuration.
+The build rows include ``gep_crypt``. The rows of the other units, and the
+area scaling and slack-by-unit tables below, were measured on release 1.0
+and not repeated. Both OLT builds miss the clock (known issues): at 512
+LLIDs on the load path of a ``gep_crypt`` engine, at 64 LLIDs on a path from
+``gep_dss`` through ``gep_dsq`` into ``gep_mac``. ``gep_crypt`` is synthesized alone in its OLT configuration.
 Its key table (513 x 256 bits) takes two ``fakeram7_256x256`` and one
 ``fakeram7_64x256``, and its key-state table (513 x 37 bits) four
 ``fakeregfile_128x64`` and one ``fakeregfile_32x46``. Its worst path runs
@@ -101,12 +104,13 @@ the behavioral arrays of the wrappers.
 Area scaling
 ~~~~~~~~~~~~
 
-From 64 to 512 LLIDs the standard-cell area of the OLT build grows from
-13,390 µm² to 14,019 µm², which is 4.7 %, so the target of growth under 5 % is
-met with about 41 µm² to spare. Runs of the same RTL have moved single
+From 64 to 512 LLIDs the standard-cell area of the OLT build with
+``gep_crypt`` grows from 18,270 µm² to 18,983 µm², which is 3.9 %, so the
+target of growth under 5 % is met. Release 1.0, without ``gep_crypt``, grew
+from 13,390 µm² to 14,019 µm² (4.7 %). Runs of the same RTL have moved single
 instances by up to 15 µm². The table gives the area of every unit instance in
-both builds, from ``hierarchy.txt`` of ``make synth VARIANT=olt LLIDS=64`` and
-``LLIDS=512``. The top level holds the few cells that the instances leave
+both builds of release 1.0, from ``hierarchy.txt`` of ``make synth
+VARIANT=olt LLIDS=64`` and ``LLIDS=512``. The top level holds the few cells that the instances leave
 out.
 
 ============ ================= ================== ============ ============ ============= ====================== =======================
@@ -229,7 +233,8 @@ pnr`` fails when the check fails.
 OLT units
 ~~~~~~~~~
 
-All ten units are laid out, and every one passes the check. Cells are the
+All eleven units are laid out, and every one passes the check. The first
+ten rows are from release 1.0, ``gep_crypt`` from this release's RTL. Cells are the
 standard cells of the routed netlist, with the tie cells and buffers that the
 layout adds and without fill and tap cells. The slack is the lowest over the
 path groups of the unit. A net counts as routed when it has wire and the
@@ -248,6 +253,7 @@ Unit           Cells  Macros Router DRC Setup, slow (ps) Hold, fast (ps) Nets ro
 ``gep_usmon``  6,402  2      0          124.0            28.3            6,792 of 6,792   ``make pnr VARIANT=olt``
 ``gep_usq``    7,687  8      0          1,489.8          30.5            8,108 of 8,108   ``make pnr VARIANT=olt``
 ``gep_host``   34,658 25     0          172.7            12.5            37,998 of 37,998 ``make pnr VARIANT=olt``
+``gep_crypt``  40,381 8      0          970.8            19.3            41,744 of 41,744 ``make pnr VARIANT=olt UNIT=crypt``
 ============== ====== ====== ========== ================ =============== ================ ========================
 
 ``gep_host`` is the only unit with both clocks. Its figures by path group are
@@ -274,19 +280,20 @@ clocks.
 ONU build
 ~~~~~~~~~
 
-``make pnr VARIANT=onu`` lays out the ONU build whole. Every net is routed,
+``make pnr VARIANT=onu`` lays out the ONU build whole, ``gep_crypt``
+included. Every net is routed,
 the router leaves no DRC violation and no antenna violation, and no path
 group has negative slack.
 
 ============================== =================== ========================
 Figure                         ONU build, 64 LLIDs Measured by
 ============================== =================== ========================
-Cells                          62,489              ``make pnr VARIANT=onu``
+Cells                          94,596              ``make pnr VARIANT=onu``
 Macros                         25                  ``make pnr VARIANT=onu``
 Router DRC violations          0                   ``make pnr VARIANT=onu``
-Nets routed                    64,918 of 64,918    ``make pnr VARIANT=onu``
-Worst setup slack, slow corner +765.6 ps           ``make pnr VARIANT=onu``
-Worst hold slack, fast corner  +18.5 ps            ``make pnr VARIANT=onu``
+Nets routed                    97,111 of 97,111    ``make pnr VARIANT=onu``
+Worst setup slack, slow corner +862.8 ps           ``make pnr VARIANT=onu``
+Worst hold slack, fast corner  +17.6 ps            ``make pnr VARIANT=onu``
 ============================== =================== ========================
 
 The router used to leave about 2,000 violations at the pins of the register
