@@ -28,9 +28,25 @@ failing the run. No failing test is listed at present.
        the visit stage of ``gep_dss`` through the read request to
        ``gep_dsq``, its same-cycle read start and the transmit selection into
        the FCS register of ``gep_mac``, which the refill fixes opened.
+   * - Sign-off runs not repeated
+     - The equivalence checks of the synthesized netlists, the start from
+       unknown values, the gate-level tests and the layouts and equivalence
+       checks of the ten OLT units other than ``gep_crypt`` ran on the RTL of
+       release 1.0. They were not repeated after the changes of this release
+       to ``gep_dsq``, ``gep_dss``, ``gep_mac``, ``gep_rs``, ``gep_mpcp``,
+       ``gep_host``, ``gep_orpt`` and ``gep_ogate``.
+   * - Size of the ONU layout
+     - The ONU build has 94,596 cells after layout, past the 40,000 up to
+       which a block is laid out whole, and ``make pnr VARIANT=onu`` still
+       lays it out whole, as release 1.0 did with 62,489 cells.
+   * - Two allocator models
+     - ``dv/model/dba.py`` holds the fixed-point visit rules
+       (``TokenAllocator``), which the allocator's unit tests use, beside the
+       floating-point ``DbaModel`` of the upstream top-level model. Both
+       follow the gep_dba page, but the block should have one.
    * - Layout of the OLT top level
      - The OLT build has about 90,000 cells, so ``make pnr VARIANT=olt``
-       lays out its ten units one by one against ``syn/unit.sdc``. The logic
+       lays out its eleven units one by one against ``syn/unit.sdc``. The logic
        of the top level itself (the core reset synchronizer, the core-ready
        register and the wiring between the units, 137 µm² of cells in
        ``make synth VARIANT=olt LLIDS=512``) is not laid out, and the

@@ -218,7 +218,7 @@ Setup is timed at the slow (WC) corner and hold at the fast (BC) corner of the
 kit, after extraction of the routed wires. The ONU build is laid out whole
 against ``syn/constraints.sdc``. The OLT build has about 90,000 cells at 512
 LLIDs and 86,000 at 64, past the 40,000 up to which a block is laid out whole,
-so each of its ten units is laid out on its own against ``syn/unit.sdc``. A
+so each of its eleven units is laid out on its own against ``syn/unit.sdc``. A
 unit is synthesized at its default parameters, which are those of its
 instance in the 512-LLID build. The logic of the OLT top level itself (the
 core reset synchronizer, the core-ready register and the wiring between the

@@ -55,8 +55,9 @@ async def test_e2e_key_switch(dut):
                 line.sample(network.cycle)
 
     async def body():
-        await start(network)
+        # Watch the line from the reset on, so no frame is caught in its middle
         cocotb.start_soon(watch_line())
+        await start(network)
         await configure(network, max(rtts) // TQ_CLOCKS + 1)
         olt, onu, other = network.olt, network.onus[0], network.onus[1]
 
