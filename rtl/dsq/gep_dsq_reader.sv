@@ -195,6 +195,18 @@ module gep_dsq_reader
 
   assign at_writer = pub_active && (((pub_cell == read_cell) && (pub_off == read_off)) || at_linked);
   assign gate_ok = !at_writer;
+
+  // Compare the writer with the registered read position for the output gate. In R_READ it equals
+  // the issue position, and taking it from the registers keeps the scheduler's request, which picks
+  // the idle position, off the path to the first beat.
+  logic read_linked;
+  logic reading_at_writer;
+
+  assign read_linked = hold_valid && (pub_off == off_t'(WORDS_PER_CELL)) && (hold_from == pub_cell)
+      && (cell_ptr == hold_to) && (off == '0);
+  assign reading_at_writer = (state == R_READ) && pub_active
+      && (((pub_cell == cell_ptr) && (pub_off == off)) || read_linked);
+
   assign space_ok = committed < (OUT_AW + 2)'(OUT_DEPTH);
   assign issue     = ((state == R_READ) || resume) && (read_off != off_t'(WORDS_PER_CELL)) && bank_ok && gate_ok
       && space_ok && !ending;
@@ -274,7 +286,7 @@ module gep_dsq_reader
       fresh_follow <= 1'b0;
     end else begin
       free_valid <= 1'b0;
-      if ((state == R_READ) && at_writer) met_writer <= 1'b1;
+      if (reading_at_writer) met_writer <= 1'b1;
 
       // Track reads in flight, dropping those past the last word
       read_s1 <= '{valid: issue, cell_ptr: read_cell, off: read_off};
@@ -419,7 +431,7 @@ module gep_dsq_reader
   logic           paced;
 
   assign words_ahead = (OFF_W + 1)'(committed) + (OFF_W + 1)'(off_t'(WORDS_PER_CELL) - off);
-  assign paced = met_writer || ((state == R_READ) && at_writer);
+  assign paced = met_writer || reading_at_writer;
   assign start_ok = half || !out_head.sof || start_shown
       || (paced && (committed >= (OUT_AW + 2)'(START_PACED)))
       || (out_count >= (OUT_AW + 1)'(START_WORDS)) || (out_lasts != '0)
@@ -488,6 +500,9 @@ module gep_dsq_reader
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) xr_req |-> !read_s1.valid && !read_s2.valid);
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cross_follow |-> !(ret_valid && ret_last));
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) xr_valid |-> state == R_XWAIT);
+
+  // Check that the output gate sees the issue position while reading
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) state == R_READ |-> reading_at_writer == at_writer);
 
   // Check that a position is kept only while idle
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) armed |-> state == R_IDLE);
