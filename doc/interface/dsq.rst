@@ -143,7 +143,10 @@ A frame still being written leaves as the writer allows, and on an empty
 queue within the latency budget below. With these bounds and those of
 gep_dss, a frame whose first beat reaches the ingress at least 21 cycles
 before the end of the previous frame's minimum gap leaves at that gap,
-whether or not its queue was empty for a moment in between.
+whether or not its queue was empty for a moment in between. The gap is
+counted at the XGMII pins without the fixed delay of gep_crypt, so at the
+pins of the OLT build the frame must arrive 21 + CRYPT_TX_LATENCY (28)
+cycles before the end of the gap.
 
 A cell crossing stops the reads for up to 7 cycles while the next cell is
 looked up. To keep the output from running dry there, the first beat of a

@@ -1,9 +1,13 @@
 # Downstream scoreboard
 
+from model import crypt
 from model.gep_model import frames, ipg, rs
 
 ERROR_CHARACTER = 0xFE
-DECISION_CLOCKS = 21
+
+# One scheduling decision, counted at the pins, with the fixed delay of
+# gep_crypt on the transmit path
+DECISION_CLOCKS = 21 + crypt.CRYPT_TX_LATENCY
 
 
 class Downstream:
@@ -38,8 +42,8 @@ class Downstream:
         """Check every data frame byte for byte, per-LLID order and the gaps.
 
         exact_gaps maps a frame's tag to the clock of its first ingress beat.
-        A frame that was queued at least one scheduling decision (21 clocks)
-        before it could start must follow the previous frame with exactly the
+        A frame that was queued at least one scheduling decision (21 clocks,
+        and the fixed delay of gep_crypt) before it could start must follow the previous frame with exactly the
         stretched gap. Returns (complete, cut, missing) tag lists."""
         bench = self.bench
         lines = bench.xgmii_tx.frames if lines is None else lines
