@@ -101,14 +101,15 @@ test_e2e_key_switch                under traffic, the ONU's software reloads the
 Results
 -------
 
-All 16 tests pass at seed 7 on the simulator and on Verilator, with every
-assertion on. The downstream latency with encryption on was 20 clocks for
-both the broadcast queue and the unicast queues, against the target of 24.
-An earlier integration let the second frame of the capture test, 61 bytes to
-LLID 1 right behind 60 bytes to LLID 0, find its keystream late on the
-simulator (the assertion ``a_keystream_never_late`` fired and the frame left
-zeroed with an Error but with its key code), at seeds 1 and 7, while Verilator
-passed it. Other seeds were not run.
+All 16 tests passed at seed 7 on the simulator and on Verilator, with every
+assertion on, on the integration before gep_crypt's fixed latency grew from
+4 to 7 clocks. On the final RTL the OLT and ONU encryption tests and the
+end-to-end test were run again at seed 7 on the simulator, and all passed.
+The downstream latency with encryption on is 22 clocks for both the
+broadcast queue and the unicast queues, against the target of 24. The
+end-to-end test first failed on the final RTL because it began to watch the
+OLT's line in the middle of a frame, and it now watches from the reset on.
+Other seeds were not run.
 
 The longest cases are the end-to-end test (about 100,000 clocks, most of
 them before the first registration) and the tests that register links
