@@ -24,8 +24,8 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    -99.1                  18,270               86     150,160           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   -41.4                  18,983               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+OLT build      64    -113.8                 18,255               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   -355.5                 18,945               144    218,516           ``make synth VARIANT=olt LLIDS=512``
 ONU build      64    85.7                   12,903               25     37,896            ``make synth VARIANT=onu``
 ``gep_rs``     512   636.5                  339                  0      0                 ``make synth UNIT=rs``
 ``gep_mac``    512   88.8                   875                  0      0                 ``make synth UNIT=mac``
@@ -45,8 +45,8 @@ ONU build      64    85.7                   12,903               25     37,896  
 The build rows include ``gep_crypt``. The rows of the other units, and the
 area scaling and slack-by-unit tables below, were measured on release 1.0
 and not repeated. Both OLT builds miss the clock (known issues): at 512
-LLIDs on the load path of a ``gep_crypt`` engine, at 64 LLIDs on a path from
-``gep_dss`` through ``gep_dsq`` into ``gep_mac``. ``gep_crypt`` is synthesized alone in its OLT configuration.
+LLIDs on a path from ``gep_dss`` into the read enable of a ``gep_dsq``
+table macro, at 64 LLIDs on the load path of a ``gep_crypt`` engine. ``gep_crypt`` is synthesized alone in its OLT configuration.
 Its key table (513 x 256 bits) takes two ``fakeram7_256x256`` and one
 ``fakeram7_64x256``, and its key-state table (513 x 37 bits) four
 ``fakeregfile_128x64`` and one ``fakeregfile_32x46``. Its worst path runs
@@ -105,7 +105,7 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build with
-``gep_crypt`` grows from 18,270 µm² to 18,983 µm², which is 3.9 %, so the
+``gep_crypt`` grows from 18,255 µm² to 18,945 µm², which is 3.8 %, so the
 target of growth under 5 % is met. Release 1.0, without ``gep_crypt``, grew
 from 13,390 µm² to 14,019 µm² (4.7 %). Runs of the same RTL have moved single
 instances by up to 15 µm². The table gives the area of every unit instance in
