@@ -33,7 +33,9 @@ failing the run. The two refill tests below are the only failing tests.
        worst path by over 100 ps. ``gep_crypt`` alone meets its port budget
        (+7.9 ps, ``make synth UNIT=crypt``).
    * - Sign-off runs not repeated
-     - The equivalence checks of the synthesized netlists, the start from
+     - The equivalence check of the routed ``gep_crypt`` gave no answer in
+       35 minutes and was stopped, and that of the routed ONU build with
+       ``gep_crypt`` was not run. The equivalence checks of the synthesized netlists, the start from
        unknown values, the gate-level tests and the layouts and equivalence
        checks of the ten OLT units other than ``gep_crypt`` ran on the RTL of
        release 1.0. They were not repeated after the changes of this release
