@@ -61,6 +61,13 @@ failing the run. The two refill tests below are the only failing tests.
    * - ``test_olt_refill.test_refill_broadcast_no_stretch``
      - The same for the broadcast queue, 1 idle word late at 28 clocks, at
        seed 7.
+   * - CI time
+     - A full ``.ci/run`` of this release was not timed. It has 56 more test
+       cases than release 1.0, whose run took 1,985 s on 8 cores and 5,022 s
+       on 2, so it is expected to pass the 30-minute aim on 8 cores and to
+       come near the 120-minute limit on 2. The longest new cases are the
+       encrypted end-to-end test and the top-level tests that register
+       links, about 80,000 to 100,000 clocks each.
    * - Layout of the OLT top level
      - The OLT build has about 90,000 cells, so ``make pnr VARIANT=olt``
        lays out its eleven units one by one against ``syn/unit.sdc``. The logic
