@@ -315,10 +315,10 @@ Cover points
 
 A test counts a cover point when it sees the condition, through ``cover()`` of
 ``dv/env/cover.py``, and the counts go to ``cover_points.json`` in the test's
-build folder. ``make coverage`` reads them for every cover point of the three
+build folder. ``make coverage`` reads them for every cover point of the four
 verification pages and fails on one that was neither hit nor listed under
 Cover points not reached with its reason. The names below and in the other
-two pages are the only list of cover points.
+three pages are the only list of cover points.
 
 ===================================  ================================  ======================================
 cover point                          test                              condition

@@ -98,6 +98,39 @@ test_e2e_key_switch                under traffic, the ONU's software reloads the
                                    CRYPT_ONU_LAST changes, every frame delivered in order
 ================================== =============================================================
 
+Cover points
+------------
+
+The encryption tests count these cover points through ``cover()``, and
+``make coverage`` reads them with those of the other verification pages.
+
+==================================  ===============================  ===========================================
+cover point                         test                             condition
+==================================  ===============================  ===========================================
+``crypt_olt_decrypts``              test_capture_decrypts            an encrypted frame of the capture decrypted
+``crypt_olt_switch_seen``           test_key_switch_16_links         three key indices seen across the switches
+``crypt_olt_latency``               test_latency_encrypted           broadcast and unicast latency measured
+``crypt_olt_line_rate``             test_line_rate_encrypted         every back-to-back frame as planned
+``crypt_olt_iv_wrap``               test_time_wrap_encrypted         IV times before and after the 2^32 wrap
+``crypt_olt_active_write_refused``  test_refused_accesses            write to the active key refused
+``crypt_olt_time_load_refused``     test_refused_accesses            time load refused while encrypted
+``crypt_olt_blanked``               test_expired_key                 a frame blanked for an expired key
+``crypt_olt_sweep_expiry``          test_sweep_expires_idle          the sweep filled the expiry FIFO
+``crypt_olt_disable_mid_traffic``   test_disable_mid_traffic         clear frames followed encrypted ones
+``crypt_olt_retired_zeroed``        test_retire_and_reuse            key state of a retired LLID zero
+``crypt_olt_llid_reused``           test_retire_and_reuse            the retired LLID given to a new ONU
+``crypt_olt_reset_first_access``    test_core_reset_mid_frame        access in the first cycle after reset
+``crypt_onu_decrypt_off``           test_onu_decrypt_off             bytes 4 and 5 passed with decryption off
+``crypt_onu_discards``              test_onu_discards                disabled key and reserved code discarded
+``crypt_onu_decrypt_both_classes``  test_onu_decrypt_and_last_index  unicast and broadcast frames decrypted
+``crypt_onu_dereg_clears``          test_onu_dereg_clears_unicast    deregistration cleared the unicast keys
+==================================  ===============================  ===========================================
+
+Cover points not reached
+------------------------
+
+None.
+
 Results
 -------
 

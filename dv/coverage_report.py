@@ -14,7 +14,8 @@ from run_suite import load_jobs  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
 GOAL = 90.0
-PLANS = ["doc/verification.rst", "doc/verification_onu.rst", "doc/verification_upstream.rst"]
+PLANS = ["doc/verification.rst", "doc/verification_onu.rst", "doc/verification_upstream.rst",
+         "doc/verification_crypt.rst"]
 COVER_FILE = "cover_points.json"
 PRAGMA = re.compile(r"/\*\s*verilator\s+coverage_off\s*\*/(.*)")
 
