@@ -665,6 +665,8 @@ file                         what                        reason
 ===========================  ==========================  ==========================================
 rtl/common/gep_pkg.sv        gep_clog2 and gep_cfg_make  evaluated only at elaboration, for
                                                          parameters, so no simulation reaches them
+rtl/crypt/gep_crypt_pkg.sv   the S-box table function    evaluated only at elaboration, for the
+                                                         S-box constant, so no simulation reaches it
 rtl/dba/gep_dba.sv           default arm of the engine   every encoding of state_e has its own arm
                              state
 rtl/host/gep_host_apb.sv     default arm of the APB      both encodings of apb_state_e have their
