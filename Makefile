@@ -14,10 +14,13 @@ BUILD    := build
 
 all: lint test elab
 
-# Self-checking unit and top-level tests of one build, after the models' own checks
+# Builds whose tests run: both, unless VARIANT is given
+TEST_VARIANTS := $(if $(filter command line environment,$(origin VARIANT)),$(VARIANT),olt onu)
+
+# Self-checking unit and top-level tests, after the models' own checks
 test:
 	python3 -m pytest -q dv/tests/upstream/test_models.py dv/tests/upstream/test_loopback.py dv/tests/crypt/test_crypt_model.py
-	python3 dv/run_suite.py --variant $(VARIANT) --seed $(SEED) --jobs $(JOBS)
+	python3 dv/run_suite.py --variant $(TEST_VARIANTS) --seed $(SEED) --jobs $(JOBS)
 
 # Verilator -Wall and slang on each shipped build
 lint: lint-olt lint-onu
@@ -31,8 +34,7 @@ lint-%:
 # Both suites under Verilator, then line, branch and cover point coverage of each build
 coverage:
 	@status=0; \
-	python3 dv/run_suite.py --variant olt --seed $(SEED) --sim verilator --jobs $(JOBS) || status=1; \
-	python3 dv/run_suite.py --variant onu --seed $(SEED) --sim verilator --jobs $(JOBS) || status=1; \
+	python3 dv/run_suite.py --variant olt onu --seed $(SEED) --sim verilator --jobs $(JOBS) || status=1; \
 	python3 dv/coverage_report.py || status=1; \
 	exit $$status
 

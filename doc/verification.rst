@@ -570,6 +570,9 @@ seed 7, on the simulator (``make test VARIANT=olt SEED=7`` and ``make test
 VARIANT=onu SEED=7``) and under Verilator from random initial state (``make
 coverage SEED=7``). The runner starts each test case as a job of its own, so a
 test's result does not depend on the tests that ran before it in its module.
+It starts the longest cases first, by the run times that ``python3
+dv/run_suite.py --record`` writes into ``dv/tests/durations.tsv``, and a case
+not listed there before them.
 The OLT suite has 154 test cases and the ONU suite 76.
 
 ==========================================  ======================================

@@ -48,7 +48,8 @@ def main():
     parser.add_argument("--sim", choices=["sim", "verilator"], default="sim")
     parser.add_argument("--top", required=True)
     parser.add_argument("--module", required=True, help="cocotb test module")
-    parser.add_argument("--testcase", default="", help="run only the test of this name")
+    parser.add_argument("--testcase", action="append", default=[],
+                        help="run only the tests of these names")
     parser.add_argument("--build", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("-f", dest="filelists", action="append", default=[])
@@ -85,7 +86,8 @@ def main():
     env["COCOTB_RANDOM_SEED"] = str(args.seed)
     env["COCOTB_RESULTS_FILE"] = str(results)
     env["GEP_SEED"] = str(args.seed)
-    test_filter = rf"\.{args.testcase}$" if args.testcase else None
+    names = [name for name in args.testcase if name]
+    test_filter = rf"\.({'|'.join(names)})$" if names else None
     if test_filter:
         env["COCOTB_TEST_FILTER"] = test_filter
     env["PYGPI_PYTHON_BIN"] = sys.executable

@@ -14,6 +14,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+DURATIONS = ROOT / "dv" / "tests" / "durations.tsv"
+DURATIONS_HEADER = ("# Seconds each test case ran, written by `python3 dv/run_suite.py --record`.\n"
+                    "# The runner starts the longest cases first; a case not listed starts first.\n"
+                    "# build\tsimulator\tcase\tseconds\n")
 
 
 def known_failures():
@@ -45,6 +49,22 @@ def load_jobs(variant):
     return jobs
 
 
+def read_durations():
+    """Recorded seconds of every case, keyed by (build, simulator, module.case)."""
+    table = {}
+    if DURATIONS.exists():
+        for line in DURATIONS.read_text().splitlines():
+            if line and not line.startswith("#"):
+                variant, sim, case, seconds = line.split("\t")
+                table[(variant, sim, case)] = float(seconds)
+    return table
+
+
+def write_durations(table):
+    rows = [f"{v}\t{s}\t{c}\t{seconds:.0f}\n" for (v, s, c), seconds in sorted(table.items())]
+    DURATIONS.write_text(DURATIONS_HEADER + "".join(rows))
+
+
 def run_one(job, variant, seed, sim, timeout):
     testdir, top, module, name, extra = job
     build = ROOT / "build" / "suite" / variant / sim / module / name
@@ -71,58 +91,70 @@ def run_one(job, variant, seed, sim, timeout):
             failed = case.find("failure") is not None or case.find("error") is not None
             cases.append((f"{module}.{case.get('name')}", not failed))
     verdict = "pass" if cases and all(ok for _, ok in cases) and code == 0 else "FAIL"
-    print(f"[suite] {verdict} {module}.{name} in {seconds:.0f} s (exit {code})", flush=True)
-    return f"{module}.{name}", code, cases, log
+    print(f"[suite] {verdict} {variant} {module}.{name} in {seconds:.0f} s (exit {code})",
+          flush=True)
+    return variant, f"{module}.{name}", code, cases, log, seconds
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--variant", default="olt", choices=["olt", "onu"])
+    parser.add_argument("--variant", nargs="+", default=["olt"], choices=["olt", "onu"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sim", default="sim", choices=["sim", "verilator"])
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--only", default="", help="regular expression on module names")
+    parser.add_argument("--record", action="store_true",
+                        help="write each case's run time into the durations table")
     args = parser.parse_args()
 
-    jobs = [j for j in load_jobs(args.variant) if re.search(args.only, j[2])]
-    # Start the longest modules first so that they do not end the run alone
-    jobs.sort(key=lambda j: not j[1].startswith("gep_") and j[1] != "tb_e2e")
+    # Start the longest cases of every build first so that none ends the run alone
+    durations = read_durations()
+    jobs = [(variant, job) for variant in args.variant for job in load_jobs(variant)
+            if re.search(args.only, job[2])]
+    jobs.sort(key=lambda vj: -durations.get((vj[0], args.sim, f"{vj[1][2]}.{vj[1][3]}"),
+                                             float("inf")))
     known = known_failures()
-    print(f"[suite] {args.variant} on {args.sim}: {len(jobs)} test cases, {args.jobs} at a time",
-          flush=True)
+    print(f"[suite] {' and '.join(args.variant)} on {args.sim}: {len(jobs)} test cases, "
+          f"{args.jobs} at a time", flush=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = list(pool.map(lambda j: run_one(j, args.variant, args.seed, args.sim,
-                                               args.timeout), jobs))
+        runs = list(pool.map(lambda vj: run_one(vj[1], vj[0], args.seed, args.sim,
+                                                args.timeout), jobs))
 
-    passed = failed = expected = 0
-    for name, code, cases, log in runs:
+    totals = {variant: [0, 0, 0] for variant in args.variant}
+    for variant, name, code, cases, log, seconds in runs:
+        total = totals[variant]
         where = log.relative_to(ROOT)
+        if args.record and cases:
+            durations[(variant, args.sim, name)] = seconds
         if not cases:
             if name in known:
-                expected += 1
-                print(f"KNOWN FAILURE {name}: no results (exit {code})")
+                total[2] += 1
+                print(f"KNOWN FAILURE {variant} {name}: no results (exit {code})")
             else:
-                failed += 1
-                print(f"FAILED {name}: no results (exit {code}), see {where}")
+                total[1] += 1
+                print(f"FAILED {variant} {name}: no results (exit {code}), see {where}")
             continue
         for case, reported in cases:
             # Count a failed assertion that ends the simulator after a reported pass
             ok = reported and code == 0
             why = f": the run exited {code}" if reported else ""
             if ok:
-                passed += 1
+                total[0] += 1
                 if case in known:
-                    print(f"NOW PASSES {case}: take it off the known-issues list")
+                    print(f"NOW PASSES {variant} {case}: take it off the known-issues list")
             elif case in known:
-                expected += 1
-                print(f"KNOWN FAILURE {case}{why}")
+                total[2] += 1
+                print(f"KNOWN FAILURE {variant} {case}{why}")
             else:
-                failed += 1
-                print(f"FAILED {case}{why}, see {where}")
-    print(f"known failures, listed in doc/known_issues.rst: {expected}")
-    print(f"{args.variant}: {passed} passed, {failed} failed")
-    return 0 if failed == 0 and passed > 0 else 1
+                total[1] += 1
+                print(f"FAILED {variant} {case}{why}, see {where}")
+    if args.record:
+        write_durations(durations)
+    for variant, (passed, failed, expected) in totals.items():
+        print(f"known failures of {variant}, listed in doc/known_issues.rst: {expected}")
+        print(f"{variant}: {passed} passed, {failed} failed")
+    return 0 if all(t[1] == 0 and t[0] > 0 for t in totals.values()) else 1
 
 
 if __name__ == "__main__":

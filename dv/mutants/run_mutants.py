@@ -6,6 +6,7 @@ import csv
 import shutil
 import subprocess
 import sys
+import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -45,8 +46,12 @@ def run_mutant(row, seed, timeout):
         (work / "run.log").write_text(str(expired.stdout or ""))
         return row, "timeout"
     (work / "run.log").write_text(proc.stdout + proc.stderr)
-    if not (work / "sim" / "results.xml").exists():
+    results = work / "sim" / "results.xml"
+    if not results.exists():
         return row, "no-build"
+    # A run in which no test started, such as a test name that matches none, is no kill
+    if not any(True for _ in ET.parse(results).iter("testcase")):
+        return row, "no-run"
     return row, "survived" if proc.returncode == 0 else "killed"
 
 

@@ -8,7 +8,7 @@ work=$root/build/equiv/$id
 rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 here=$(dirname "$config")
-cp "$here/gep_ram_1r1w_box.sv" "$work/"
+cp "$here/"gep_ram_*_box.sv "$work/"
 
 # Copy the unit's files, then plant the mutant in the gate copy
 unit=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$root/dv/mutants/mutants.tsv")
