@@ -112,8 +112,15 @@ def main():
     durations = read_durations()
     jobs = [(variant, job) for variant in args.variant for job in load_jobs(variant)
             if re.search(args.only, job[2])]
-    jobs.sort(key=lambda vj: -durations.get((vj[0], args.sim, f"{vj[1][2]}.{vj[1][3]}"),
-                                             float("inf")))
+    def order(variant_job):
+        variant, (_, top, module, name, _) = variant_job
+        seconds = durations.get((variant, args.sim, f"{module}.{name}"))
+        if seconds is None:
+            # Guess for a case not yet timed: end-to-end, then top-level, then unit tests
+            return (0, 0 if top == "tb_e2e" else 1 if top.startswith("gep_") else 2)
+        return (1, -seconds)
+
+    jobs.sort(key=order)
     known = known_failures()
     print(f"[suite] {' and '.join(args.variant)} on {args.sim}: {len(jobs)} test cases, "
           f"{args.jobs} at a time", flush=True)
