@@ -45,11 +45,6 @@ failing the run. The two refill tests below are the only failing tests.
      - The ONU build has 94,596 cells after layout, past the 40,000 up to
        which a block is laid out whole, and ``make pnr VARIANT=onu`` still
        lays it out whole, as release 1.0 did with 62,489 cells.
-   * - Two allocator models
-     - ``dv/model/dba.py`` holds the fixed-point visit rules
-       (``TokenAllocator``), which the allocator's unit tests use, beside the
-       floating-point ``DbaModel`` of the upstream top-level model. Both
-       follow the gep_dba page, but the block should have one.
    * - ``test_olt_refill.test_refill_unicast_no_stretch``
      - With the stretch at 0, one frame of a queue whose first beat came
        exactly 28 clocks before the end of the previous frame's gap at the

@@ -17,6 +17,12 @@ module        contents
 ``ipg``       the gap-stretch accumulator of the MAC page
 ============  ==============================================================
 
+The other modules of ``dv/model`` model MPCP, the allocator, the timeline, the
+burst monitor, the counters and the encryption. A unit has one model, and a
+top-level test that needs a unit's rules uses the model of its unit tests. The
+upstream verification page describes how the top-level tests use the
+allocator's model.
+
 The shared testbench in ``dv/env`` serves both builds. It runs ``clk`` at
 3.2 ns and ``pclk`` at 10 ns, drives XGMII receive with the cocotbext-eth
 ``XgmiiSource`` and samples XGMII transmit every clock with its own monitor,

@@ -23,7 +23,8 @@ host interface.
 Part                      Function
 ========================= ===================================================
 MPCP model                MPCPDU encode and decode, RTT rounding, modular time
-Allocator model           limited-service polling, tokens, the starvation rule
+Allocator model           polling list, tokens in the page's fixed point,
+                          excess budget, the starvation rule
 Timeline model            window placement, guard bands, overlap check
 ONU emulator              loop-timed clock, discovery, REGISTER_ACK, REPORT,
                           bursts of random 64 to 1,518-byte frames
@@ -31,6 +32,36 @@ Fiber                     per-ONU delays, downstream broadcast
 Burst-mode PCS model      idle and noise between bursts, collisions, lock time
 OLT bench                 clocks, APB, pin monitors, scoreboards
 ========================= ===================================================
+
+Allocator model
+~~~~~~~~~~~~~~~
+
+The allocator has one model, ``dv/model/dba.py``, written from the gep_dba
+page with the page's arithmetic. Rates are kept in 0.16 and tokens in 16.16
+fixed point, the allowance adds whole TQ of tokens, and the elapsed time is
+clamped to 65,535 TQ. The unit tests of gep_dba hold local time still and
+compare every grant with the model exactly. The model OLT of the loopback
+takes its grants from the same model.
+
+At the top level the testbench does not see the local time of a visit, so a
+grant cannot be compared exactly. The visit falls after the end of the link's
+previous window at the receiver, because that window must close first, and
+before the GATE leaves. The end is taken 1 TQ early, because the RTT that the
+OLT measured can differ from the fiber's by that much. The first visit after a
+registration falls between the arrival of the REGISTER_REQ and the first
+GATE. The excess budget lies between EXCESS_TQ and EXCESS_TQ less the data
+granted within one CYCLE_TQ. The model carries the link's tokens as ranges
+over these times, charges each data part that was granted, and accepts a data
+part when the visit rules give it for some allowance within the range. The
+report is the last REPORT that reached the OLT before the end of the previous
+window, because only an arriving REPORT writes the report table.
+
+The range is narrow for a lone link, whose next visit follows the close of its
+window. It is wide when many links share the line, because a visit then also
+waits for its turn in the polling list. In the efficiency case of the loopback
+(32 links) it was about 330 TQ in the median, and the check still failed two
+grants when the bench was given rates 1/256 of the line rate above those of the
+model OLT.
 
 Fiber and RTT
 ~~~~~~~~~~~~~
@@ -213,7 +244,8 @@ Design review cases (``test_review``)
 Test                         What it shows
 ============================ ====================================================
 test_r2_one_outstanding      R2, a lone saturated link gets one window at a time,
-                             each sized from the REPORT of its previous window
+                             each with a data part that the allocator model gives
+                             for the REPORT of its previous window
 test_r4_new_owner_clean      R4, after retirement the same ONU registers again
                              and its new LLID starts with an empty report
 test_r7_aged_times           R7, after a time load that ages every stored time by
@@ -225,7 +257,8 @@ test_r9_gate_deadlines       R9, with back-to-back 1,518-byte downstream frames
                              stays 0
 test_case2_deep_queue        a single queue with a 64 KiB backlog above the
                              maximum grant still gets data grants of at least
-                             MAX_FRAME_TQ
+                             MAX_FRAME_TQ, each within the allocator model's
+                             range
 test_case3_dereg_quarantine  a deregistered ONU gets the deregistering REGISTER,
                              and its LLID stays in quarantine for QUARANTINE TQ
                              before it is free

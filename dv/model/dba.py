@@ -9,158 +9,6 @@ ELAPSED_MAX = 0xFFFF               # largest elapsed time a visit refills for
 
 
 @dataclass
-class DbaParams:
-    report_allowance: int = 8      # TQ added to every grant for the REPORT
-    max_grant: int = 4000          # TQ of data per grant
-    max_frame_tq: int = 78         # one 1,518-byte frame with preamble and gap
-    cycle_tq: int = 15625          # 250 us
-
-
-@dataclass
-class LinkService:
-    gen: int = 0
-    committed_rate: float = 0.0    # TQ of grant per TQ of time
-    peak_rate: float = 0.0
-    committed_bucket: int = 0
-    peak_bucket: int = 0
-    committed_tokens: float = 0.0
-    peak_tokens: float = 0.0
-    last_visit: int = 0
-    outstanding: bool = False
-    report_gen: int = -1
-    report_totals: list = field(default_factory=list)
-    max_grant: int = None
-
-
-@dataclass
-class DbaGrant:
-    llid: int
-    gen: int
-    data: int                      # TQ sized from the report
-    length: int                    # data plus the REPORT allowance
-
-
-def pick_total(totals, allowance, max_frame_tq):
-    """Largest queue-set total within the allowance, with the starvation rule.
-
-    When every reported total is above the allowance the allowance itself is
-    granted once it holds a maximum frame, so a deep queue is still served.
-    """
-    fitting = [t for t in totals if 0 < t <= allowance]
-    if fitting:
-        return max(fitting)
-    if any(t > allowance for t in totals) and allowance >= max_frame_tq:
-        return allowance
-    return 0
-
-
-class DbaModel:
-    """Limited-service interleaved polling over the registered links."""
-
-    def __init__(self, params=None):
-        self.params = params or DbaParams()
-        self.links = {}
-        self.order = []
-        self.cursor = 0
-        self.cycle_used = 0
-        self.cycle_start = 0
-
-    # Link events
-
-    def register(self, llid, gen, now, **allowance):
-        link = LinkService(gen=gen, last_visit=now, **allowance)
-        link.committed_tokens = link.committed_bucket
-        link.peak_tokens = link.peak_bucket
-        self.links[llid] = link
-        if llid not in self.order:
-            self.order.append(llid)
-
-    def deregister(self, llid):
-        self.links.pop(llid, None)
-        if llid in self.order:
-            self.order.remove(llid)
-
-    def report(self, llid, gen, totals):
-        link = self.links.get(llid)
-        if link is None or link.gen != gen:
-            return False
-        link.report_gen = gen
-        link.report_totals = list(totals)
-        return True
-
-    def window_closed(self, llid, gen):
-        link = self.links.get(llid)
-        if link is not None and link.gen == gen:
-            link.outstanding = False
-
-    # Visit
-
-    def refill(self, link, now):
-        elapsed = max(0, tq_diff(now, link.last_visit))
-        link.committed_tokens = min(link.committed_bucket,
-                                    link.committed_tokens + link.committed_rate * elapsed)
-        link.peak_tokens = min(link.peak_bucket, link.peak_tokens + link.peak_rate * elapsed)
-        link.last_visit = now
-
-    def allowance(self, link, excess_left):
-        cap = link.max_grant if link.max_grant is not None else self.params.max_grant
-        extra = min(link.peak_tokens, max(0, excess_left))
-        return int(min(link.committed_tokens + extra, cap))
-
-    def visit(self, llid, now):
-        link = self.links.get(llid)
-        if link is None or link.outstanding:
-            return None
-        if tq_diff(now, self.cycle_start) >= self.params.cycle_tq:
-            self.cycle_start = now
-            self.cycle_used = 0
-        self.refill(link, now)
-        excess_left = self.params.cycle_tq - self.cycle_used
-        totals = link.report_totals if link.report_gen == link.gen else []
-        data = pick_total(totals, self.allowance(link, excess_left), self.params.max_frame_tq)
-
-        # Charge committed tokens first, then peak
-        from_committed = min(data, link.committed_tokens)
-        link.committed_tokens -= from_committed
-        link.peak_tokens -= data - from_committed
-        link.report_totals = []
-        link.outstanding = True
-        length = data + self.params.report_allowance
-        self.cycle_used += length
-        return DbaGrant(llid, link.gen, data, length)
-
-    def next_visit(self, now):
-        """Visit links in polling order until one grants; None if none can."""
-        for _ in range(len(self.order)):
-            llid = self.order[self.cursor % len(self.order)]
-            self.cursor += 1
-            grant = self.visit(llid, now)
-            if grant is not None:
-                return grant
-        return None
-
-
-def grant_is_legal(data, totals, max_grant, max_frame_tq):
-    """Whether a granted data length can follow from a report.
-
-    Either a reported total no larger than the maximum grant, nothing, or the
-    starvation rule's allowance when no total fits.
-    """
-    if data == 0:
-        return True
-    if data > max_grant:
-        return False
-    if data in totals:
-        return True
-    if all(t > data for t in totals if t > 0) and any(t > 0 for t in totals):
-        return data >= max_frame_tq
-    return False
-
-
-# Register-exact rules of one visit, in the unit's own fixed point
-
-
-@dataclass
 class Allowance:
     """Allowance table entry, with its reset values."""
     crate: int = 0x0400
@@ -187,43 +35,122 @@ class DbaRegisters:
 
 
 @dataclass
-class LinkTokens:
+class Service:
+    """Service table entry of a linked LLID."""
     gen: int
     gtok: int = 0
     ptok: int = 0
     last: int = 0
     outstanding: bool = False
     leaving: bool = False
-    report_gen: int = 0
+
+
+@dataclass
+class Report:
+    """Report table entry."""
+    gen: int = 0
     totals: list = field(default_factory=list)
-    allowance: Allowance = field(default_factory=Allowance)
 
 
-class TokenAllocator:
-    """Per-link tokens, excess budget and grant sizing of one visit."""
+@dataclass
+class Grant:
+    llid: int
+    gen: int
+    length: int                    # data plus the REPORT allowance
+    data: int
+    allowance: int
+    largest_report: int
+
+
+def elapsed_since(now, last):
+    elapsed = tq_diff(now, last)
+    return ELAPSED_MAX if elapsed < 0 or elapsed > ELAPSED_MAX else elapsed
+
+
+def refill(tokens, rate, bucket, elapsed):
+    return min(tokens + rate * elapsed, bucket * FRAC)
+
+
+def allowance_tq(gtok, ptok, excess_left, max_grant):
+    return min(max_grant, gtok // FRAC + min(ptok // FRAC, excess_left))
+
+
+def pick_total(totals, allowance, max_frame):
+    """Largest queue-set total within the allowance, with the starvation rule."""
+    fitting = [t for t in totals if 0 < t <= allowance]
+    if fitting:
+        return max(fitting)
+    if any(t > allowance for t in totals) and allowance >= max_frame:
+        return allowance
+    return 0
+
+
+def charge(gtok, ptok, data):
+    """Tokens after a data part, guaranteed first, as (gtok, ptok, peak used)."""
+    gused = min(data, gtok // FRAC)
+    pused = data - gused
+    return gtok - gused * FRAC, ptok - pused * FRAC, pused
+
+
+def grant_is_legal(data, totals, max_grant, max_frame_tq):
+    """Whether a data part can follow from a report under any allowance."""
+    if data == 0:
+        return True
+    if data > max_grant:
+        return False
+    if data in totals:
+        return True
+    if all(t > data for t in totals if t > 0) and any(t > 0 for t in totals):
+        return data >= max_frame_tq
+    return False
+
+
+class Allocator:
+    """Polling list, tokens, excess budget and grant sizing of gep_dba."""
 
     def __init__(self, registers=None):
         self.p = registers or DbaRegisters()
+        self.allowances = {}
+        self.reports = {}
         self.links = {}
+        self.ring = []
+        self.visited = None
+        self.retired = []
         self.excess_left = self.p.excess
         self.cycle_start = 0
 
-    def register(self, llid, gen, now):
-        allowance = self.links[llid].allowance if llid in self.links else Allowance()
-        self.links[llid] = LinkTokens(gen=gen, last=now, allowance=allowance)
+    # Tables
+
+    def allowance(self, llid):
+        return self.allowances.get(llid) or Allowance()
 
     def set_allowance(self, llid, allowance):
+        self.allowances[llid] = allowance
+
+    def report_entry(self, llid):
+        return self.reports.get(llid) or Report()
+
+    # Messages
+
+    def register(self, llid, gen, now):
+        if llid not in self.ring:
+            behind = self.visited in self.ring
+            place = self.ring.index(self.visited) + 1 if behind else len(self.ring)
+            self.ring.insert(place, llid)
+        self.links[llid] = Service(gen=gen, last=now)
+
+    def deregister(self, llid):
         if llid in self.links:
-            self.links[llid].allowance = allowance
+            self.links[llid].leaving = True
+        else:
+            self.retired.append(llid)
 
     def report(self, llid, gen, totals):
-        link = self.links[llid]
-        link.report_gen = gen
-        link.totals = list(totals)
+        self.reports[llid] = Report(gen, list(totals))
 
     def window_closed(self, llid, gen):
-        link = self.links[llid]
-        if gen == link.gen:
+        link = self.links.get(llid)
+        if link is not None and gen == link.gen:
             link.outstanding = False
 
     def time_moved(self, now):
@@ -231,24 +158,105 @@ class TokenAllocator:
             self.excess_left = self.p.excess
             self.cycle_start = now
 
+    # Visits
+
     def visit(self, llid, now):
-        """Grant of one visit, as (length, data, allowance, largest report)."""
+        """Grant of one visit, or None when the link is passed by or retired."""
         link = self.links[llid]
-        elapsed = tq_diff(now, link.last)
-        if elapsed < 0 or elapsed > ELAPSED_MAX:
-            elapsed = ELAPSED_MAX
-        a = link.allowance
-        gtok = min(link.gtok + a.crate * elapsed, a.gbucket * FRAC)
-        ptok = min(link.ptok + a.prate * elapsed, a.pbucket * FRAC)
-        gwhole, pwhole = gtok // FRAC, ptok // FRAC
-        allowance = min(a.max_grant, gwhole + min(pwhole, self.excess_left))
-        totals = link.totals if link.report_gen == link.gen else []
+        if link.outstanding:
+            return None
+        if link.leaving:
+            self.unlink(llid)
+            return None
+        entry = self.allowance(llid)
+        elapsed = elapsed_since(now, link.last)
+        gtok = refill(link.gtok, entry.crate, entry.gbucket, elapsed)
+        ptok = refill(link.ptok, entry.prate, entry.pbucket, elapsed)
+        allowance = allowance_tq(gtok, ptok, self.excess_left, entry.max_grant)
+        report = self.report_entry(llid)
+        totals = report.totals if report.gen == link.gen else []
         data = pick_total(totals, allowance, self.p.max_frame)
-        gused = min(data, gwhole)
-        pused = data - gused
-        link.gtok = gtok - gused * FRAC
-        link.ptok = ptok - pused * FRAC
+
+        # Charge and write the service entry back
+        link.gtok, link.ptok, pused = charge(gtok, ptok, data)
         self.excess_left -= pused
         link.last = now
         link.outstanding = True
-        return data + self.p.report, data, allowance, max(totals, default=0)
+        return Grant(llid, link.gen, data + self.p.report, data, allowance,
+                     max(totals, default=0))
+
+    def unlink(self, llid):
+        index = self.ring.index(llid)
+        if self.visited == llid:
+            self.visited = self.ring[index - 1] if len(self.ring) > 1 else None
+        self.ring.pop(index)
+        del self.links[llid]
+        self.retired.append(llid)
+
+    def next_visit(self, now):
+        """Visit links in polling order until one is granted, None if none is."""
+        for _ in range(len(self.ring)):
+            if not self.ring:
+                break
+            start = self.ring.index(self.visited) + 1 if self.visited in self.ring else 0
+            llid = self.ring[start % len(self.ring)]
+            self.visited = llid
+            grant = self.visit(llid, now)
+            if grant is not None:
+                return grant
+        return None
+
+
+class TokenRange:
+    """One link's tokens as ranges, for a bench that knows visit times only as ranges.
+
+    A data part passes when the visit rules give it for some allowance that the
+    time and excess ranges allow.
+    """
+
+    def __init__(self, entry, max_frame):
+        self.entry = entry
+        self.max_frame = max_frame
+        self.gtok = (0, 0)
+        self.ptok = (0, 0)
+        self.last = None
+
+    def register(self, earliest, latest):
+        self.gtok = (0, 0)
+        self.ptok = (0, 0)
+        self.last = (earliest, latest)
+
+    def elapsed(self, earliest, latest):
+        shortest = max(0, tq_diff(earliest, self.last[1]))
+        longest = tq_diff(latest, self.last[0])
+        if longest < 0:
+            return 0, ELAPSED_MAX
+        return min(shortest, ELAPSED_MAX), min(longest, ELAPSED_MAX)
+
+    def allowances(self, earliest, latest, excess):
+        """Smallest and largest allowance of a visit in [earliest, latest]."""
+        entry = self.entry
+        shortest, longest = self.elapsed(earliest, latest)
+        self.gtok = (refill(self.gtok[0], entry.crate, entry.gbucket, shortest),
+                     refill(self.gtok[1], entry.crate, entry.gbucket, longest))
+        self.ptok = (refill(self.ptok[0], entry.prate, entry.pbucket, shortest),
+                     refill(self.ptok[1], entry.prate, entry.pbucket, longest))
+        self.last = (earliest, latest)
+        return (allowance_tq(self.gtok[0], self.ptok[0], excess[0], entry.max_grant),
+                allowance_tq(self.gtok[1], self.ptok[1], excess[1], entry.max_grant))
+
+    def visit(self, earliest, latest, excess, totals, data):
+        """Whether the model can give data, and the allowance range it was judged in."""
+        low, high = self.allowances(earliest, latest, excess)
+        possible = any(pick_total(totals, allowance, self.max_frame) == data
+                       for allowance in range(low, high + 1))
+
+        # Charge the data part seen, since the next visit refills from it
+        charged = data * FRAC
+        glow, ghigh = self.gtok
+        self.gtok = (glow - charged if glow >= charged else 0,
+                     max(ghigh - charged, min(ghigh, FRAC - 1 if glow < charged else 0)))
+        plow = self.ptok[0] - (data - min(data, glow // FRAC)) * FRAC
+        phigh = self.ptok[1] - (data - min(data, ghigh // FRAC)) * FRAC
+        self.ptok = (max(0, plow), max(0, phigh))
+        return possible, (low, high)

@@ -7,7 +7,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from timeline_bench import (UNIT_DBA, cfg_access, load_time, reg_read, reg_write, reset_again,
                             start, val)
-from model.dba import Allowance, DbaRegisters, TokenAllocator
+from model.dba import Allocator, Allowance, DbaRegisters
 from model.mpcp import BCAST_LLID, TIME_MOD, tq_diff
 from model.timeline import KIND_DISCOVERY, KIND_NORMAL
 
@@ -88,7 +88,7 @@ async def setup(dut, ctrl=1, **regs):
     for name, value in regs.items():
         await reg_write(dut, UNIT_DBA, names[name], value)
     dut.grant_ready.value = 1
-    return dog, bench, TokenAllocator(DbaRegisters(**regs))
+    return dog, bench, Allocator(DbaRegisters(**regs))
 
 
 async def freeze(dut, tq):
@@ -102,11 +102,13 @@ def check_grant(model, grant, now):
     link = model.links[llid]
     assert kind == KIND_NORMAL and gen == link.gen, f"grant {grant} has the wrong kind or gen"
     assert not link.outstanding, f"llid {llid} granted twice with a window outstanding"
-    expect, data, allowance, report = model.visit(llid, now)
-    assert length == expect, \
-        f"llid {llid}: grant {length}, model {expect} (allowance {allowance}, report {report})"
-    assert data <= allowance and data <= report, "model grant breaks its own limits"
-    return data
+    visit = model.visit(llid, now)
+    assert length == visit.length, \
+        f"llid {llid}: grant {length}, model {visit.length} (allowance {visit.allowance}, " \
+        f"report {visit.largest_report})"
+    assert visit.data <= visit.allowance and visit.data <= visit.largest_report, \
+        "model grant breaks its own limits"
+    return visit.data
 
 
 async def admit(dut, bench, model, llid, gen, allowance, now):

@@ -4,7 +4,7 @@ from collections import deque
 
 from env.burst_pcs import IDLE_WORD, fcs, frame_words
 from model import mpcp
-from model.dba import DbaModel, DbaParams
+from model.dba import Allocator, Allowance, DbaRegisters
 from model.mpcp import CLOCK_MOD, TIME_MOD, TQ_CLOCKS, Mpcpdu, tq_diff
 from model.timeline import Guards, Timeline
 
@@ -50,10 +50,9 @@ class ModelOlt:
         guards = Guards(cfg.laser_on, cfg.sync, cfg.laser_off)
         self.timeline = Timeline(guards, lead=cfg.lead, max_rtt=cfg.max_rtt)
         self.timeline.next_free = base_tq % TIME_MOD
-        self.dba = DbaModel(DbaParams(cfg.report_tq, 512, cfg.max_frame, cfg.cycle))
-        self.allowance = allowance or dict(committed_rate=1 / 64, peak_rate=3 / 64,
-                                           committed_bucket=2048, peak_bucket=2048,
-                                           max_grant=512)
+        self.dba = Allocator(DbaRegisters(report=cfg.report_tq, max_frame=cfg.max_frame,
+                                          cycle=cfg.cycle, excess=cfg.excess))
+        self.allowance = allowance or Allowance()
         self.tx = deque()
         self.words = deque()
         self.parser = StreamParser(self.rx_frame)
@@ -108,7 +107,8 @@ class ModelOlt:
                              sync_time=self.cfg.sync, echoed_pending=pdu.pending_grants,
                              laser_on=self.cfg.laser_on, laser_off=self.cfg.laser_off),
                       mpcp.BCAST_LLID, 1)
-            self.dba.register(new, 1, self.now(self.cycle), **self.allowance)
+            self.dba.set_allowance(new, self.allowance)
+            self.dba.register(new, 1, self.now(self.cycle))
         elif pdu.opcode == mpcp.OP_REGISTER_ACK and llid in self.links:
             self.links[llid]["state"] = "registered"
         elif pdu.opcode == mpcp.OP_REPORT and llid in self.links:
@@ -130,6 +130,7 @@ class ModelOlt:
 
     def schedule(self, now):
         cfg = self.cfg
+        self.dba.time_moved(now)
         for window in list(self.open_windows):
             if tq_diff(now, (window.arrival + window.gate_length + cfg.close_margin) % TIME_MOD) > 0:
                 self.open_windows.remove(window)

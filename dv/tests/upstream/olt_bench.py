@@ -14,7 +14,7 @@ from env.onu_emulator import OnuEmulator
 from env.regmap import counter_ids
 from model.gep_model.rs import crc8
 from model import mpcp
-from model.dba import grant_is_legal
+from model.dba import Allowance, TokenRange, grant_is_legal
 from model.mpcp import CLOCK_MOD, TQ_CLOCKS, clock_diff, tq_diff
 
 CLK_NS = 3.2
@@ -163,6 +163,7 @@ class OltBench:
         self.rx_last = None
         self.loop_running = False
         self.llid_owner = {}
+        self.allowances = {}
         self.configured = False
         self.ingress_frames = 0
         self.collisions_expected = False
@@ -420,6 +421,7 @@ class OltBench:
                  | (max_grant << 64))
         for llid in llids:
             await self.table_access(U_DBA, 0, llid, write=True, data=value)
+            self.allowances[llid] = Allowance(committed, peak, g_bucket, p_bucket, max_grant)
 
     async def enable(self, poll=True, discovery=True):
         await self.unit_write(U_DBA, DBA_CTRL, (1 if poll else 0) | (2 if discovery else 0))
@@ -834,8 +836,15 @@ class OltBench:
                    if sent.kind in ("data", "report") and (sent.llid, sent.grant_start) in spans)
         return windows, granted, guarded, used / TQ_CLOCKS
 
-    def check_grants(self, max_grant):
-        """Every data part follows from the REPORT of the link's previous window."""
+    def check_grants(self, max_grant, allowance=None):
+        """Every data part is one that the allocator model gives for the link's REPORT.
+
+        The bench does not see the local time of a visit. It lies between the
+        end of the link's previous window at the receiver, taken 1 TQ early for
+        the RTT rounding, and the departure of the GATE, or between the arrival
+        of the REGISTER_REQ and the first GATE. The excess budget lies between
+        EXCESS_TQ less the data granted in one CYCLE_TQ and EXCESS_TQ.
+        """
         cfg = self.cfg
         reports = {}
         for onu in self.onus:
@@ -843,24 +852,78 @@ class OltBench:
                 if sent.kind == "report":
                     reports.setdefault(sent.llid, []).append(
                         (sent.arrival + 2, mpcp.queue_set_totals(sent.pdu)))
-        checked = 0
-        previous = {}
-        for gate in self.gates:
-            if gate.discovery or gate.window_cycle is None:
+        normal = [gate for gate in self.gates
+                  if not gate.discovery and gate.window_cycle is not None]
+        parts = [(gate, gate.grant.length - cfg.guards - cfg.report_tq) for gate in normal]
+
+        # Collect the registration of every LLID
+        registered = []
+        for cycle, pdu in self.registers:
+            onu = self.onu_by_mac(pdu.da)
+            if pdu.flags != mpcp.REG_ACK or onu is None:
                 continue
-            data = gate.grant.length - cfg.guards - cfg.report_tq
-            before = previous.get(gate.llid)
-            previous[gate.llid] = gate
+            requests = [sent.arrival for sent in onu.sent
+                        if sent.kind == "register_req" and sent.arrival <= cycle]
+            if requests:
+                earliest = self.olt_clocks(max(requests)) // TQ_CLOCKS
+                registered.append((cycle, pdu.port, earliest))
+
+        checked = 0
+        widths = []
+        links = {}
+        for gate, data in parts:
             self.check(data >= 0, f"GATE to {gate.llid:#x} of {gate.grant.length} TQ has no "
                                   f"room for its REPORT")
-            if before is None:
+            entry = (allowance if allowance is not None
+                     else self.allowances.get(gate.llid, Allowance()))
+
+            # Restart the link's tokens at its registration
+            link = links.get(gate.llid)
+            since = link["gate"].cycle if link else -1
+            joined = [item for item in registered
+                      if item[1] == gate.llid and since < item[0] < gate.cycle]
+            if joined:
+                tokens = TokenRange(entry, cfg.max_frame)
+                tokens.register(joined[-1][2], gate.ts)
+                link = links[gate.llid] = {"tokens": tokens, "gate": None,
+                                           "joined": joined[-1][0]}
+                earliest = joined[-1][2]
+            elif link is None:
                 continue
-            window_end = before.window_cycle + TQ_CLOCKS * before.grant.length
-            seen = [totals for arrival, totals in reports.get(gate.llid, [])
-                    if before.window_cycle <= arrival <= window_end]
-            totals = seen[-1] if seen else []
+            else:
+                before = link["gate"]
+                earliest = (before.grant.start + before.rtt_model + before.grant.length
+                            - 1) % mpcp.TIME_MOD
+            before = link["gate"]
+            link["gate"] = gate
+
+            # Take the last REPORT that reached the table before the visit
+            if before is None:
+                totals = []
+            else:
+                window_end = before.window_cycle + TQ_CLOCKS * before.grant.length
+                seen = [totals for arrival, totals in reports.get(gate.llid, [])
+                        if link["joined"] < arrival <= window_end]
+                totals = seen[-1] if seen else []
+
+            # Bound the excess left by everything granted within one cycle
+            spent = sum(other_data for other, other_data in parts if other is not gate
+                        and tq_diff(other.ts, earliest - cfg.cycle) > 0
+                        and tq_diff(other.ts, gate.ts + cfg.ahead_limit) <= 0)
+            excess = (max(0, cfg.excess - spent), cfg.excess)
+            possible, (low, high) = link["tokens"].visit(earliest, gate.ts, excess, totals,
+                                                         max(0, data))
             checked += 1
+            widths.append(high - low)
             self.check(grant_is_legal(data, totals, max_grant, cfg.max_frame),
                        f"GATE to {gate.llid:#x} at clock {gate.cycle} grants {data} TQ of data "
                        f"after a REPORT of {totals}")
+            self.check(possible, f"GATE to {gate.llid:#x} at clock {gate.cycle} grants {data} TQ "
+                                 f"of data, the model gives none of that for a REPORT of "
+                                 f"{totals} and an allowance of {low} to {high} TQ")
+        if widths:
+            widths.sort()
+            self.log.info(f"{checked} data parts checked against the allocator model, allowance "
+                          f"range {widths[len(widths) // 2]} TQ wide in the median, "
+                          f"{widths[-1]} TQ at most")
         return checked

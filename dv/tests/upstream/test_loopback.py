@@ -7,6 +7,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
+from model.dba import Allowance  # noqa: E402
 from model.mpcp import TIME_MOD, TQ_CLOCKS  # noqa: E402
 from model_olt import ModelOlt  # noqa: E402
 from olt_bench import OLT_MAC, Config, OltBench  # noqa: E402
@@ -72,8 +73,7 @@ def test_loopback_wrap():
 
 def test_loopback_efficiency():
     bench, olt = build(0, cycle=15625, disc_period=14000, disc_len=6000)
-    olt.allowance = dict(committed_rate=1 / 32, peak_rate=1 / 32, committed_bucket=2048,
-                         peak_bucket=2048, max_grant=435)
+    olt.allowance = Allowance(crate=0x0800, prate=0x0800, max_grant=435)
     for i in range(32):
         onu = bench.add_onu(km=2.0 + 0.003 * i)
         onu.saturate_bytes = 12000
@@ -88,7 +88,7 @@ def test_loopback_efficiency():
     windows, granted, guarded, used = bench.measure_efficiency(begin, bench.cycle - 10000)
     log.info(f"{windows} windows, {100 * used / granted:.2f} %, {100 * used / guarded:.2f} %")
     assert windows > 32 and used / granted >= 0.93
-    assert bench.check_grants(435) > 32
+    assert bench.check_grants(435, olt.allowance) > 32
     assert not bench.errors, bench.errors[:3]
 
 

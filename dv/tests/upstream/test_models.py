@@ -10,7 +10,8 @@ from env.burst_pcs import ERROR_WORD, IDLE_WORD, Burst, BurstPcs, fcs, frame_wor
 from env.fiber import EventQueue, Fiber, one_way_clocks  # noqa: E402
 from env.onu_emulator import OnuEmulator  # noqa: E402
 from model import mpcp  # noqa: E402
-from model.dba import DbaModel, DbaParams, grant_is_legal, pick_total  # noqa: E402
+from model.dba import (Allocator, Allowance, DbaRegisters, grant_is_legal,  # noqa: E402
+                       pick_total)
 from model.mpcp import TIME_MOD, TQ_CLOCKS  # noqa: E402
 from model.timeline import Guards, Timeline, overlaps  # noqa: E402
 
@@ -106,16 +107,20 @@ def test_allocator_rules():
     assert pick_total([5000], 60, 88) == 0
     assert grant_is_legal(512, [5000], 512, 88)
     assert not grant_is_legal(300, [100, 250], 512, 88)
-    model = DbaModel(DbaParams(report_allowance=5, max_grant=512))
-    model.register(3, 1, 0, committed_rate=1 / 32, peak_rate=1 / 32, committed_bucket=2048,
-                   peak_bucket=2048)
+    model = Allocator(DbaRegisters(report=5))
+    model.set_allowance(3, Allowance(crate=0x0800, prate=0x0800, max_grant=512))
+    model.register(3, 1, 0)
     model.report(3, 1, [200, 700])
-    grant = model.visit(3, 100)
+    grant = model.visit(3, 3300)
     assert grant.data == 200 and grant.length == 205
-    assert model.visit(3, 200) is None
+    assert model.visit(3, 3400) is None
     model.window_closed(3, 1)
-    assert model.visit(3, 300).data == 0
-    assert not model.report(3, 0, [10])
+    assert model.visit(3, 3500).data == 0
+    model.window_closed(3, 1)
+    assert model.visit(3, 12000).data == 200
+    model.report(3, 0, [10])
+    model.window_closed(3, 1)
+    assert model.visit(3, 20000).data == 0
 
 
 def test_discovery_and_register_req_timing():
