@@ -57,9 +57,12 @@ report is the last REPORT that reached the OLT before the end of the previous
 window, because only an arriving REPORT writes the report table.
 
 The range is narrow for a lone link, whose next visit follows the close of its
-window. It is wide when many links share the line, because a visit then also
-waits for its turn in the polling list. In the efficiency case of the loopback
-(32 links) it was about 330 TQ in the median, and the check still failed two
+window, and it widens whenever a visit must wait. At seed 7 the allowance range
+was 19 TQ wide in the median (30 TQ at most) in ``test_r2_one_outstanding``, and
+90 TQ (178 TQ at most) in ``test_case2_deep_queue``, where discovery stays on
+and its windows hold the visits back. When many links share the line a visit also waits
+for its turn in the polling list. In the efficiency case of the loopback (32
+links) the range was about 330 TQ in the median, and the check still failed two
 grants when the bench was given rates 1/256 of the line rate above those of the
 model OLT.
 
