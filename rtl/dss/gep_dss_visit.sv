@@ -208,6 +208,11 @@ module gep_dss_visit
   logic                        shaped;
   logic                        alone;
 
+  // Keep the outcome of the charge for the decide cycle, so that a visit end and the request that
+  // follows it start from registers rather than from the deficit and token compares
+  logic                        decide_spent;
+  logic                        decide_blocked;
+
   logic                        unused_bucket;
 
   assign unused_bucket = ^cur_shaping.bucket;
@@ -282,16 +287,22 @@ module gep_dss_visit
 
   // Request the first frame of a visit in the cycle it is taken
   logic take_any;
-  idx_t take_idx;
 
   assign take_any = bypass_now || take_loaded || take_loading;
-  assign take_idx = bypass_now ? bypass_idx : take_loaded ? nxt_idx : pf_idx;
   assign rd_req_valid = rq_valid || take_any;
-  assign rd_req.llid = to_llid(rq_valid ? rq_idx : take_idx);
+
+  // Select the LLID from registers alone. A free prefetch slot leaves only the bypass to take, and
+  // the late visit end and bypass decide only whether the request is valid.
+  always_comb begin
+    if (rq_valid) rd_req.llid = to_llid(rq_idx);
+    else if (slot_free) rd_req.llid = to_llid(bypass_idx);
+    else if (nxt_valid) rd_req.llid = to_llid(nxt_idx);
+    else rd_req.llid = to_llid(pf_idx);
+  end
 
   // Announce every data frame as its read is requested
   assign crypt_ann.valid = rd_req_valid && rd_req_ready;
-  assign crypt_ann.llid = rd_req.llid;
+  assign crypt_ann.llid  = rd_req.llid;
 
   // Compute the calendar offset from the token debt
   logic signed [TOKENS_W-1:0] take_tokens;
@@ -342,6 +353,8 @@ module gep_dss_visit
       done_pending      <= 1'b0;
       done_bytes        <= '0;
       done_empty        <= 1'b0;
+      decide_spent      <= 1'b0;
+      decide_blocked    <= 1'b0;
       rq_valid          <= 1'b0;
       rq_idx            <= '0;
       ret_busy          <= 1'b0;
@@ -386,6 +399,8 @@ module gep_dss_visit
             done_pending      <= 1'b0;
             cur_state.deficit <= charged_deficit;
             cur_state.tokens  <= charged_tokens;
+            decide_spent      <= (charged_deficit <= 0);
+            decide_blocked    <= shaped && (charged_tokens < 0);
             if (goes_on) begin
               if (charged_deficit <= 0) cur_state.deficit <= renewed_deficit;
               rq_valid <= 1'b1;
@@ -405,9 +420,9 @@ module gep_dss_visit
             cur_valid <= 1'b0;
             cur_ready <= 1'b0;
             sch       <= SCH_IDLE;
-          end else if (!done_empty && !(shaped && cur_state.tokens < 0) && (cur_state.deficit > 0 || alone)) begin
+          end else if (!done_empty && !decide_blocked && (!decide_spent || alone)) begin
             // Nobody else waits, so a spent visit goes on with a new quantum
-            if (cur_state.deficit <= 0)
+            if (decide_spent)
               cur_state.deficit <= cur_state.deficit + DEFICIT_W'(cur_shaping.quantum);
             rq_valid <= 1'b1;
             rq_idx   <= cur_idx;
@@ -531,10 +546,10 @@ module gep_dss_visit
       if (done_empty) begin
         ret_take_cur = 1'b1;
         ret_cur_kind = LIST_LEAVE;
-      end else if (shaped && cur_state.tokens < 0) begin
+      end else if (decide_blocked) begin
         ret_take_cur = 1'b1;
         ret_cur_kind = LIST_CAL;
-      end else if (cur_state.deficit <= 0 && !alone) begin
+      end else if (decide_spent && !alone) begin
         ret_take_cur = 1'b1;
         ret_cur_kind = LIST_APPEND;
       end
@@ -599,6 +614,10 @@ module gep_dss_visit
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sch == SCH_SEND && done_seen && !cur_ready |-> cur_start_pending || cur_from_pf || $past(
       cur_start_pending
   ));
+
+  // Check that the kept charge outcome matches the charged state
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sch == SCH_DECIDE |-> decide_spent == (cur_state.deficit <= 0)
+      && decide_blocked == (shaped && cur_state.tokens < 0));
 
   // Check that one announcement goes out per request, with the queue it names
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) crypt_ann.valid |-> rd_req_valid && crypt_ann.llid == rd_req.llid);
