@@ -13,25 +13,32 @@ failing the run. The two refill tests below are the only failing tests.
    * - Item
      - Reason
    * - Clock of the OLT build
-     - ``make synth VARIANT=olt LLIDS=512`` misses 3.2 ns by 355.5 ps on a
-       path from the visit state of ``gep_dss`` through the read request into
-       the read enable of the threshold table macro of ``gep_dsq``, which
-       the refill fixes opened. ``make synth VARIANT=olt LLIDS=64`` misses by
-       113.8 ps on a path of ``gep_crypt`` from its announcement queue
-       through the key selection and an engine's first round into the
-       finished-block register. The load of an engine and the capture of its
-       result never fall in one clock (assertion ``a_load_when_free``), so
-       that path is false in operation, but it is timed. Two changes to
-       ``gep_crypt`` were tried. A register after the last round took its
-       miss at 512 LLIDs from 57.7 to 41.4 ps. An engine that only adds the
-       first round key in its load clock met the clock, but took eleven
-       clocks a block, and the unit tests then found late keystream at line
-       rate, so it was taken back. One change to ``gep_dsq`` took the
-       scheduler's request off a path into ``gep_mac``. The best figures
-       seen were -41.4 ps at 512 LLIDs and +11.9 ps at 64, on earlier
-       commits of this release, and runs of nearly the same RTL moved the
-       worst path by over 100 ps. ``gep_crypt`` alone meets its port budget
-       (+7.9 ps, ``make synth UNIT=crypt``).
+     - ``make synth VARIANT=olt LLIDS=64`` misses 3.2 ns by 53.5 ps on a
+       path of ``gep_crypt`` from its announcement queue through the key
+       selection and an engine's first round into the finished-block
+       register. The load of an engine and the capture of its result never
+       fall in one clock (assertion ``a_load_when_free``), so that path is
+       false in operation, but it is timed. Two changes to ``gep_crypt``
+       were tried. A register after the last round took its miss at 512
+       LLIDs from 57.7 to 41.4 ps. An engine that only adds the first round
+       key in its load clock met the clock, but took eleven clocks a block,
+       and the unit tests then found late keystream at line rate, so it was
+       taken back. ``gep_crypt`` alone meets its port budget (+7.9 ps,
+       ``make synth UNIT=crypt``). ``make synth VARIANT=olt LLIDS=512``
+       meets the clock with 10.2 ps to spare, on a path of ``gep_crypt``
+       that also ends in the finished-block register.
+       It missed by 355.5 ps before, on a path from the visit state of
+       ``gep_dss`` through the read request into the read enable of the
+       threshold table macro of ``gep_dsq``, which the refill fixes opened.
+       That path needed two changes. One change to ``gep_dsq`` took the
+       scheduler's request off a path into ``gep_mac``. Then ``gep_dss``
+       kept the outcome of a frame's charge in registers for the visit end,
+       and selected the LLID of the read request from registers alone, so
+       that only its valid waits for the visit end and the bypass. The
+       worst path into ``gep_dsq`` now has 309.7 ps to spare at 512 LLIDs
+       and starts at the list step queue count of ``gep_dss``. Runs of
+       nearly the same RTL moved the worst path by over 100 ps, so the
+       10.2 ps of the build at 512 LLIDs are not a safe margin.
    * - Sign-off runs not repeated
      - The equivalence check of the routed ``gep_crypt`` gave no answer in
        35 minutes and was stopped, and that of the routed ONU build with

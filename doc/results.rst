@@ -24,13 +24,13 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    -113.8                 18,255               86     150,160           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   -355.5                 18,945               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+OLT build      64    -53.5                  18,245               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   10.2                   18,951               144    218,516           ``make synth VARIANT=olt LLIDS=512``
 ONU build      64    85.7                   12,903               25     37,896            ``make synth VARIANT=onu``
 ``gep_rs``     512   636.5                  339                  0      0                 ``make synth UNIT=rs``
 ``gep_mac``    512   88.8                   875                  0      0                 ``make synth UNIT=mac``
-``gep_dsq``    512   53.3                   2,183                46     111,176           ``make synth UNIT=dsq``
-``gep_dss``    512   37.4                   1,941                15     4,103             ``make synth UNIT=dss``
+``gep_dsq``    512   13.4                   2,212                46     111,176           ``make synth UNIT=dsq``
+``gep_dss``    512   16.1                   1,978                15     4,103             ``make synth UNIT=dss``
 ``gep_mpcp``   512   110.5                  3,136                9      2,477             ``make synth UNIT=mpcp``
 ``gep_dba``    512   439.7                  1,072                22     6,467             ``make synth UNIT=dba``
 ``gep_usched`` 512   103.1                  767                  9      2,477             ``make synth UNIT=usched``
@@ -42,11 +42,14 @@ ONU build      64    85.7                   12,903               25     37,896  
 ``gep_crypt``  512   7.9                    4,770                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
-The build rows include ``gep_crypt``. The rows of the other units, and the
-area scaling and slack-by-unit tables below, were measured on release 1.0
-and not repeated. Both OLT builds miss the clock (known issues): at 512
-LLIDs on a path from ``gep_dss`` into the read enable of a ``gep_dsq``
-table macro, at 64 LLIDs on the load path of a ``gep_crypt`` engine. ``gep_crypt`` is synthesized alone in its OLT configuration.
+The build rows include ``gep_crypt``. The rows of the units other than
+``gep_dss`` and ``gep_dsq``, and the area scaling and slack-by-unit tables
+below, were measured on release 1.0 and not repeated. The OLT build at 64
+LLIDs misses the clock on the load path of a ``gep_crypt`` engine (known
+issues). At 512 LLIDs it meets the clock, and its worst path also ends in
+``gep_crypt``. The worst path that ends in ``gep_dsq`` at 512 LLIDs runs from
+the visit logic of ``gep_dss`` through the read request into the read enable
+of a table macro, with 309.7 ps to spare (``units.txt``). ``gep_crypt`` is synthesized alone in its OLT configuration.
 Its key table (513 x 256 bits) takes two ``fakeram7_256x256`` and one
 ``fakeram7_64x256``, and its key-state table (513 x 37 bits) four
 ``fakeregfile_128x64`` and one ``fakeregfile_32x46``. Its worst path runs
@@ -105,7 +108,7 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build with
-``gep_crypt`` grows from 18,255 µm² to 18,945 µm², which is 3.8 %, so the
+``gep_crypt`` grows from 18,245 µm² to 18,951 µm², which is 3.9 %, so the
 target of growth under 5 % is met. Release 1.0, without ``gep_crypt``, grew
 from 13,390 µm² to 14,019 µm² (4.7 %). Runs of the same RTL have moved single
 instances by up to 15 µm². The table gives the area of every unit instance in
