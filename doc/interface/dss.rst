@@ -330,8 +330,8 @@ Verilator with assertions and random initial state with seed 3, and a
 subset at 512 LLIDs, before the one-cycle charge was added. The present
 version, with the bypass beside a visit in service, the retirement of an
 emptied queue in its ``rd_done`` cycle and the announcements, was run in
-the simulator with seed 7 at 16 LLIDs, and every test passed. It was not run
-in Verilator or at other seeds.
+the simulator and in Verilator with assertions and random initial state with
+seed 7 at 16 LLIDs, and every test passed. It was not run at other seeds.
 
 =================================================  ===========================================
 measurement                                        result
