@@ -12,12 +12,14 @@ from env.cover import cover
 from env.fiber import EventQueue, Fiber, one_way_clocks
 from env.onu_emulator import OnuEmulator
 from env.regmap import counter_ids
+from env.waits import resolvable, rising_edges
 from model.gep_model.rs import crc8
 from model import mpcp
 from model.dba import grant_is_legal
 from model.mpcp import CLOCK_MOD, TQ_CLOCKS, clock_diff, tq_diff
 
 CLK_NS = 3.2
+CLOCK_PS = 3200
 PCLK_NS = 6.4
 
 # Unit windows
@@ -212,8 +214,8 @@ class OltBench:
         dut.rst_n.value = 0
         dut.presetn.value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
-        cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns", impl="gpi").start())
+        cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns", impl="gpi").start())
         dut.xgmii_rxd.value = 0x07070707
         dut.xgmii_rxc.value = 0xF
         dut.s_axis_tdata.value = 0
@@ -255,8 +257,7 @@ class OltBench:
             await self.clocks(200)
 
     async def clocks(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
+        await rising_edges(self.dut.clk, count, CLOCK_PS)
 
     async def wait_for(self, predicate, limit, what, step=100):
         """Cycle watchdog: wait until predicate() holds or fail after limit clocks."""
@@ -462,15 +463,18 @@ class OltBench:
     async def loop(self):
         dut = self.dut
         self.loop_running = True
+        falling = FallingEdge(dut.clk)
+        xgmii_txd, xgmii_txc = dut.xgmii_txd, dut.xgmii_txc
+        burst_start, tvalid = dut.burst_start, dut.m_axis_tvalid
         while True:
-            await FallingEdge(dut.clk)
+            await falling
             self.cycle += 1
             cycle = self.cycle
 
             # Sample the transmit pins
-            txd = dut.xgmii_txd.value
-            txc = dut.xgmii_txc.value
-            if txd.is_resolvable and txc.is_resolvable:
+            txd = xgmii_txd.value
+            txc = xgmii_txc.value
+            if resolvable(txd) and resolvable(txc):
                 data, ctrl = int(txd), int(txc)
                 if self.tx_state is not None or ctrl != 0xF or data != 0x07070707:
                     self.tx_word(cycle, data, ctrl)
@@ -485,10 +489,10 @@ class OltBench:
                 dut.xgmii_rxc.value = word[1]
 
             # Strobe and egress
-            strobe = dut.burst_start.value
+            strobe = burst_start.value
             if strobe.is_resolvable and int(strobe):
                 self.burst_starts.append(cycle)
-            valid = dut.m_axis_tvalid.value
+            valid = tvalid.value
             if valid.is_resolvable and int(valid):
                 self.egress_beat(cycle)
 

@@ -1,0 +1,26 @@
+# Clock waits and cheap signal checks
+
+from cocotb.triggers import RisingEdge, Timer
+
+RESOLVED_BITS = frozenset("01LH")
+
+
+def resolvable(value):
+    """LogicArray.is_resolvable without building one Logic object a bit."""
+    return RESOLVED_BITS.issuperset(str(value))
+
+
+async def rising_edges(clock, count, period_ps):
+    """Return at the count-th rising edge of a free-running clock.
+
+    A long wait sleeps on one timer that ends a quarter period before the
+    last edge, so the coroutine wakes three times instead of once a clock.
+    The clock must not stop or change its period during the wait."""
+    edge = RisingEdge(clock)
+    if count < 4:
+        for _ in range(count):
+            await edge
+        return
+    await edge
+    await Timer((count - 2) * period_ps + period_ps * 3 // 4, unit="ps")
+    await edge
