@@ -13,9 +13,11 @@ from cocotbext.eth import XgmiiFrame, XgmiiSource
 
 from env.apb import ApbPort
 from env.regmap import RegisterMap, counter_ids
+from env.waits import rising_edges
 from env.xgmii import XgmiiMonitor
 
 CLOCK_NS = 3.2
+CLOCK_PS = 3200
 PCLK_NS = 10.0
 BROADCAST_LLID = 0x7FFF
 EGRESS_ERROR = 1 << 15
@@ -119,23 +121,27 @@ class Bench:
         all recorded cycles share one count."""
         dut = self.dut
         reset_seen = False
+        edge = RisingEdge(dut.clk)
+        s_tvalid, s_tready, s_tlast = dut.s_axis_tvalid, dut.s_axis_tready, dut.s_axis_tlast
+        m_tvalid, m_tready = dut.m_axis_tvalid, dut.m_axis_tready
+        xoff_valid = dut.xoff_valid if self.has_xoff else None
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             self.cycle += 1
             # Skip the ports until an edge has seen the reset, because the flops start random
             if not reset_seen:
                 reset_seen = dut.rst_n.value == 0
                 continue
             self.xgmii_tx.sample(self.cycle)
-            if dut.s_axis_tvalid.value == 1:
-                if dut.s_axis_tready.value == 1:
-                    self.ingress_handshakes.append((self.cycle, int(dut.s_axis_tlast.value)))
+            if s_tvalid.value == 1:
+                if s_tready.value == 1:
+                    self.ingress_handshakes.append((self.cycle, int(s_tlast.value)))
                 else:
                     self.ingress_stalls.append(self.cycle)
-            if self.has_xoff and dut.xoff_valid.value == 1:
+            if self.has_xoff and xoff_valid.value == 1:
                 self.xoff_events.append((self.cycle, self.known(dut.xoff_llid),
                                          self.known(dut.xoff_state)))
-            if dut.m_axis_tvalid.value == 1 and dut.m_axis_tready.value == 1:
+            if m_tvalid.value == 1 and m_tready.value == 1:
                 self.egress_beats.append(EgressBeat(
                     self.cycle, self.known(dut.m_axis_tdata), self.known(dut.m_axis_tkeep) or 0,
                     self.known(dut.m_axis_tlast) or 0, self.known(dut.m_axis_tuser) or 0))
@@ -162,8 +168,8 @@ class Bench:
             getattr(dut, name).value = 0
         await Timer(1, "ns")
 
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-        cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start())
+        cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns", impl="gpi").start())
         cocotb.start_soon(self._sample())
         self.say(f"{self.variant} build, {self.llids} LLIDs, seed {seed()}")
 
@@ -226,14 +232,14 @@ class Bench:
         self.say("closing beat taken by the ingress")
 
     async def clocks(self, count):
-        await ClockCycles(self.dut.clk, count)
+        await rising_edges(self.dut.clk, count, CLOCK_PS)
 
     async def wait_for(self, predicate, limit, what):
         first = self.cycle
         while not predicate():
             if self.cycle - first > limit:
                 raise CheckFailure(f"timed out after {limit} clocks waiting for {what}")
-            await ClockCycles(self.dut.clk, 16)
+            await rising_edges(self.dut.clk, 16, CLOCK_PS)
 
     # Registers, tables and counters
 

@@ -1,12 +1,13 @@
 # ONU responder for registration
 
 import cocotb
-from cocotb.triggers import ClockCycles
 from cocotbext.eth import XgmiiFrame
 
+from env.waits import rising_edges
 from model.gep_model import frames, rs
 
 TQ_CLOCKS = 5
+CLOCK_PS = 3200
 DA_OFFSET = 2          # the DA's first byte follows the Start word by two words
 
 
@@ -101,7 +102,7 @@ class OnuResponder:
         bench = self.bench
         wait = self.cycle_of(tq) - DA_OFFSET - 1 - bench.cycle
         if wait > 0:
-            await ClockCycles(bench.dut.clk, wait)
+            await rising_edges(bench.dut.clk, wait, CLOCK_PS)
         stamp = tq
         for onu, kind in items:
             sa = frames.mac_text(onu.mac)
@@ -207,7 +208,7 @@ class QuickResponder(OnuResponder):
         bench = self.bench
         wait = self.cycle_of(tq) - DA_OFFSET - 1 - bench.cycle
         if wait > 0:
-            await ClockCycles(bench.dut.clk, wait)
+            await rising_edges(bench.dut.clk, wait, CLOCK_PS)
 
         # Drop the answers of an ONU deregistered while they waited
         kept = [(onu, kind) for onu, kind in items

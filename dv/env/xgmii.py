@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass, field
 
+from env.waits import resolvable
+
 START = 0xFB
 TERMINATE = 0xFD
 ERROR = 0xFE
@@ -57,19 +59,21 @@ class XgmiiMonitor:
             self.problems.append(text)
 
     def sample(self, cycle):
-        if not (self.data.value.is_resolvable and self.ctrl.value.is_resolvable):
+        data = self.data.value
+        ctrl = self.ctrl.value
+        if not (resolvable(data) and resolvable(ctrl)):
             self.problem(f"cycle {cycle}: X or Z on the {self.name} XGMII")
             if self.frame:
                 self._end(cycle, None, error=True)
             return
-        self.word(cycle, int(self.data.value), int(self.ctrl.value))
+        self.word(cycle, int(data), int(ctrl))
 
     def word(self, cycle, data, ctrl):
+        if self.frame is None and ctrl == 0xF and data == 0x07070707:
+            self.idle_words += 1
+            return
         lanes = [((data >> (8 * lane)) & 0xFF, (ctrl >> lane) & 1) for lane in range(4)]
         if self.frame is None:
-            if (data, ctrl) == IDLE_WORD:
-                self.idle_words += 1
-                return
             byte, is_ctrl = lanes[0]
             if not (is_ctrl and byte == START):
                 if any(c and b == START for b, c in lanes[1:]):
