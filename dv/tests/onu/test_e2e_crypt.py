@@ -1,7 +1,7 @@
 # Encrypted downstream through the fiber
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge, SimTimeoutError, with_timeout
+from cocotb.triggers import RisingEdge, SimTimeoutError, with_timeout
 from cocotbext.axi import AxiStreamFrame
 
 from env.bench import BROADCAST_LLID
@@ -9,8 +9,9 @@ from env.cipher import CNT_CRYPT_DISCARD, IRQ_CRYPT, ONU_KEY_OFFSETS, new_key
 from env.xgmii import XgmiiMonitor
 from model import crypt as model
 from env.regmap import counter_ids
+from env.waits import rising_edges
 from model.gep_model import frames
-from test_end_to_end import CLOCK_NS, TQ_CLOCKS, Network, configure, start
+from test_end_to_end import CLOCK_NS, CLOCK_PS, TQ_CLOCKS, Network, configure, start
 
 CRYPT_BASE = 0xC000
 CTRL_DECRYPT_UNICAST = 0x7
@@ -71,7 +72,7 @@ async def test_e2e_key_switch(dut):
                     llids[index] = (status >> 16) & 0x7FFF
             if network.cycle - first > 400000:
                 raise AssertionError(f"registration incomplete, LLIDs {llids}")
-            await ClockCycles(dut.clk, 2000)
+            await rising_edges(dut.clk, 2000, CLOCK_PS)
         llid = llids[0]
         network.say(f"registered as LLIDs {llids}, encrypting LLID {llid:#x}")
 
@@ -100,10 +101,10 @@ async def test_e2e_key_switch(dut):
                 await olt.ingress.wait()
                 sent[target].append(frame)
                 number += 1
-                await ClockCycles(dut.clk, network.rng.randint(20, 300))
+                await rising_edges(dut.clk, network.rng.randint(20, 300), CLOCK_PS)
 
         flow = cocotb.start_soon(traffic())
-        await ClockCycles(dut.clk, 2500)
+        await rising_edges(dut.clk, 2500, CLOCK_PS)
 
         # Switch to key 1, then let the ONU's software reload slot 0 and switch back
         switches = []
@@ -122,7 +123,7 @@ async def test_e2e_key_switch(dut):
                     break
                 if network.cycle - waited > 20000:
                     raise AssertionError(f"CRYPT_ONU_LAST {last:#x} never showed slot {new_slot}")
-                await ClockCycles(dut.clk, 200)
+                await rising_edges(dut.clk, 200, CLOCK_PS)
             status = await onu.read("IRQ_STATUS")
             network.check(status >> IRQ_CRYPT & 1 and dut.onu0_irq.value == 1,
                           f"ONU IRQ_STATUS {status:#x} after the switch to slot {new_slot}")
@@ -130,7 +131,7 @@ async def test_e2e_key_switch(dut):
             network.say(f"ONU saw slot {new_slot} after {network.cycle - waited} clocks")
             if new_slot == 1:
                 await onu_key(onu, 0, keys[2])
-            await ClockCycles(dut.clk, 2500)
+            await rising_edges(dut.clk, 2500, CLOCK_PS)
 
         stop.append(True)
         await flow

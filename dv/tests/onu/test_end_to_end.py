@@ -14,10 +14,12 @@ from env.bench import BROADCAST_LLID, EGRESS_ERROR, seed
 from env.burst_pcs import IDLE_WORD, Burst, BurstPcs
 from env.fiber import one_way_clocks
 from env.regmap import RegisterMap
+from env.waits import resolvable, rising_edges
 from model.gep_model import frames
 from onu_env import LASER_OFF, LASER_ON, SYNC_TIME, TX_LEAD
 
 CLOCK_NS = 3.2
+CLOCK_PS = 3200
 PCLK_NS = 10.0
 TQ_CLOCKS = 5
 
@@ -45,21 +47,26 @@ class Port:
     def signal(self, suffix):
         return getattr(self.dut, f"{self.name}_{suffix}")
 
+    def egress_signals(self):
+        """Handles of the egress port, looked up once for the per-clock sampling."""
+        self.tvalid, self.tdata, self.tkeep, self.tlast, self.tuser = (
+            self.signal(f"m_axis_{name}") for name in ("tvalid", "tdata", "tkeep", "tlast", "tuser"))
+
     def attach(self):
         logging.getLogger(f"cocotb.{self.dut._name}.{self.name}_s_axis").setLevel(logging.WARNING)
         self.ingress = AxiStreamSource(AxiStreamBus.from_prefix(self.dut, f"{self.name}_s_axis"),
                                        self.dut.clk)
 
     def sample_egress(self):
-        if self.signal("m_axis_tvalid").value != 1:
+        if self.tvalid.value != 1:
             return
-        data = int(self.signal("m_axis_tdata").value)
-        keep = int(self.signal("m_axis_tkeep").value)
+        data = int(self.tdata.value)
+        keep = int(self.tkeep.value)
         for lane in range(4):
             if keep >> lane & 1:
                 self.partial.append((data >> (8 * lane)) & 0xFF)
-        if self.signal("m_axis_tlast").value == 1:
-            self.egress.append((bytes(self.partial), int(self.signal("m_axis_tuser").value)))
+        if self.tlast.value == 1:
+            self.egress.append((bytes(self.partial), int(self.tuser.value)))
             self.partial = bytearray()
 
     async def write(self, name, value, unit=None):
@@ -117,52 +124,67 @@ class Network:
 
     async def run_fiber(self):
         dut = self.dut
+        olt_txd, olt_txc = dut.olt_xgmii_txd, dut.olt_xgmii_txc
+        ports = [self.olt] + self.onus
+        for port in ports:
+            port.egress_signals()
+        onu_pins = [(index, onu.signal("xgmii_rxd"), onu.signal("xgmii_rxc"), onu.signal("laser_en"),
+                     onu.signal("xgmii_txd"), onu.signal("xgmii_txc"))
+                    for index, onu in enumerate(self.onus)]
+
+        # Write a receive word only when it changes, because nothing else drives these inputs
+        driven = {}
+
+        def drive(signal, value):
+            if driven.get(signal) != value:
+                driven[signal] = value
+                signal.value = value
+
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
             cycle = self.cycle
 
             # Carry the downstream line to both ONUs
-            word = (int(dut.olt_xgmii_txd.value), int(dut.olt_xgmii_txc.value)) \
-                if dut.olt_xgmii_txd.value.is_resolvable else IDLE_WORD
-            for index, onu in enumerate(self.onus):
+            txd = olt_txd.value
+            word = (int(txd), int(olt_txc.value)) if resolvable(txd) else IDLE_WORD
+            for index, rxd, rxc, _, _, _ in onu_pins:
                 line = self.down[index]
                 line.append(word)
                 data, ctrl = line.popleft()
-                onu.signal("xgmii_rxd").value = data
-                onu.signal("xgmii_rxc").value = ctrl
+                drive(rxd, data)
+                drive(rxc, ctrl)
 
             # Send lit upstream words into the burst-mode receiver
-            for index, onu in enumerate(self.onus):
-                laser = onu.signal("laser_en").value
-                txd, txc = onu.signal("xgmii_txd").value, onu.signal("xgmii_txc").value
-                up = (int(txd), int(txc)) if txd.is_resolvable and txc.is_resolvable \
+            for index, _, _, laser_en, onu_txd, onu_txc in onu_pins:
+                lit = laser_en.value == 1
+                txd, txc = onu_txd.value, onu_txc.value
+                up = (int(txd), int(txc)) if resolvable(txd) and resolvable(txc) \
                     else (0xFEFEFEFE, 0xF)
-                if laser == 1:
+                if lit:
                     if not self.lit[index]:
                         self.bursts[index] += 1
                     self.pcs.submit(Burst(index, cycle + self.delays[index], [up]))
                 elif up != IDLE_WORD:
                     self.dark_words[index] += 1
-                self.lit[index] = laser == 1
+                self.lit[index] = lit
             data, ctrl = self.pcs.word_at(cycle + 1)
-            dut.olt_xgmii_rxd.value = data
-            dut.olt_xgmii_rxc.value = ctrl
+            drive(dut.olt_xgmii_rxd, data)
+            drive(dut.olt_xgmii_rxc, ctrl)
 
             # Collect egress frames once an edge has seen the reset, because the flops start random
             if not self.reset_seen:
                 self.reset_seen = dut.rst_n.value == 0
                 continue
-            self.olt.sample_egress()
-            for onu in self.onus:
-                onu.sample_egress()
+            for port in ports:
+                port.sample_egress()
 
     async def wait_for(self, predicate, limit, what):
         first = self.cycle
         while not predicate():
             if self.cycle - first > limit:
                 raise AssertionError(f"timed out after {limit} clocks waiting for {what}")
-            await ClockCycles(self.dut.clk, 64)
+            await rising_edges(self.dut.clk, 64, CLOCK_PS)
 
 
 async def start(network):
@@ -175,8 +197,8 @@ async def start(network):
                             ("penable", 0)):
             port.signal(name).value = value
     await Timer(1, "ns")
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-    cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start())
+    cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns", impl="gpi").start())
     cocotb.start_soon(network.run_fiber())
     await ClockCycles(dut.clk, 20)
     dut.rst_n.value = 1
@@ -253,7 +275,7 @@ async def test_end_to_end(dut):
                 raise AssertionError(f"registration incomplete after 400,000 clocks, LLIDs "
                                      f"{llids}, collisions {network.pcs.collisions}, bursts "
                                      f"{network.bursts}")
-            await ClockCycles(dut.clk, 2000)
+            await rising_edges(dut.clk, 2000, CLOCK_PS)
         network.say(f"both registered as LLIDs {llids}, {network.pcs.collisions} collided bursts")
         network.check(llids[0] != llids[1], f"both ONUs got LLID {llids[0]}")
         collisions = network.pcs.collisions
