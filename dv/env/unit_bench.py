@@ -92,7 +92,7 @@ class CycleBench:
     async def power_up(self, idle_inputs, watchdog_cycles):
         """Start the clock, reset with every input idle, run the loop and wait for core_ready."""
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps", impl="gpi").start())
         for name in idle_inputs:
             getattr(dut, name).value = 0
 

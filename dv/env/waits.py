@@ -1,4 +1,4 @@
-# Clock waits and cheap signal checks
+# Clock waits and cheap signal access
 
 from cocotb.triggers import RisingEdge, Timer
 
@@ -24,3 +24,18 @@ async def rising_edges(clock, count, period_ps):
     await edge
     await Timer((count - 2) * period_ps + period_ps * 3 // 4, unit="ps")
     await edge
+
+
+class Handles:
+    """Signal handles of a design, each looked up once.
+
+    Every attribute read on a cocotb handle goes through its own lookup, so
+    a loop that runs every clock reads its pins through this instead."""
+
+    def __init__(self, dut):
+        self._dut = dut
+
+    def __getattr__(self, name):
+        handle = getattr(self._dut, name)
+        setattr(self, name, handle)
+        return handle

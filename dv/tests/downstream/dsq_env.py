@@ -3,6 +3,7 @@
 from cocotb.triggers import RisingEdge, Timer
 
 from env.unit_bench import CLOCK_PS, CycleBench, val
+from env.waits import Handles
 
 BCAST = 0x7FFF
 CELLS = 1024
@@ -117,6 +118,8 @@ class DsqBench(CycleBench):
         self.nonempty = []
         self.qctl_queue = []
         self.on_cycle = []
+        self.driven = {}
+        self.pins = Handles(dut)
 
     async def start(self, watchdog_cycles=200000, flush_reset=True):
         await self.power_up(INPUTS, watchdog_cycles)
@@ -157,8 +160,14 @@ class DsqBench(CycleBench):
     def tx_idle(self):
         return self.tx_frame is None and not self.tx_frames
 
+    def drive(self, name, value):
+        """Write an input only when its value changes, because a write costs far more than a compare."""
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            getattr(self.pins, name).value = value
+
     def _drive(self):
-        dut = self.dut
+        drive = self.drive
         # Ingress beats hold until taken
         if not self.tx_offer:
             if self.tx_frame is None and self.tx_frames:
@@ -169,34 +178,34 @@ class DsqBench(CycleBench):
                     self.tx_offer = True
         if self.tx_offer:
             chunk = self.tx_frame.payload[self.tx_pos:self.tx_pos + 4]
-            dut.s_axis_tdata.value = int.from_bytes(chunk.ljust(4, b"\0"), "little")
-            dut.s_axis_tkeep.value = (1 << len(chunk)) - 1
-            dut.s_axis_tlast.value = 1 if self.tx_pos + 4 >= len(self.tx_frame.payload) else 0
-            dut.s_axis_tuser.value = self.tx_frame.llid
-            dut.s_axis_tvalid.value = 1
+            drive("s_axis_tdata", int.from_bytes(chunk.ljust(4, b"\0"), "little"))
+            drive("s_axis_tkeep", (1 << len(chunk)) - 1)
+            drive("s_axis_tlast", 1 if self.tx_pos + 4 >= len(self.tx_frame.payload) else 0)
+            drive("s_axis_tuser", self.tx_frame.llid)
+            drive("s_axis_tvalid", 1)
         else:
-            dut.s_axis_tvalid.value = 0
+            drive("s_axis_tvalid", 0)
 
         # Egress backpressure
         self.rd_ready = 1 if self.rng.random() < self.rd_ready_prob else 0
-        dut.rd_ready.value = self.rd_ready
+        drive("rd_ready", self.rd_ready)
 
         # One read request at a time, round robin over non-empty queues
         if self.auto_sched and self.req_pending is None and self.outstanding is None and self.active:
             self.req_pending = self.active.pop(0)
-        dut.rd_req_valid.value = 1 if self.req_pending is not None else 0
-        dut.rd_req_llid.value = self.req_pending if self.req_pending is not None else 0
+        drive("rd_req_valid", 1 if self.req_pending is not None else 0)
+        drive("rd_req_llid", self.req_pending if self.req_pending is not None else 0)
 
         if self.qctl_queue:
             llid, is_open = self.qctl_queue.pop(0)
-            dut.qctl_valid.value = 1
-            dut.qctl_llid.value = llid
-            dut.qctl_open.value = is_open
+            drive("qctl_valid", 1)
+            drive("qctl_llid", llid)
+            drive("qctl_open", is_open)
         else:
-            dut.qctl_valid.value = 0
+            drive("qctl_valid", 0)
 
     def _sample(self):
-        dut = self.dut
+        dut = self.pins
         now = self.cycle
         if self.tx_offer and val(dut.s_axis_tready):
             if self.tx_pos == 0:
@@ -227,7 +236,7 @@ class DsqBench(CycleBench):
                 self.received.append((self.rx_beats[0][5], data, beat[4], self.rx_sof_cycle, now))
         elif self.rx_in_frame and not val(dut.rd_valid):
             self.underruns += 1
-            self.log.debug(f"cycle {now}: underrun after {len(self.rx_beats)} beats")
+            self.log.debug("cycle %d: underrun after %d beats", now, len(self.rx_beats))
             self.underrun_at.append((now, len(self.rx_beats)))
 
         if self.req_pending is not None and val(dut.rd_req_ready):
