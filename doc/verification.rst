@@ -72,6 +72,18 @@ test can load or hold and the unit can set. ``dv/run_cocotb.py`` adds the
 files of ``dv/tb/common.f`` whenever it builds a wrapper from ``dv/tb``, so you
 name only the wrapper itself with ``--src``.
 
+The long tests spend most of their wall time in the Python that runs on
+every clock, so the benches keep it small. Start clocks with
+``impl="gpi"``, which leaves the toggling to the simulator. Wait for more
+than a few clocks with ``rising_edges`` from ``dv/env/waits.py``. It sleeps
+on one timer and returns at the same rising edge as ``ClockCycles``, but it
+assumes a free-running clock, and at that edge it resumes after the
+coroutines that await every edge. Keep ``ClockCycles`` where a test must act
+before them. In a loop that runs every clock, look pins up
+once (``Handles``), write an input only when its value changes, and test a
+vector for unknown bits with ``resolvable`` rather than ``is_resolvable``,
+which builds one object a bit.
+
 The CRC-8 of every captured frame is checked twice: by the model, and by
 tshark's EPON dissector, run as ``tshark -r FILE -o eth.fcs:Always -o
 eth.check_fcs:TRUE``. The capture uses the EPON link type (259), and each
