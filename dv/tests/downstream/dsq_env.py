@@ -161,7 +161,7 @@ class DsqBench(CycleBench):
         return self.tx_frame is None and not self.tx_frames
 
     def drive(self, name, value):
-        """Write an input only when its value changes, because a write costs far more than a compare."""
+        """Write an input only when its value changes, because a write is slow."""
         if self.driven.get(name) != value:
             self.driven[name] = value
             getattr(self.pins, name).value = value

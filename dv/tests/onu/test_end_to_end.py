@@ -49,8 +49,9 @@ class Port:
 
     def egress_signals(self):
         """Handles of the egress port, looked up once for the per-clock sampling."""
+        names = ("tvalid", "tdata", "tkeep", "tlast", "tuser")
         self.tvalid, self.tdata, self.tkeep, self.tlast, self.tuser = (
-            self.signal(f"m_axis_{name}") for name in ("tvalid", "tdata", "tkeep", "tlast", "tuser"))
+            self.signal(f"m_axis_{name}") for name in names)
 
     def attach(self):
         logging.getLogger(f"cocotb.{self.dut._name}.{self.name}_s_axis").setLevel(logging.WARNING)
@@ -128,8 +129,8 @@ class Network:
         ports = [self.olt] + self.onus
         for port in ports:
             port.egress_signals()
-        onu_pins = [(index, onu.signal("xgmii_rxd"), onu.signal("xgmii_rxc"), onu.signal("laser_en"),
-                     onu.signal("xgmii_txd"), onu.signal("xgmii_txc"))
+        onu_pins = [(index, *(onu.signal(name) for name in ("xgmii_rxd", "xgmii_rxc", "laser_en",
+                                                             "xgmii_txd", "xgmii_txc")))
                     for index, onu in enumerate(self.onus)]
 
         # Write a receive word only when it changes, because nothing else drives these inputs
