@@ -211,7 +211,7 @@ OLT, 512 LLIDs 3,001.9                         2,963.4                         `
 ONU, 64 LLIDs  2,992.6                         2,882.7                         ``make synth VARIANT=onu``
 ============== =============================== =============================== ====================================
 
-Both builds meet the 3.2 ns clock at the slow corner in synthesis.
+Every crossing path of both builds meets its bound at the slow corner in synthesis.
 
 Layout
 ------
