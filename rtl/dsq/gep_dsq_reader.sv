@@ -175,9 +175,14 @@ module gep_dsq_reader
   logic               resume_fresh;
   cell_t              idle_cell;
   off_t               idle_off;
+  logic               kept_linked;
 
-  assign idle_cell = resume_fresh ? fresh_cell : end_cell;
-  assign idle_off = resume_fresh ? fresh_off : end_off;
+  // Resume a kept position at the end of a cell in the cell the writer has linked to it. A crossing
+  // in R_READ would put the first read of a frame still being written one or two cycles behind the
+  // writer.
+  assign kept_linked = (end_off == off_t'(WORDS_PER_CELL)) && hold_valid && (hold_from == end_cell);
+  assign idle_cell = resume_fresh ? fresh_cell : (kept_linked ? hold_to : end_cell);
+  assign idle_off = resume_fresh ? fresh_off : (kept_linked ? '0 : end_off);
   assign read_cell = (state == R_IDLE) ? idle_cell : cell_ptr;
   assign read_off = (state == R_IDLE) ? idle_off : off;
 
@@ -307,7 +312,11 @@ module gep_dsq_reader
         R_IDLE: begin
           if (resume) begin
             frame_bytes <= '0;
-            cells_freed <= '0;
+            cells_freed <= cells_t'(resume_kept && kept_linked);
+            if (resume_kept && kept_linked) begin
+              free_valid <= 1'b1;
+              free_cell  <= end_cell;
+            end
             first_word  <= 1'b1;
             met_writer  <= 1'b0;
             follow      <= (resume_fresh ? fresh_follow : armed_follow) && pub_active;
