@@ -4,7 +4,7 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. The two refill tests below are the only failing tests.
+failing the run. No test is listed as failing at present.
 
 .. list-table::
    :header-rows: 1
@@ -50,17 +50,6 @@ failing the run. The two refill tests below are the only failing tests.
        (``TokenAllocator``), which the allocator's unit tests use, beside the
        floating-point ``DbaModel`` of the upstream top-level model. Both
        follow the gep_dba page, but the block should have one.
-   * - ``test_olt_refill.test_refill_unicast_no_stretch``
-     - With the stretch at 0, one frame of a queue whose first beat came
-       exactly 28 clocks before the end of the previous frame's gap at the
-       pins (21 clocks and the 7 of gep_crypt) left 1 idle word late at seed
-       7. Frames that came 29 or more clocks before left at the gap. The test
-       passed at seed 7 while gep_crypt's fixed latency was 4 clocks and fails
-       since it is 7, so the delay is not a pure shift of the line at this
-       boundary. The cause was not found.
-   * - ``test_olt_refill.test_refill_broadcast_no_stretch``
-     - The same for the broadcast queue, 1 idle word late at 28 clocks, at
-       seed 7.
    * - CI time
      - A full ``.ci/run`` of this release was not timed. It has 56 more test
        cases than release 1.0, whose run took 1,985 s on 8 cores and 5,022 s

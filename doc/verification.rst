@@ -589,7 +589,8 @@ simulator and, with ``--sim verilator``, at seeds 1, 3 and 7 under Verilator.
 Under Verilator at seed 2 every test stopped at time 0, before any frame was
 sent, on the assertion ``a_no_overfill`` of ``gep_host_rxq`` from the random
 initial state, so seed 3 was run in its place. At seeds 1 and 7 both
-simulators logged the same checks at the same clocks. The results:
+simulators logged the same checks at the same clocks. The results of those
+runs:
 
 ==================================  =========================================
 test                                result
@@ -607,6 +608,18 @@ test_refill_two_links_fec           fails at seeds 1, 2 and 3, passes at seed
 In every run each frame not cut by an underrun left whole and in order, and
 each frame that entered after the end of the previous gap, other than behind
 a cut frame, started within the 24-clock latency target.
+
+A read resumed from a kept position at the end of a cell now starts in the
+cell that the writer has linked to it (Downstream shared buffer, Next frame
+of the same queue). Before that change a frame that followed a frame read as
+it was written, and started a new cell, left one idle word late at the
+28-clock limit. Since the change the seven tests pass at seed 7 on the
+simulator, and test_refill_unicast_no_stretch and
+test_refill_broadcast_no_stretch also pass at seeds 1, 2 and 3 on the
+simulator and at seed 7 under Verilator. In these two tests at seeds 1, 2, 3
+and 7 on the simulator, the tightest frames inside the limit had their first
+beat offered to gep_dss in the last clock that let them leave at the gap, so
+the limit holds with no clock to spare.
 
 Coverage
 --------

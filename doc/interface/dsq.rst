@@ -167,7 +167,9 @@ writer sets the pace. Each word waits for its own bank, so the writer's
 words reach the RAM one and three cycles apart in turn, and the second
 word is awaited before the first beat goes out to absorb that jitter. A
 reader that follows the writer steps into the writer's next cell with the
-read of the last word of a cell, so the crossing costs it no cycle. If the
+read of the last word of a cell, so the crossing costs it no cycle. A read
+resumed from a kept position at the end of a cell starts in the cell that
+the writer has linked to it, so that crossing costs no cycle either. If the
 host pauses ``s_axis_tvalid`` inside such a frame, the reader catches up
 and ``rd_valid`` falls, which gep_mac turns into an underrun. With a steady
 host no underrun happens, cell crossings included.
@@ -363,9 +365,12 @@ The tests were run in the simulator at 64 LLIDs with seeds 1 and 2, in
 Verilator with assertions and random initial state with seed 3, and a
 subset at 512 LLIDs, before the kept position was added. The version with
 the kept position was run in the simulator and in Verilator with seeds 1,
-2, 3 and 7 at 64 LLIDs. The present version, with the head of a queue gone
-non-empty, was run in the simulator and in Verilator with seed 7 at 64
-LLIDs, and every test passed. It was not run at other seeds.
+2, 3 and 7 at 64 LLIDs. The version with the head of a queue gone
+non-empty was run in the simulator and in Verilator with seed 7 at 64
+LLIDs, and every test passed. The present version, which resumes a kept
+position at the end of a cell in the linked cell, was run in the simulator
+and in Verilator with seed 7 at 64 LLIDs, and every test passed. It was not
+run at other seeds.
 
 =====================================================  ==================
 measurement                                            result
