@@ -294,12 +294,25 @@ module gep_crypt_ks
       end
     end
 
+    // Decode the slot, because the pointer can also name two slots that do
+    // not exist
     always_ff @(posedge clk) begin
-      if (bank_write[bank]) bank_data[bank][bank_wr[bank]] <= done_block_q;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (bank_write[bank] && (bank_wr[bank] == SLOT_W'(slot))) begin
+          bank_data[bank][slot] <= done_block_q;
+        end
+      end
     end
   end
 
-  assign head_block   = bank_data[ctx_head[0]][bank_rd[ctx_head[0]]];
+  // Read the head bank
+  always_comb begin
+    head_block = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (bank_rd[ctx_head[0]] == SLOT_W'(slot)) head_block = bank_data[ctx_head[0]][slot];
+    end
+  end
+
   assign head_ready   = (bank_count[ctx_head[0]] != '0);
   assign next_valid   = ctx_valid[ctx_start] && !ctx_started[ctx_start];
   assign next_encrypt = ctx_encrypt[ctx_start];
