@@ -58,6 +58,7 @@ crypt/gep_crypt_ks.sv
 crypt/gep_crypt_olt_ann.sv
 crypt/gep_crypt_olt_decode.sv
 crypt/gep_crypt_olt_tables.sv
+crypt/gep_crypt_frame.sv
 crypt/gep_crypt_olt_tx.sv
 crypt/gep_crypt_onu.sv
 crypt/gep_crypt.sv

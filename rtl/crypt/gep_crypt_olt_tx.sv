@@ -34,9 +34,6 @@ module gep_crypt_olt_tx
     output logic         frame_mismatch
 );
 
-  localparam int unsigned WORD_IDX_W = 10;
-  localparam int unsigned SPAN_WORD = 5;  // frame byte 12 is lane 0 of this word
-
   // Describe a word on its way through
   typedef struct packed {
     gep_xgmii_t word;
@@ -68,25 +65,38 @@ module gep_crypt_olt_tx
     end
   end
 
-  // Follow the frame, and send idle after a reset until the first Start. A
-  // frame ends at the first word after its Start that holds any control
-  // character, so an underrun Error or a new Start also closes its context.
-  logic                  synced;
-  logic                  in_frame;
-  logic                  frame_data;
-  logic                  frame_ctx;
-  logic                  frame_encrypt;
-  logic                  frame_blank;
-  logic [WORD_IDX_W-1:0] word_index;
-  logic                  end_q;
-  logic [WORD_IDX_W-1:0] index_now;
-  logic                  frame_encrypt_now;
-  logic                  frame_blank_now;
-  logic                  start_ctx;
-  logic [           3:0] lead_lanes;
+  // Follow the frame, and send idle after a reset until the first Start. An
+  // underrun Error or a new Start also ends a frame and closes its context.
+  logic                 synced;
+  logic                 in_frame;
+  logic                 frame_data;
+  logic                 frame_ctx;
+  logic                 frame_encrypt;
+  logic                 frame_blank;
+  logic                 end_q;
+  logic                 span;
+  logic                 block_end;
+  logic           [1:0] sub_word;
+  logic           [3:0] lead_lanes;
+  gep_block_idx_t       frame_blocks;
+  logic                 frame_encrypt_now;
+  logic                 frame_blank_now;
+  logic                 start_ctx;
 
-  assign end_q = in_frame && (word_q.ctrl != '0);
-  assign index_now = start_q ? '0 : word_index;
+  gep_crypt_frame u_frame (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .word     (word_q),
+      .start    (start_q),
+      .in_frame (in_frame),
+      .frame_end(end_q),
+      .span     (span),
+      .block_end(block_end),
+      .sub_word (sub_word),
+      .lanes    (lead_lanes),
+      .blocks   (frame_blocks)
+  );
+
   assign start_ctx = meta_q.data && next_valid;
   assign frame_encrypt_now = start_q ? (start_ctx && next_encrypt) : frame_encrypt;
 
@@ -96,49 +106,23 @@ module gep_crypt_olt_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       synced        <= 1'b0;
-      in_frame      <= 1'b0;
       frame_data    <= 1'b0;
       frame_ctx     <= 1'b0;
       frame_encrypt <= 1'b0;
       frame_blank   <= 1'b0;
-      word_index    <= '0;
-    end else begin
-      if (start_q) synced <= 1'b1;
-      if (start_q) begin
-        in_frame      <= 1'b1;
-        frame_data    <= meta_q.data;
-        frame_ctx     <= start_ctx;
-        frame_encrypt <= frame_encrypt_now;
-        frame_blank   <= frame_blank_now;
-        word_index    <= WORD_IDX_W'(1);
-      end else if (in_frame) begin
-        if (end_q) in_frame <= 1'b0;
-        if (word_index != '1) word_index <= word_index + 1'b1;
-      end
-    end
-  end
-
-  // Keep the data lanes ahead of the first control lane
-  always_comb begin
-    for (int lane = 0; lane < 4; lane++) begin
-      lead_lanes[lane] = ((word_q.ctrl & 4'((1 << (lane + 1)) - 1)) == '0);
+    end else if (start_q) begin
+      synced        <= 1'b1;
+      frame_data    <= meta_q.data;
+      frame_ctx     <= start_ctx;
+      frame_encrypt <= frame_encrypt_now;
+      frame_blank   <= frame_blank_now;
     end
   end
 
   // Tell the contexts where the frame is
-  logic [WORD_IDX_W-1:0] span_offset;
-  logic [WORD_IDX_W-1:0] last_data_word;
-  logic [WORD_IDX_W-1:0] last_offset;
-
-  assign span_offset = index_now - WORD_IDX_W'(SPAN_WORD);
-  assign last_data_word = word_q.ctrl[0] ? word_index - 1'b1 : word_index;
-  assign last_offset = last_data_word - WORD_IDX_W'(SPAN_WORD);
-
   assign start = start_q && start_ctx;
   assign finish = end_q && frame_ctx;
-  assign finish_blocks = (last_data_word >= WORD_IDX_W'(SPAN_WORD)) ? $bits(
-      gep_block_idx_t
-  )'((last_offset >> 2) + 1'b1) : '0;
+  assign finish_blocks = frame_blocks;
 
   // Build the first stage
   stage_t stage[2];
@@ -147,9 +131,9 @@ module gep_crypt_olt_tx
   always_comb begin
     stage_in.word = synced || start_q ? word_q : XGMII_IDLE_WORD;
     stage_in.xor_lanes = lead_lanes;
-    stage_in.sub_word = span_offset[1:0];
-    stage_in.span = in_frame && !start_q && frame_data && (word_index >= WORD_IDX_W'(SPAN_WORD));
-    stage_in.block_end = (span_offset[1:0] == 2'd3) && !end_q;
+    stage_in.sub_word = sub_word;
+    stage_in.span = span && frame_data;
+    stage_in.block_end = block_end;
     stage_in.frame_end = end_q;
     stage_in.end_ctx = finish;
     stage_in.end_blank = end_q && frame_blank;
@@ -188,16 +172,14 @@ module gep_crypt_olt_tx
 
   // XOR in the last stage. A missing block spoils the rest of the frame
   // the way an expired key does, so plaintext never leaves.
-  stage_t            xs;
-  logic              late;
-  logic              spoiled;
-  logic       [31:0] key_word;
-  gep_xgmii_t        out_word;
+  stage_t     xs;
+  logic       late;
+  logic       spoiled;
+  gep_xgmii_t out_word;
 
-  assign xs = stage[1];
+  assign xs   = stage[1];
   assign need = xs.span && xs.encrypt && (xs.xor_lanes != '0);
   assign late = need && !head_ready;
-  assign key_word = head_block[BLOCK_W-1-32*xs.sub_word-:32];
 
   always_comb begin
     out_word = xs.word;
@@ -206,11 +188,7 @@ module gep_crypt_olt_tx
         if (xs.xor_lanes[lane]) out_word.data[8*lane+:8] = 8'h00;
       end
     end else if (need) begin
-      for (int lane = 0; lane < 4; lane++) begin
-        if (xs.xor_lanes[lane]) begin
-          out_word.data[8*lane+:8] = xs.word.data[8*lane+:8] ^ key_word[31-8*lane-:8];
-        end
-      end
+      out_word.data = keystream_xor(xs.word.data, xs.xor_lanes, head_block, xs.sub_word);
     end
     if (xs.frame_end && (xs.end_blank || spoiled || late)) begin
       for (int lane = 0; lane < 4; lane++) begin
@@ -254,6 +232,6 @@ module gep_crypt_olt_tx
   // Mark unused signals
   logic unused_tx;
 
-  assign unused_tx = ^{next_iv[TIME_W-1:14], span_offset[WORD_IDX_W-1:2]};
+  assign unused_tx = ^{next_iv[TIME_W-1:14], in_frame};
 
 endmodule

@@ -41,8 +41,6 @@ module gep_crypt_onu
     input  logic           head_ready
 );
 
-  localparam int unsigned WORD_IDX_W = 10;
-  localparam int unsigned SPAN_WORD = 5;
   localparam int unsigned STAGES = CRYPT_RX_DELAY - 2;
   localparam int unsigned IV_MARGIN = 1024;
   localparam int unsigned CARRIED_W = 14;
@@ -235,62 +233,47 @@ module gep_crypt_onu
     end
   end
 
-  // Follow the frame. A frame ends at the first word after its Start that
-  // holds any control character, because gep_rs passes a line error up as an
-  // Error with no Terminate, and a new Start can cut a frame short.
-  logic                  in_frame;
-  logic                  frame_decrypt;
-  logic                  frame_discard;
-  logic [WORD_IDX_W-1:0] word_index;
-  logic                  end_q;
-  logic                  decrypt_frame_now;
-  logic                  discard_frame_now;
-  logic [WORD_IDX_W-1:0] index_now;
-  logic [           3:0] lead_lanes;
+  // Follow the frame. Because gep_rs passes a line error up as an Error with
+  // no Terminate, and a new Start can cut a frame short, any control
+  // character ends it.
+  logic       in_frame;
+  logic       frame_decrypt;
+  logic       frame_discard;
+  logic       end_q;
+  logic       span;
+  logic       block_end;
+  logic [1:0] sub_word;
+  logic [3:0] lead_lanes;
+  logic       decrypt_frame_now;
+  logic       discard_frame_now;
 
-  assign end_q = in_frame && (word_q.ctrl != '0);
-  assign index_now = start_q ? '0 : word_index;
+  gep_crypt_frame u_frame (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .word     (word_q),
+      .start    (start_q),
+      .in_frame (in_frame),
+      .frame_end(end_q),
+      .span     (span),
+      .block_end(block_end),
+      .sub_word (sub_word),
+      .lanes    (lead_lanes),
+      .blocks   (finish_blocks)
+  );
+
   assign decrypt_frame_now = start_q ? decrypt_now : frame_decrypt;
   assign discard_frame_now = start_q ? discard_now : (frame_discard && in_frame);
+  assign finish = end_q && frame_decrypt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_frame      <= 1'b0;
       frame_decrypt <= 1'b0;
       frame_discard <= 1'b0;
-      word_index    <= '0;
-    end else begin
-      if (start_q) begin
-        in_frame      <= 1'b1;
-        frame_decrypt <= decrypt_now;
-        frame_discard <= discard_now;
-        word_index    <= WORD_IDX_W'(1);
-      end else if (in_frame) begin
-        if (end_q) in_frame <= 1'b0;
-        if (word_index != '1) word_index <= word_index + 1'b1;
-      end
+    end else if (start_q) begin
+      frame_decrypt <= decrypt_now;
+      frame_discard <= discard_now;
     end
   end
-
-  // Keep the data lanes ahead of the first control lane
-  always_comb begin
-    for (int lane = 0; lane < 4; lane++) begin
-      lead_lanes[lane] = ((word_q.ctrl & 4'((1 << (lane + 1)) - 1)) == '0);
-    end
-  end
-
-  // Count the blocks of the frame that ends in this word
-  logic [WORD_IDX_W-1:0] span_offset;
-  logic [WORD_IDX_W-1:0] last_data_word;
-  logic [WORD_IDX_W-1:0] last_offset;
-
-  assign span_offset = index_now - WORD_IDX_W'(SPAN_WORD);
-  assign last_data_word = word_q.ctrl[0] ? word_index - 1'b1 : word_index;
-  assign last_offset = last_data_word - WORD_IDX_W'(SPAN_WORD);
-  assign finish = end_q && frame_decrypt;
-  assign finish_blocks = (last_data_word >= WORD_IDX_W'(SPAN_WORD)) ? $bits(
-      gep_block_idx_t
-  )'((last_offset >> 2) + 1'b1) : '0;
 
   // Delay every word, marking what the XOR stage needs
   typedef struct packed {
@@ -311,9 +294,9 @@ module gep_crypt_onu
   always_comb begin
     stage_in.word = word_q;
     stage_in.xor_lanes = lead_lanes;
-    stage_in.sub_word = span_offset[1:0];
-    stage_in.span = in_frame && !start_q && (word_index >= WORD_IDX_W'(SPAN_WORD));
-    stage_in.block_end = (span_offset[1:0] == 2'd3) && !end_q;
+    stage_in.sub_word = sub_word;
+    stage_in.span = span;
+    stage_in.block_end = block_end;
     stage_in.release_ctx = finish;
     stage_in.decrypt = decrypt_frame_now;
     stage_in.discard = discard_frame_now;
@@ -337,13 +320,11 @@ module gep_crypt_onu
   end
 
   // XOR in the last stage, and turn a discarded frame into idle
-  stage_t            xs;
-  logic       [31:0] key_word_out;
-  gep_xgmii_t        out_word;
+  stage_t     xs;
+  gep_xgmii_t out_word;
 
   assign xs = stage[STAGES-1];
   assign need = xs.span && xs.decrypt && (xs.xor_lanes != '0);
-  assign key_word_out = head_block[BLOCK_W-1-32*xs.sub_word-:32];
   assign pop_block = need && head_ready && xs.block_end;
   assign release_ctx = xs.release_ctx;
 
@@ -352,11 +333,7 @@ module gep_crypt_onu
     if (xs.discard) begin
       out_word = XGMII_IDLE_WORD;
     end else if (need) begin
-      for (int lane = 0; lane < 4; lane++) begin
-        if (xs.xor_lanes[lane]) begin
-          out_word.data[8*lane+:8] = xs.word.data[8*lane+:8] ^ key_word_out[31-8*lane-:8];
-        end
-      end
+      out_word.data = keystream_xor(xs.word.data, xs.xor_lanes, head_block, xs.sub_word);
     end
   end
 
@@ -373,6 +350,6 @@ module gep_crypt_onu
   // Mark unused signals
   logic unused_onu;
 
-  assign unused_onu = ^{now.phase, cfg_req.table_id, alloc_ready, span_offset[WORD_IDX_W-1:2]};
+  assign unused_onu = ^{now.phase, cfg_req.table_id, alloc_ready};
 
 endmodule

@@ -179,4 +179,17 @@ package gep_crypt_pkg;
     endcase
   endfunction
 
+  // XOR the keystream into the data lanes of a word
+  function automatic logic [31:0] keystream_xor(logic [31:0] data, logic [3:0] lanes,
+                                                gep_block_t block, logic [1:0] sub_word);
+    logic [31:0] key_word;
+    logic [31:0] result;
+    key_word = block[BLOCK_W-1-32*sub_word-:32];
+    result   = data;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (lanes[lane]) result[8*lane+:8] = data[8*lane+:8] ^ key_word[31-8*lane-:8];
+    end
+    return result;
+  endfunction
+
 endpackage
