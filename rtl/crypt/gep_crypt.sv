@@ -61,6 +61,10 @@ module gep_crypt
   gep_time_t      fill_iv;
   gep_llid_t      fill_llid;
   logic           fill_index;
+  gep_block_t     early_key;
+  gep_time_t      early_iv;
+  gep_llid_t      early_llid;
+  logic           early_index;
   logic           cancel;
   logic           drop;
   logic           start;
@@ -105,6 +109,10 @@ module gep_crypt
         .fill_iv      (fill_iv),
         .fill_llid    (fill_llid),
         .fill_index   (fill_index),
+        .early_key    (early_key),
+        .early_iv     (early_iv),
+        .early_llid   (early_llid),
+        .early_index  (early_index),
         .finish       (finish),
         .finish_blocks(finish_blocks),
         .need         (need),
@@ -127,6 +135,10 @@ module gep_crypt
         .fill_iv      (fill_iv),
         .fill_llid    (fill_llid),
         .fill_index   (fill_index),
+        .early_key    (early_key),
+        .early_iv     (early_iv),
+        .early_llid   (early_llid),
+        .early_index  (early_index),
         .cancel       (1'b0),
         .drop         (1'b0),
         .start        (1'b0),
@@ -215,6 +227,10 @@ module gep_crypt
         .fill_iv     (fill_iv),
         .fill_llid   (fill_llid),
         .fill_index  (fill_index),
+        .early_key   (early_key),
+        .early_iv    (early_iv),
+        .early_llid  (early_llid),
+        .early_index (early_index),
         .cancel      (cancel),
         .drop        (drop)
     );
@@ -236,6 +252,10 @@ module gep_crypt
         .fill_iv      (fill_iv),
         .fill_llid    (fill_llid),
         .fill_index   (fill_index),
+        .early_key    (early_key),
+        .early_iv     (early_iv),
+        .early_llid   (early_llid),
+        .early_index  (early_index),
         .cancel       (cancel),
         .drop         (drop),
         .start        (start),

@@ -5,6 +5,7 @@ module gep_crypt_engine
 (
     input  logic       clk,
     input  logic       rst_n,
+    input  logic       preload,
     input  logic       load,
     input  logic       kill,
     input  gep_block_t block,
@@ -18,22 +19,19 @@ module gep_crypt_engine
   gep_block_t               round_key;
   logic       [ROUND_W-1:0] round;
 
-  // Fold the first key addition into the first round and take the result
-  // straight from the last round, so a block holds the engine for exactly
-  // ten clocks and the engine can load again in the next clock.
-  gep_block_t               round_state_in;
-  gep_block_t               round_key_in;
+  // Add the first round key in the clock before the load, which may be the
+  // last round of the block before. The round then reads only registers, so
+  // no load decision reaches it. A block holds the engine for exactly ten
+  // clocks, and its result is taken straight from the last round.
   logic       [ROUND_W-1:0] round_next;
   gep_block_t               state_next;
   gep_block_t               key_next;
 
-  assign round_state_in = load ? (block ^ key) : state;
-  assign round_key_in   = load ? key : round_key;
-  assign round_next     = load ? ROUND_W'(1) : round + 1'b1;
+  assign round_next = round + 1'b1;
 
   gep_crypt_round u_round (
-      .state_in (round_state_in),
-      .key_in   (round_key_in),
+      .state_in (state),
+      .key_in   (round_key),
       .rcon     (round_constant(round_next)),
       .last     (last_round(round_next)),
       .state_out(state_next),
@@ -56,7 +54,10 @@ module gep_crypt_engine
   end
 
   always_ff @(posedge clk) begin
-    if (load || busy) begin
+    if (preload) begin
+      state     <= block ^ key;
+      round_key <= key;
+    end else if (load || busy) begin
       state     <= state_next;
       round_key <= key_next;
     end
@@ -78,6 +79,10 @@ module gep_crypt_engine
 
   a_load_when_free :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) load |-> !busy);
+
+  a_preload_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    preload |-> !load && (!busy || final_round || kill));
 
   // Compare the S-box with the reference table once
   initial begin

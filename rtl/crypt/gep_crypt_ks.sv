@@ -11,7 +11,8 @@ module gep_crypt_ks
     input logic clk,
     input logic rst_n,
 
-    // Open a context, then give its contents two clocks later
+    // Open a context, then give its contents two clocks later, and a clock
+    // before that as early values
     input  logic       alloc,
     input  logic       alloc_started,
     output logic       alloc_ready,
@@ -22,6 +23,10 @@ module gep_crypt_ks
     input  gep_time_t  fill_iv,
     input  gep_llid_t  fill_llid,
     input  logic       fill_index,
+    input  gep_block_t early_key,
+    input  gep_time_t  early_iv,
+    input  gep_llid_t  early_llid,
+    input  logic       early_index,
     input  logic       cancel,
     input  logic       drop,
 
@@ -85,6 +90,7 @@ module gep_crypt_ks
 
   ctx_t                  ctx_head;
   ctx_t                  ctx_tail;
+  logic                  alloc_q;
   ctx_t                  ctx_alloc_q;
   ctx_t                  ctx_fill;
   ctx_t                  ctx_cancel;
@@ -134,19 +140,25 @@ module gep_crypt_ks
   tag_t                     engine_tag     [ENGINES];
   logic       [ENGINES-1:0] engine_busy;
   logic       [ENGINES-1:0] engine_final;
+  logic       [ENGINES-1:0] engine_preload;
   logic       [ENGINES-1:0] engine_load;
   logic       [ENGINES-1:0] engine_kill;
   gep_block_t               engine_result  [ENGINES];
   issue_t                   issue_q;
-  gep_block_t               load_key;
-  gep_block_t               load_block;
+  gep_block_t               issue_key;
+  gep_time_t                issue_iv;
+  gep_llid_t                issue_llid;
+  logic                     issue_index;
+  gep_block_t               issue_block;
+  logic                     issue_early;
+  logic                     issue_bypass;
   logic                     load_go;
   logic                     load_from_fill;
 
-  // Load the engine chosen a clock earlier, from the fill port for a context
-  // opened in that clock. A block whose context stops in the same clock is
-  // loaded anyway without a tag and stopped in the next clock, which keeps
-  // the stop off the path into the first round.
+  // Load the engine chosen a clock earlier, which holds the block and key
+  // from that clock. A block whose context stops in the same clock is loaded
+  // anyway without a tag and stopped in the next clock, which keeps the stop
+  // off the path into the first round.
   logic                     load_doomed;
 
   assign load_from_fill = fill && (issue_q.ctx == ctx_fill);
@@ -154,24 +166,6 @@ module gep_crypt_ks
   assign load_doomed = (finish && (issue_q.ctx == ctx_finish) && (issue_q.block >= finish_blocks)) ||
       (cancel && (issue_q.ctx == ctx_cancel)) || (release_ctx && (issue_q.ctx == ctx_head)) ||
       (drop && (issue_q.ctx == ctx_drop));
-
-  always_comb begin
-    if (load_from_fill) begin
-      load_key   = fill_key;
-      load_block = {fill_iv, 1'b0, fill_llid, 7'd0, fill_index, 56'd0, 16'(issue_q.block)};
-    end else begin
-      load_key = ctx_key[issue_q.ctx];
-      load_block = {
-        ctx_iv[issue_q.ctx],
-        1'b0,
-        ctx_llid[issue_q.ctx],
-        7'd0,
-        ctx_index[issue_q.ctx],
-        56'd0,
-        16'(issue_q.block)
-      };
-    end
-  end
 
   // Stop the blocks that a finished frame does not need, and every block of
   // a cancelled context
@@ -192,10 +186,11 @@ module gep_crypt_ks
     gep_crypt_engine u_engine (
         .clk        (clk),
         .rst_n      (rst_n),
+        .preload    (engine_preload[engine]),
         .load       (engine_load[engine]),
         .kill       (engine_kill[engine]),
-        .block      (load_block),
-        .key        (load_key),
+        .block      (issue_block),
+        .key        (issue_key),
         .busy       (engine_busy[engine]),
         .final_round(engine_final[engine]),
         .result     (engine_result[engine])
@@ -216,8 +211,7 @@ module gep_crypt_ks
   // last round. Blocks finish in issue order, at most one a clock, because
   // every engine takes ten clocks. A block stopped in its last round is still
   // written, which keeps the stop off the write path. The bank has room for
-  // it, and it is never read. The result register keeps the engines' load
-  // path, which shares the round logic, off the bank.
+  // it, and it is never read.
   logic       [       1:0] bank_write;
   gep_block_t              done_block;
   logic                    done_valid;
@@ -225,10 +219,10 @@ module gep_crypt_ks
   gep_block_t              done_block_q;
   logic                    done_valid_q;
   logic                    done_bank_q;
-  gep_block_t              bank_data  [2] [SLOTS];
-  logic       [SLOT_W-1:0] bank_wr    [2];
-  logic       [SLOT_W-1:0] bank_rd    [2];
-  logic       [SLOT_W-1:0] bank_count [2];
+  gep_block_t              bank_data    [2] [SLOTS];
+  logic       [SLOT_W-1:0] bank_wr      [2];
+  logic       [SLOT_W-1:0] bank_rd      [2];
+  logic       [SLOT_W-1:0] bank_count   [2];
 
   always_comb begin
     done_valid = 1'b0;
@@ -470,6 +464,41 @@ module gep_crypt_ks
     end
   end
 
+  // Give the engine its block and key at the issue, from the early values
+  // for a context that fills in the next clock and from the fill port for
+  // one that fills in this clock. A cancelled announcement stops the fill
+  // that the early values stand for, and the load is then doomed.
+  assign issue_early  = alloc_q && (issue_ctx == ctx_alloc_q);
+  assign issue_bypass = fill && (issue_ctx == ctx_fill);
+
+  always_comb begin
+    if (issue_early) begin
+      issue_key   = early_key;
+      issue_iv    = early_iv;
+      issue_llid  = early_llid;
+      issue_index = early_index;
+    end else if (issue_bypass) begin
+      issue_key   = fill_key;
+      issue_iv    = fill_iv;
+      issue_llid  = fill_llid;
+      issue_index = fill_index;
+    end else begin
+      issue_key   = ctx_key[issue_ctx];
+      issue_iv    = ctx_iv[issue_ctx];
+      issue_llid  = ctx_llid[issue_ctx];
+      issue_index = ctx_index[issue_ctx];
+    end
+    issue_block = {
+      issue_iv, 1'b0, issue_llid, 7'd0, issue_index, 56'd0, 16'(ctx_issued[issue_ctx])
+    };
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      engine_preload[engine] = issue_go && (free_engine == engine[$clog2(ENGINES)-1:0]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_q <= '0;
@@ -491,6 +520,7 @@ module gep_crypt_ks
       ctx_finished <= '0;
       ctx_head     <= '0;
       ctx_tail     <= '0;
+      alloc_q      <= 1'b0;
       ctx_alloc_q  <= '0;
       ctx_fill     <= '0;
       ctx_cancel   <= '0;
@@ -513,6 +543,7 @@ module gep_crypt_ks
         ctx_popped[ctx_new]   <= '0;
         ctx_tail              <= ctx_new + 1'b1;
       end
+      alloc_q     <= alloc;
       ctx_alloc_q <= ctx_new;
       ctx_fill    <= ctx_alloc_q;
       if (fill) begin
@@ -614,6 +645,22 @@ module gep_crypt_ks
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     bank_rd[0] < SLOT_W'(SLOTS) && bank_rd[1] < SLOT_W'(SLOTS) &&
     bank_wr[0] < SLOT_W'(SLOTS) && bank_wr[1] < SLOT_W'(SLOTS));
+
+  a_early_fill_unused :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) engine_load != '0 && $past(
+      issue_early
+  ) && !fill |-> load_doomed);
+
+  a_early_key_matches :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fill |-> fill_key == $past(
+      early_key
+  ));
+
+  a_early_fields_match :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    fill |-> {fill_iv, fill_llid, fill_index} == $past(
+      {early_iv, early_llid, early_index}
+  ));
 
   a_one_block_done :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) $onehot0(

@@ -33,6 +33,10 @@ module gep_crypt_olt_tables
     output gep_time_t  fill_iv,
     output gep_llid_t  fill_llid,
     output logic       fill_index,
+    output gep_block_t early_key,
+    output gep_time_t  early_iv,
+    output gep_llid_t  early_llid,
+    output logic       early_index,
     output logic       cancel,
     output logic       drop
 );
@@ -175,23 +179,23 @@ module gep_crypt_olt_tables
   // Register the rows read for an announcement, then open its context. A
   // cancellation stops the youngest announcement in the first stage that
   // holds one, because takes are in announcement order.
-  logic              take_q;
-  logic              ann_q;
-  gep_time_t         take_tq_q;
-  gep_time_t         ann_tq;
-  gep_llid_t         take_llid_q;
-  gep_llid_t         ann_llid;
-  logic      [255:0] ann_key_row;
-  state_t            ann_state;
-  gep_time_t         lifetime;
-  gep_time_t         ann_age;
-  logic              ann_fresh_expiry;
-  logic              fill_q;
-  logic              fresh_q;
-  queue_t            fresh_queue_q;
-  logic              take_kill;
-  logic              ann_kill;
-  logic              fill_kill;
+  logic       take_q;
+  logic       ann_q;
+  gep_time_t  take_tq_q;
+  gep_time_t  ann_tq;
+  gep_llid_t  take_llid_q;
+  gep_llid_t  ann_llid;
+  gep_block_t ann_key;
+  state_t     ann_state;
+  gep_time_t  lifetime;
+  gep_time_t  ann_age;
+  logic       ann_fresh_expiry;
+  logic       fill_q;
+  logic       fresh_q;
+  queue_t     fresh_queue_q;
+  logic       take_kill;
+  logic       ann_kill;
+  logic       fill_kill;
 
   assign take_kill = drop_taken && take_q;
   assign ann_kill  = drop_taken && !take_q && ann_q;
@@ -217,10 +221,10 @@ module gep_crypt_olt_tables
       take_llid_q <= take_llid;
     end
     if (take_q) begin
-      ann_tq      <= take_tq_q;
-      ann_llid    <= take_llid_q;
-      ann_key_row <= key_rdata;
-      ann_state   <= state_rdata;
+      ann_tq    <= take_tq_q;
+      ann_llid  <= take_llid_q;
+      ann_key   <= early_key;
+      ann_state <= state_rdata;
     end
     if (ann_q) fresh_queue_q <= queue_of(ann_llid);
   end
@@ -231,10 +235,16 @@ module gep_crypt_olt_tables
   assign fill             = ann_q && !ann_kill;
   assign fill_encrypt     = ann_state.enable && !ann_state.expired;
   assign fill_blank       = ann_state.enable && ann_state.expired;
-  assign fill_key         = ann_state.active ? ann_key_row[127:0] : ann_key_row[255:128];
+  assign fill_key         = ann_key;
   assign fill_iv          = ann_tq;
   assign fill_llid        = ann_llid;
   assign fill_index       = ann_state.active;
+
+  // Give the fill a clock early for the engines
+  assign early_key        = state_rdata.active ? key_rdata[127:0] : key_rdata[255:128];
+  assign early_iv         = take_tq_q;
+  assign early_llid       = take_llid_q;
+  assign early_index      = state_rdata.active;
 
   // Blank a frame whose key was found expired by its own announcement
   assign cancel           = fill_q && fresh_q && !fill_kill;

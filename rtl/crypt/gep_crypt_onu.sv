@@ -32,6 +32,10 @@ module gep_crypt_onu
     output gep_time_t      fill_iv,
     output gep_llid_t      fill_llid,
     output logic           fill_index,
+    output gep_block_t     early_key,
+    output gep_time_t      early_iv,
+    output gep_llid_t      early_llid,
+    output logic           early_index,
     output logic           finish,
     output gep_block_idx_t finish_blocks,
     output logic           need,
@@ -202,7 +206,11 @@ module gep_crypt_onu
     end
   end
 
-  assign fill = fill_q;
+  assign fill        = fill_q;
+  assign early_key   = sel_key;
+  assign early_iv    = sel_iv;
+  assign early_llid  = sel_llid;
+  assign early_index = sel_index;
 
   // Record the last index of each class
   always_ff @(posedge clk or negedge rst_n) begin
