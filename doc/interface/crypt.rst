@@ -146,10 +146,11 @@ data frame in the sideband that comes with its Start word (``tx_meta.data``),
 and every such frame must match the head of the announcement FIFO.
 
 The keystream is computed by three interleaved AES-128 engines of one round a
-clock, each expanding its key beside its rounds. An engine folds the first
-key addition into its first round, so a block takes exactly 10 clocks and the
-three engines give three blocks every 10 clocks, where line rate needs one
-every four.
+clock, each expanding its key beside its rounds. The first key addition is
+made in the clock in which a block is issued to its engine, which can be the
+clock of that engine's last round of the block before. A block therefore
+holds its engine for exactly 10 clocks, and the three engines give three
+blocks every 10 clocks, where line rate needs one every four.
 
 The budget of the 24-cycle downstream latency on an empty queue, counted from
 the cycle in which the first AXI beat is accepted, is then as follows.
@@ -159,8 +160,8 @@ cycle  step
 =====  ============================================================
 6      ``rd_req`` and announcement from gep_dss
 7      announcement registered and taken, key state and key row read
-8      key state and key row registered, engine chosen
-9      first block enters an engine
+8      key state and key row registered, engine chosen, first key added
+9      first round of the first block
 13     gep_mac takes sof
 14     Start word enters gep_crypt
 17     Start word enters the transmit path
@@ -409,11 +410,12 @@ for LLIDs at or above the counter table's row count).
 gep_crypt delays every received word by CRYPT_RX_DELAY = 13 clocks, enough for
 the key selection and the engines to produce the first block before byte 12. A
 frame whose Start word enters in clock S opens its context in S + 1, its first
-block enters an engine in S + 3 and is in its bank from S + 13, and byte 12 is
-XORed in S + 16. The blocks are scheduled as on the OLT, with every deadline
-known from the Start word. gep_rs marks the DA arrival before that delay, and
-gep_mac adds the delay to the arrival time of every received frame, so the
-time adoption and the receive timestamps stay exact.
+block is issued to an engine in S + 2, starts its rounds in S + 3 and is in its
+bank from S + 13, and byte 12 is XORed in S + 16. The blocks are scheduled as
+on the OLT, with every deadline known from the Start word. gep_rs marks the
+DA arrival before that delay, and gep_mac adds the delay to the arrival time
+of every received frame, so the time adoption and the receive timestamps stay
+exact.
 
 The IV time is rebuilt from the 14 carried bits c and the ONU's local TQ t in
 the clock in which the frame's Start word enters gep_crypt, as the value with
