@@ -13,36 +13,43 @@ failing the run. The two refill tests below are the only failing tests.
    * - Item
      - Reason
    * - Clock of the OLT build
-     - ``make synth VARIANT=olt LLIDS=512`` misses 3.2 ns by 355.5 ps on a
+     - ``make synth VARIANT=olt LLIDS=512`` misses 3.2 ns by 215.1 ps on a
        path from the visit state of ``gep_dss`` through the read request into
        the read enable of the threshold table macro of ``gep_dsq``, which
        the refill fixes opened. ``make synth VARIANT=olt LLIDS=64`` misses by
-       113.8 ps on a path of ``gep_crypt`` from its announcement queue
-       through the key selection and an engine's first round into the
-       finished-block register. The load of an engine and the capture of its
-       result never fall in one clock (assertion ``a_load_when_free``), so
-       that path is false in operation, but it is timed. Two changes to
-       ``gep_crypt`` were tried. A register after the last round took its
-       miss at 512 LLIDs from 57.7 to 41.4 ps. An engine that only adds the
-       first round key in its load clock met the clock, but took eleven
-       clocks a block, and the unit tests then found late keystream at line
-       rate, so it was taken back. One change to ``gep_dsq`` took the
-       scheduler's request off a path into ``gep_mac``. The best figures
-       seen were -41.4 ps at 512 LLIDs and +11.9 ps at 64, on earlier
-       commits of this release, and runs of nearly the same RTL moved the
-       worst path by over 100 ps. ``gep_crypt`` alone meets its port budget
-       (+7.9 ps, ``make synth UNIT=crypt``).
+       6.4 ps on a path inside ``gep_mpcp``, from ``ring_push_llid`` of its
+       link table into ``notify``. That path had 417.2 ps of slack in a run
+       on the same ``gep_mpcp`` RTL before the last change to ``gep_crypt``,
+       so it moved with the rest of the build. ``gep_crypt`` missed by
+       113.8 ps at 64 LLIDs, on a path from its announcement queue through
+       the key selection and an engine's first round into the finished-block
+       register, which was false in operation but timed. A register after
+       the last round took its miss at 512 LLIDs from 57.7 to 41.4 ps and was
+       kept. An engine that only added the first round key in its load clock
+       took eleven clocks a block, and the unit tests then found late
+       keystream at line rate, so it was taken back. An engine now takes its
+       block and first round key in the clock in which the block is issued,
+       so its round reads only registers and a block still holds it for ten
+       clocks. The worst path inside ``gep_crypt`` then has 329.6 ps of slack
+       at 64 LLIDs, 341.7 ps at 512 LLIDs and 290.8 ps in the ONU build, and
+       398.7 ps alone (``make synth UNIT=crypt``). One change to ``gep_dsq``
+       took the scheduler's request off a path into ``gep_mac``. The best
+       figures of the whole build seen were -41.4 ps at 512 LLIDs and
+       +11.9 ps at 64, on earlier commits of this release, and runs of nearly
+       the same RTL have moved the worst path by over 100 ps.
    * - Sign-off runs not repeated
      - The equivalence check of the routed ``gep_crypt`` gave no answer in
-       35 minutes and was stopped, and that of the routed ONU build with
-       ``gep_crypt`` was not run. The equivalence checks of the synthesized netlists, the start from
+       35 minutes and was stopped, on a layout made before its engines took
+       the first round key at the issue. It was not run on the layouts of
+       ``gep_crypt`` and of the ONU build made after that change. The
+       equivalence checks of the synthesized netlists, the start from
        unknown values, the gate-level tests and the layouts and equivalence
        checks of the ten OLT units other than ``gep_crypt`` ran on the RTL of
        release 1.0. They were not repeated after the changes of this release
        to ``gep_dsq``, ``gep_dss``, ``gep_mac``, ``gep_rs``, ``gep_mpcp``,
        ``gep_host``, ``gep_orpt`` and ``gep_ogate``.
    * - Size of the ONU layout
-     - The ONU build has 94,596 cells after layout, past the 40,000 up to
+     - The ONU build has 94,378 cells after layout, past the 40,000 up to
        which a block is laid out whole, and ``make pnr VARIANT=onu`` still
        lays it out whole, as release 1.0 did with 62,489 cells.
    * - Two allocator models

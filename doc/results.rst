@@ -24,9 +24,9 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    -113.8                 18,255               86     150,160           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   -355.5                 18,945               144    218,516           ``make synth VARIANT=olt LLIDS=512``
-ONU build      64    85.7                   12,903               25     37,896            ``make synth VARIANT=onu``
+OLT build      64    -6.4                   18,065               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   -215.1                 18,805               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+ONU build      64    290.8                  12,831               25     37,896            ``make synth VARIANT=onu``
 ``gep_rs``     512   636.5                  339                  0      0                 ``make synth UNIT=rs``
 ``gep_mac``    512   88.8                   875                  0      0                 ``make synth UNIT=mac``
 ``gep_dsq``    512   53.3                   2,183                46     111,176           ``make synth UNIT=dsq``
@@ -39,30 +39,32 @@ ONU build      64    85.7                   12,903               25     37,896  
 ``gep_host``   512   362.3                  2,735                25     56,093            ``make synth UNIT=host``
 ``gep_ogate``  512   155.3                  1,307                2      550               ``make synth UNIT=ogate``
 ``gep_orpt``   512   66.1                   2,798                12     28,207            ``make synth UNIT=orpt``
-``gep_crypt``  512   7.9                    4,770                8      8,204             ``make synth UNIT=crypt``
+``gep_crypt``  512   398.7                  4,581                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
-The build rows include ``gep_crypt``. The rows of the other units, and the
-area scaling and slack-by-unit tables below, were measured on release 1.0
-and not repeated. Both OLT builds miss the clock (known issues): at 512
-LLIDs on a path from ``gep_dss`` into the read enable of a ``gep_dsq``
-table macro, at 64 LLIDs on the load path of a ``gep_crypt`` engine. ``gep_crypt`` is synthesized alone in its OLT configuration.
+The build rows include ``gep_crypt``. The rows of the other units, and in
+the area scaling and slack-by-unit tables below the rows of every unit but
+``gep_crypt``, were measured on release 1.0 and not repeated. Both OLT builds
+miss the clock (known issues): at 512 LLIDs on a path from ``gep_dss`` into
+the read enable of a ``gep_dsq`` table macro, and at 64 LLIDs by 6.4 ps on a
+path inside ``gep_mpcp``. No path inside ``gep_crypt`` has negative slack in
+any of the three builds.
+
+``gep_crypt`` is synthesized alone in its OLT configuration.
 Its key table (513 x 256 bits) takes two ``fakeram7_256x256`` and one
 ``fakeram7_64x256``, and its key-state table (513 x 37 bits) four
-``fakeregfile_128x64`` and one ``fakeregfile_32x46``. Its worst path runs
-from the context index of an issued block through its key selection and one
-AES round into a keystream bank. Of its cells, 3,305 µm² are the three
-engines with their contexts and banks, 989 µm² the tables, the announcement
-queue and the command sequencer, and 266 µm² the transmit path.
+``fakeregfile_128x64`` and one ``fakeregfile_32x46``. Its worst path is one
+AES round of an engine, from its state register back into it. Of its cells,
+3,219 µm² are the three engines with their contexts and banks, 886 µm² the
+tables, the announcement queue and the command sequencer, and 273 µm² the
+transmit path.
 
 The synthesis script takes no parameter for a unit, so the ONU configuration
 of ``gep_crypt`` is not synthesized as a whole. Its two parts were synthesized
 alone. The receive path with its registers (``make synth UNIT=crypt_onu``)
-takes 949 µm² with 523.5 ps of slack. The keystream contexts with their
-engines and banks (``make synth UNIT=crypt_ks``) take 3,531 µm² with 593.1 ps
-of slack between registers, but alone they fail the 40 % port budgets
-(-113.4 ps from ``fill_encrypt`` into a bank), a path that starts at a
-register or a constant inside ``gep_crypt``.
+takes 983 µm² with 522.9 ps of slack. The keystream contexts with their
+engines and banks (``make synth UNIT=crypt_ks``) take 3,343 µm² with 433.4 ps
+of slack, and alone they also meet the 40 % port budgets.
 
 Encryption engine
 ~~~~~~~~~~~~~~~~~
@@ -74,16 +76,18 @@ that a round fits the clock.
 ============================= ========== ============ ========== ==============================
 S-box                         Slack (ps) Cells (µm²)  Registers  Measured by
 ============================= ========== ============ ========== ==============================
-GF((2^4)^2) inverse           1,970.2    707          260        ``make synth UNIT=crypt_engine``
+GF((2^4)^2) inverse           1,344.7    614          260        ``make synth UNIT=crypt_engine``
 lookup table (replaced)       1,515.4    975          260        ``make synth UNIT=crypt_engine``
 ============================= ========== ============ ========== ==============================
 
 The slack is ``internal_wns_ps``, the worst path between the engine's own
-registers. The engine hands its result to the keystream bank straight from
-the last round, so alone it also has a path from the ``load`` port to the
-``result`` port through one round, which fails the two 40 % port budgets
-(-542.3 ps) and does not exist in ``gep_crypt``, where both ends are
-registers. The lookup-table row was measured on the earlier RTL.
+registers. The engine takes its block and first round key from its ports
+into its registers, so no input port reaches the round. It hands its result
+to the keystream bank straight from the last round, so alone it also has a
+path from its state register through one round to the ``result`` port,
+which meets the 40 % output budget by 10.8 ps. In ``gep_crypt`` that path
+ends at a register. The lookup-table row was measured on the earlier RTL,
+whose engine added the first round key in its first round.
 
 Macro tiling
 ~~~~~~~~~~~~
@@ -105,7 +109,7 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build with
-``gep_crypt`` grows from 18,255 µm² to 18,945 µm², which is 3.8 %, so the
+``gep_crypt`` grows from 18,065 µm² to 18,805 µm², which is 4.1 %, so the
 target of growth under 5 % is met. Release 1.0, without ``gep_crypt``, grew
 from 13,390 µm² to 14,019 µm² (4.7 %). Runs of the same RTL have moved single
 instances by up to 15 µm². The table gives the area of every unit instance in
@@ -161,7 +165,7 @@ Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured
 ``gep_host``   362.3         674.2         437.2          718.2         ``make synth UNIT=host``
 ``gep_ogate``  155.3                                      367.7         ``make synth UNIT=ogate``
 ``gep_orpt``   66.1                                       122.1         ``make synth UNIT=orpt``
-``gep_crypt``  4.5                                                      ``make synth UNIT=crypt``
+``gep_crypt``  398.7         329.6         341.7          290.8         ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,
@@ -253,7 +257,7 @@ Unit           Cells  Macros Router DRC Setup, slow (ps) Hold, fast (ps) Nets ro
 ``gep_usmon``  6,402  2      0          124.0            28.3            6,792 of 6,792   ``make pnr VARIANT=olt``
 ``gep_usq``    7,687  8      0          1,489.8          30.5            8,108 of 8,108   ``make pnr VARIANT=olt``
 ``gep_host``   34,658 25     0          172.7            12.5            37,998 of 37,998 ``make pnr VARIANT=olt``
-``gep_crypt``  40,381 8      0          970.8            19.3            41,744 of 41,744 ``make pnr VARIANT=olt UNIT=crypt``
+``gep_crypt``  38,497 8      0          874.7            17.6            39,867 of 39,867 ``make pnr VARIANT=olt UNIT=crypt``
 ============== ====== ====== ========== ================ =============== ================ ========================
 
 ``gep_host`` is the only unit with both clocks. Its figures by path group are
@@ -288,12 +292,12 @@ group has negative slack.
 ============================== =================== ========================
 Figure                         ONU build, 64 LLIDs Measured by
 ============================== =================== ========================
-Cells                          94,596              ``make pnr VARIANT=onu``
+Cells                          94,378              ``make pnr VARIANT=onu``
 Macros                         25                  ``make pnr VARIANT=onu``
 Router DRC violations          0                   ``make pnr VARIANT=onu``
-Nets routed                    97,111 of 97,111    ``make pnr VARIANT=onu``
-Worst setup slack, slow corner +862.8 ps           ``make pnr VARIANT=onu``
-Worst hold slack, fast corner  +17.6 ps            ``make pnr VARIANT=onu``
+Nets routed                    96,891 of 96,891    ``make pnr VARIANT=onu``
+Worst setup slack, slow corner +685.9 ps           ``make pnr VARIANT=onu``
+Worst hold slack, fast corner  +16.1 ps            ``make pnr VARIANT=onu``
 ============================== =================== ========================
 
 The router used to leave about 2,000 violations at the pins of the register

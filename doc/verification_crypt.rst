@@ -142,7 +142,10 @@ The downstream latency with encryption on is 22 clocks for both the
 broadcast queue and the unicast queues, against the target of 24. The
 end-to-end test first failed on the final RTL because it began to watch the
 OLT's line in the middle of a frame, and it now watches from the reset on.
-Other seeds were not run.
+After the engines began to take their first round key in the clock of the
+issue, every encryption test (the unit and top-level tests of both builds and
+the end-to-end test) passed again at seed 7 on the simulator and under
+Verilator. Other seeds were not run.
 
 The longest cases are the end-to-end test (about 100,000 clocks, most of
 them before the first registration) and the tests that register links
