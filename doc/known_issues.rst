@@ -4,7 +4,8 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. The two refill tests below are the only failing tests.
+failing the run. The two refill tests below are the only tests that fail at
+seed 7.
 
 .. list-table::
    :header-rows: 1
@@ -48,6 +49,14 @@ failing the run. The two refill tests below are the only failing tests.
        release 1.0. They were not repeated after the changes of this release
        to ``gep_dsq``, ``gep_dss``, ``gep_mac``, ``gep_rs``, ``gep_mpcp``,
        ``gep_host``, ``gep_orpt`` and ``gep_ogate``.
+   * - Two encryption unit tests at seed 1
+     - At seed 1 ``test_crypt_olt_cut_frames`` of ``test_crypt_olt`` finds
+       the keystream late (assertion ``a_keystream_never_late``) for a frame
+       to LLID 1 in cycle 13,568, which is then blanked, and
+       ``test_crypt_olt_commands_meet_traffic`` finds no CRYPT interrupt for
+       an expiry event by cycle 1,705. Both fail in the same cycles on the
+       RTL before the engines took the first round key at the issue, and
+       both pass at seed 7. The cause was not found.
    * - Size of the ONU layout
      - The ONU build has 94,378 cells after layout, past the 40,000 up to
        which a block is laid out whole, and ``make pnr VARIANT=onu`` still
