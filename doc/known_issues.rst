@@ -4,7 +4,8 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. No test is listed as failing at present.
+failing the run. ``test_dsq.test_dsq_resume_linked`` is the only test
+listed as failing.
 
 .. list-table::
    :header-rows: 1
@@ -118,6 +119,22 @@ failing the run. No test is listed as failing at present.
        that would take an announcement held for its TQ, because the page does
        not say whether that TQ is then used. No test sends a data frame
        without an announcement, which fails an assertion by design.
+   * - ``test_dsq.test_dsq_resume_linked``
+     - A read resumed from a kept position at a used-up cell, with the next
+       frame wholly written in the linked cell, offers its first beat 7 or 8
+       cycles after the request (by bank phase) when that frame is longer
+       than 32 words. The buffer page bounds it at 4 cycles, because the
+       frame starts on the first word of the linked cell and the crossing
+       costs no cycle. Frames of up to 32 words start within 4 cycles. This
+       happens for an LLID and for broadcast, with the frame before it read
+       from the RAM or right behind the writer.
+   * - First beat of a read resumed before the link
+     - ``test_dsq_resume_unlinked`` checks the frames, their order
+       and the absence of underruns but not the first-beat cycle of a read
+       resumed at a used-up cell before the writer has linked the next cell,
+       nor of one resumed after the link while the frame is still being
+       written. The buffer page bounds a read only when the frame's words are
+       in the RAM, and the latency table covers an empty queue only.
    * - Looseness of some checks
      - The drift test of ``test_corners`` bounds the polling gap by the pacing rules
        (47,575 clocks), about twice the largest gap seen, so it catches a link

@@ -390,6 +390,12 @@ cover point                          test                              condition
 ``olt_ds_refill_two_links_fec``      test_refill_two_links_fec         the same
 ``olt_ds_refill_two_links_zero``     test_refill_two_links_no_stretch  the same
 ``olt_ds_back_to_back_zero``         test_back_to_back_no_stretch      both back-to-back runs sent whole
+``dsq_resume_cell_end_linked``       test_dsq_resume_linked            read resumed at a used-up cell whose
+                                                                       linked cell holds the whole next frame
+``dsq_resume_cell_end_unlinked``     test_dsq_resume_unlinked          read resumed at a used-up cell 3 to 5
+                                                                       clocks after the next frame's first
+                                                                       beat, before its first word can be
+                                                                       written
 ``olt_reset_access_in_reset``        test_core_reset_mid_traffic       unit access during the core reset
                                                                        ended with PSLVERR
 ``olt_reset_access_first_cycle``     test_core_reset_mid_traffic       unit access in the first cycle after

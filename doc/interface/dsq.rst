@@ -359,6 +359,19 @@ test_dsq_fresh_head                   a queue filled during a read of another qu
                                       first beat within 4 cycles, a later ``nonempty``
                                       of another queue, a request after a close and
                                       flush, and the reopened queue
+test_dsq_resume_linked                a read resumed from a kept position at a used-up
+                                      cell whose linked cell holds the whole next frame,
+                                      for an LLID and broadcast, with the frame before
+                                      it read from the RAM or right behind the writer,
+                                      in both bank phases: queue state against the
+                                      model, first beat within 4 cycles
+test_dsq_resume_unlinked              the same with the next frame offered from 14
+                                      cycles before to 1 cycle after the ``rd_done``,
+                                      which resumes some reads before the writer can
+                                      have written the frame's first word: frames
+                                      whole and in order, no underrun. The first beat
+                                      is not checked, because this page gives no bound
+                                      for that case
 ====================================  ====================================================
 
 The tests were run in the simulator at 64 LLIDs with seeds 1 and 2, in

@@ -1,10 +1,13 @@
 """Unit tests of the downstream shared buffer (gep_dsq)."""
 
+from itertools import product
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
 from dsq_env import (BCAST, CELLS, CNT_DSQ_DROP, CNT_DSQ_FLUSH, CNT_DSQ_RESET_DISCARD,
                      MAX_FRAME, REG_BCAST_STATE, TBL_QUEUE, QueueModel, DsqBench, val)
+from env.cover import cover
 
 
 # Bound every test to a few times its normal length. A hang that fires an
@@ -719,6 +722,253 @@ async def test_dsq_fresh_head(dut):
     await bench.drain()
     delivered = bench.score(flushable=(3,))
     bench.check(delivered == 2 * trials + 3, f"{delivered} of {2 * trials + 3} frames delivered")
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
+    bench.finish()
+
+
+# Queue entry fields of DSQ_TBL_QUEUE
+ENTRY_FIELDS = {"writing": (1, 1), "has_cell": (3, 1), "head_cell": (4, 10), "head_off": (14, 6),
+                "tail_cell": (20, 10), "tail_off": (30, 6), "frames": (36, 16), "cells": (52, 11),
+                "bytes": (63, 18)}
+
+
+def entry_fields(entry):
+    return {name: (entry >> low) & ((1 << width) - 1) for name, (low, width) in ENTRY_FIELDS.items()}
+
+
+class ResumeScheduler:
+    """Plays gep_dss for one queue. It asks two cycles after a nonempty and one cycle after a
+    rd_done that leaves frames, except after the rd_done numbered `hold`, which the test answers."""
+
+    def __init__(self, bench, llid, hold=None):
+        self.bench = bench
+        self.llid = llid
+        self.hold = hold
+        self.dones = []
+        self.asked = []
+        self.ask_at = None
+        self.marks = (len(bench.rd_dones), len(bench.nonempty))
+        bench.on_cycle.append(self.play)
+
+    def ask(self, bench):
+        bench.req_pending = self.llid
+        self.asked.append(bench.cycle + 1)
+
+    def play(self, bench):
+        now = bench.cycle
+        for done in bench.rd_dones[self.marks[0] + len(self.dones):]:
+            self.dones.append(done)
+            if not done[3] and len(self.dones) != self.hold:
+                self.ask(bench)
+        for message in bench.nonempty[self.marks[1]:]:
+            if message[0] == now and message[1] == self.llid:
+                self.ask_at = now + 1
+        if now == self.ask_at and bench.outstanding is None and bench.req_pending is None:
+            self.ask(bench)
+
+    def stop(self):
+        self.bench.on_cycle.remove(self.play)
+
+
+async def align(bench, phase):
+    while bench.cycle % 2 != phase:
+        await RisingEdge(bench.dut.clk)
+
+
+async def cell_end_read(bench, llid, lead, a_words, follow, next_bytes, delay, hold):
+    """Read frame A, which ends on the last word of a cell, up to its rd_done.
+
+    A frame of `lead` words queued ahead places A's start. With `follow` A is read right behind
+    the writer, otherwise from the RAM. The next frame B is offered `delay` cycles after A's last
+    beat in or after the first request, or right behind A when `delay` is None. With `hold` the
+    test makes the request that resumes at B."""
+    model = QueueModel()
+    frames = []
+    if lead:
+        frames.append(bench.send(llid, 8 * lead))
+    frames.append(bench.send(llid, 8 * a_words - bench.rng.randint(0, 7)))
+    for frame in frames:
+        model.write(len(frame.payload))
+    marks = (len(bench.received), bench.underruns)
+    run = {"model": model, "frames": frames, "next": None}
+
+    def offer_next():
+        if next_bytes:
+            run["next"] = bench.send(llid, next_bytes)
+            model.write(len(run["next"].payload))
+
+    # Start A's read cut-through or from the RAM
+    last_a = frames[-1]
+    if follow:
+        await align(bench, 0)
+        scheduler = ResumeScheduler(bench, llid, hold=len(frames) if hold else None)
+        if delay is None:
+            offer_next()
+        await bench.wait_for(lambda: last_a.sent_at is not None, 2000, "frame A")
+        reference = last_a.sent_at
+    else:
+        await bench.wait_for(lambda: last_a.sent_at is not None, 2000, "frame A")
+        await bench.clocks(24)
+        await align(bench, 0)
+        scheduler = ResumeScheduler(bench, llid, hold=len(frames) if hold else None)
+        scheduler.ask(bench)
+        reference = scheduler.asked[0]
+        if delay is None:
+            offer_next()
+    if delay is not None:
+        await bench.clocks(reference + delay - bench.cycle)
+        offer_next()
+    run["reference"] = reference
+
+    # Wait for A's rd_done
+    await bench.wait_for(lambda: len(scheduler.dones) >= len(frames), 3000, "A's rd_done")
+    run["a_done"] = scheduler.dones[len(frames) - 1]
+    for frame in frames:
+        model.read(len(frame.payload))
+    run["scheduler"] = scheduler
+    run["marks"] = marks
+    return run
+
+
+async def finish_read(bench, run, llid):
+    """Wait for B to leave, then check every frame of the run, B's rd_done and the underruns."""
+    scheduler = run["scheduler"]
+    frames = run["frames"] + ([run["next"]] if run["next"] else [])
+    await bench.wait_for(lambda: len(scheduler.dones) >= len(frames), 4000, "B's rd_done")
+    await bench.wait_for(lambda: len(bench.received) >= run["marks"][0] + len(frames), 600,
+                         "the last frame")
+    scheduler.stop()
+    got = bench.received[run["marks"][0]:]
+    bench.check([g[1] for g in got] == [f.payload for f in frames],
+                f"LLID {llid:#x}: {len(got)} frames left, {len(frames)} sent, not whole or not in order")
+    gaps = bench.underrun_at[run["marks"][1]:]
+    bench.check(not gaps, f"LLID {llid:#x}: underruns with a steady host (cycle, beats into the "
+                          f"frame) {gaps[:4]}")
+    if run["next"]:
+        final = scheduler.dones[len(frames) - 1]
+        bench.check(final[1:] == (llid, len(run["next"].payload), 1),
+                    f"LLID {llid:#x}: B's rd_done {final}, expected its bytes and empty")
+    return got
+
+
+@cocotb.test()
+async def test_dsq_resume_linked(dut):
+    """A read resumed at a used-up cell, with the next frame whole in the linked cell, starts
+    within 4 cycles."""
+    bench = await bench_up(dut, [5], watchdog=300000)
+    bench.auto_sched = False
+    shapes = ((0, 32), (0, 64), (13, 19), (27, 37))
+    trials = list(product((5, BCAST), shapes, (False, True), (60, 257, 2000), (0, 1)))
+    reached = 0
+    for llid, (lead, a_words), follow, next_bytes, phase in trials:
+        run = await cell_end_read(bench, llid, lead, a_words, follow, next_bytes, None, hold=True)
+        model, frame = run["model"], run["next"]
+        assert model.head_off == 32, "A does not end on the last word of a cell"
+        case = (f"LLID {llid:#x}, A {a_words} words from word {lead}, "
+                f"{'cut-through' if follow else 'buffered'}, B {len(frame.payload)} bytes, "
+                f"phase {phase}")
+        if run["a_done"][3]:
+            bench.check(False, f"{case}: A's rd_done set empty with B admitted")
+            await finish_read(bench, run, llid)
+            await bench.drain()
+            continue
+
+        # Let B reach the RAM, then compare the queue state with the model
+        await bench.wait_for(lambda: frame.sent_at is not None, 2000, "frame B")
+        await bench.clocks(24)
+        if llid == BCAST:
+            state, _, _ = await bench.cfg(REG_BCAST_STATE)
+            seen = {"frames": state & 0xFFFF, "cells": (state >> 16) & 0x7FF}
+            linked = seen == {"frames": 1, "cells": model.cells}
+        else:
+            entry, _, _ = await bench.cfg(llid, table=TBL_QUEUE)
+            seen = entry_fields(entry)
+            linked = (seen["head_off"] == 32 and seen["frames"] == 1
+                      and seen["cells"] == model.cells and seen["tail_off"] == model.tail_off
+                      and seen["bytes"] == len(frame.payload) and seen["has_cell"]
+                      and not seen["writing"] and seen["tail_cell"] != seen["head_cell"])
+        bench.check(linked, f"{case}: queue state {seen}, the model has {model.cells} cells, "
+                            f"tail_off {model.tail_off} and one frame behind a used-up cell")
+
+        # Resume the read in the chosen bank phase
+        await bench.clocks(8)
+        await align(bench, phase)
+        asked = bench.cycle + 1
+        run["scheduler"].ask(bench)
+        await finish_read(bench, run, llid)
+        sof = arrival(bench, frame)
+        if sof:
+            bench.log.info(f"{case}: first beat {sof[0] - asked} cycles after the request")
+            bench.check(sof[0] <= asked + 4, f"{case}: first beat {sof[0] - asked} cycles after "
+                                             f"the request, bound 4")
+        if linked:
+            reached += 1
+            cover("dsq_resume_cell_end_linked")
+        await bench.drain()
+    bench.log.info(f"{reached} of {len(trials)} reads resumed at a used-up cell with the next "
+                   f"cell linked")
+    bench.check(reached == len(trials), f"only {reached} of {len(trials)} trials reached the case")
+    bench.score()
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_resume_unlinked(dut):
+    """A read resumed at a used-up cell before the writer can have linked the next cell leaves
+    the next frame whole, in order and without an underrun."""
+    bench = await bench_up(dut, [5], watchdog=300000)
+    bench.auto_sched = False
+    reached = {}
+    for llid in (5, BCAST):
+        for lead, a_words in ((0, 32), (13, 19)):
+            for follow in (False, True):
+                # Time A's rd_done from the reference with no frame behind it
+                alone = await cell_end_read(bench, llid, lead, a_words, follow, 0, 0, hold=False)
+                await finish_read(bench, alone, llid)
+                await bench.drain()
+                done_after = alone["a_done"][0] - alone["reference"]
+                bench.log.info(f"LLID {llid:#x}, A {a_words} words from word {lead}, "
+                               f"{'cut-through' if follow else 'buffered'}: rd_done {done_after} "
+                               f"cycles after the reference")
+
+                # Offer B from 14 cycles before to 1 cycle after that rd_done
+                for delay in range(max(0, done_after - 14), done_after + 2):
+                    next_bytes = (60, 600, 1514)[delay % 3]
+                    run = await cell_end_read(bench, llid, lead, a_words, follow, next_bytes,
+                                              delay, hold=False)
+                    assert run["model"].head_off == 32, "A does not end on the last word of a cell"
+                    frame = run["next"]
+                    got = await finish_read(bench, run, llid)
+                    done_cycle, _, _, empty = run["a_done"]
+                    entered = bench.first_beat_cycle.get(frame.ident)
+                    resumed = not empty and len(run["scheduler"].asked) > len(run["frames"])
+                    asked = run["scheduler"].asked[len(run["frames"])] if resumed else None
+                    sof = arrival(bench, frame)
+                    if asked is not None and sof:
+                        bench.log.info(f"LLID {llid:#x}, follow {follow}, B in at "
+                                       f"{entered - done_cycle:+d} from A's rd_done, resumed "
+                                       f"{asked - entered} cycles after B's first beat: first beat "
+                                       f"{sof[0] - asked} cycles after the request, "
+                                       f"{sof[0] - entered} after B's first beat in")
+
+                    # The writer's first word of B reaches the RAM 7 or more cycles after B's
+                    # first beat, so a resume up to 5 cycles after it precedes the link
+                    if resumed and asked - entered <= 5 and len(got) == len(run["frames"]) + 1:
+                        reached.setdefault((llid, follow), set()).add(asked - entered)
+                        cover("dsq_resume_cell_end_unlinked")
+                    await bench.drain()
+    for llid in (5, BCAST):
+        for follow in (False, True):
+            seen = sorted(reached.get((llid, follow), ()))
+            bench.log.info(f"LLID {llid:#x}, follow {follow}: resumed {seen} cycles after B's "
+                           f"first beat")
+            bench.check({3, 4, 5} <= set(seen), f"LLID {llid:#x}, follow {follow}: reads resumed "
+                                                f"{seen} cycles after B's first beat, 3 to 5 "
+                                                f"expected")
+    bench.score()
     free = await bench.free_cells()
     bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
     bench.finish()
