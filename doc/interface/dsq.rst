@@ -383,7 +383,12 @@ non-empty was run in the simulator and in Verilator with seed 7 at 64
 LLIDs, and every test passed. The present version, which resumes a kept
 position at the end of a cell in the linked cell, was run in the simulator
 and in Verilator with seed 7 at 64 LLIDs, and every test passed. It was not
-run at other seeds.
+run at other seeds. The two tests of a read resumed at a used-up cell were
+then added and run with the whole module at seed 7, and alone at seeds 1, 2
+and 3, in the simulator and in Verilator. test_dsq_resume_unlinked passed
+every run. test_dsq_resume_linked failed every run on its first-beat bound
+alone, with 7 or 8 cycles for a next frame longer than 32 words (known
+issues). Every other test passed at seed 7.
 
 =====================================================  ==================
 measurement                                            result

@@ -776,18 +776,21 @@ async def align(bench, phase):
         await RisingEdge(bench.dut.clk)
 
 
-async def cell_end_read(bench, llid, lead, a_words, follow, next_bytes, delay, hold):
+async def cell_end_read(bench, llid, lead, a_words, follow, next_bytes, delay, hold, trim=None):
     """Read frame A, which ends on the last word of a cell, up to its rd_done.
 
     A frame of `lead` words queued ahead places A's start. With `follow` A is read right behind
     the writer, otherwise from the RAM. The next frame B is offered `delay` cycles after A's last
     beat in or after the first request, or right behind A when `delay` is None. With `hold` the
-    test makes the request that resumes at B."""
+    test makes the request that resumes at B. A's last word carries 8 - `trim` bytes, random
+    when `trim` is None."""
     model = QueueModel()
     frames = []
     if lead:
         frames.append(bench.send(llid, 8 * lead))
-    frames.append(bench.send(llid, 8 * a_words - bench.rng.randint(0, 7)))
+    if trim is None:
+        trim = bench.rng.randint(0, 7)
+    frames.append(bench.send(llid, 8 * a_words - trim))
     for frame in frames:
         model.write(len(frame.payload))
     marks = (len(bench.received), bench.underruns)
@@ -926,7 +929,9 @@ async def test_dsq_resume_unlinked(dut):
         for lead, a_words in ((0, 32), (13, 19)):
             for follow in (False, True):
                 # Time A's rd_done from the reference with no frame behind it
-                alone = await cell_end_read(bench, llid, lead, a_words, follow, 0, 0, hold=False)
+                trim = bench.rng.randint(0, 7)
+                alone = await cell_end_read(bench, llid, lead, a_words, follow, 0, 0, hold=False,
+                                            trim=trim)
                 await finish_read(bench, alone, llid)
                 await bench.drain()
                 done_after = alone["a_done"][0] - alone["reference"]
@@ -938,7 +943,7 @@ async def test_dsq_resume_unlinked(dut):
                 for delay in range(max(0, done_after - 14), done_after + 2):
                     next_bytes = (60, 600, 1514)[delay % 3]
                     run = await cell_end_read(bench, llid, lead, a_words, follow, next_bytes,
-                                              delay, hold=False)
+                                              delay, hold=False, trim=trim)
                     assert run["model"].head_off == 32, "A does not end on the last word of a cell"
                     frame = run["next"]
                     got = await finish_read(bench, run, llid)
