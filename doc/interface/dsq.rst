@@ -359,6 +359,19 @@ test_dsq_fresh_head                   a queue filled during a read of another qu
                                       first beat within 4 cycles, a later ``nonempty``
                                       of another queue, a request after a close and
                                       flush, and the reopened queue
+test_dsq_resume_linked                a read resumed from a kept position at a used-up
+                                      cell whose linked cell holds the whole next frame,
+                                      for an LLID and broadcast, with the frame before
+                                      it read from the RAM or right behind the writer,
+                                      in both bank phases: queue state against the
+                                      model, first beat within 4 cycles
+test_dsq_resume_unlinked              the same with the next frame offered from 14
+                                      cycles before to 1 cycle after the ``rd_done``,
+                                      which resumes some reads before the writer can
+                                      have written the frame's first word: frames
+                                      whole and in order, no underrun. The first beat
+                                      is not checked, because this page gives no bound
+                                      for that case
 ====================================  ====================================================
 
 The tests were run in the simulator at 64 LLIDs with seeds 1 and 2, in
@@ -370,7 +383,12 @@ non-empty was run in the simulator and in Verilator with seed 7 at 64
 LLIDs, and every test passed. The present version, which resumes a kept
 position at the end of a cell in the linked cell, was run in the simulator
 and in Verilator with seed 7 at 64 LLIDs, and every test passed. It was not
-run at other seeds.
+run at other seeds. The two tests of a read resumed at a used-up cell were
+then added and run with the whole module at seed 7, and alone at seeds 1, 2
+and 3, in the simulator and in Verilator. test_dsq_resume_unlinked passed
+every run. test_dsq_resume_linked failed every run on its first-beat bound
+alone, with 7 or 8 cycles for a next frame longer than 32 words (known
+issues). Every other test passed at seed 7.
 
 =====================================================  ==================
 measurement                                            result
