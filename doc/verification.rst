@@ -595,9 +595,10 @@ seed 7, on the simulator (``make test VARIANT=olt SEED=7`` and ``make test
 VARIANT=onu SEED=7``) and under Verilator from random initial state (``make
 coverage SEED=7``). The runner starts each test case as a job of its own, so a
 test's result does not depend on the tests that ran before it in its module.
-It starts the longest cases first, by the run times that ``python3
-dv/run_suite.py --record`` writes into ``dv/tests/durations.tsv``, and a case
-not listed there before them.
+It starts the end-to-end cases first, then the top-level cases, then the
+unit cases. Where ``python3 dv/run_suite.py --record`` has written run times
+into ``dv/tests/durations.tsv``, it starts the longest cases first instead,
+and a case not listed there before them.
 The OLT suite has 154 test cases and the ONU suite 76.
 
 ==========================================  ======================================
