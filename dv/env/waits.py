@@ -15,7 +15,9 @@ async def rising_edges(clock, count, period_ps):
 
     A long wait sleeps on one timer that ends a quarter period before the
     last edge, so the coroutine wakes three times instead of once a clock.
-    The clock must not stop or change its period during the wait."""
+    The clock must not stop or change its period during the wait. At the
+    last edge the caller resumes after the coroutines that await every edge,
+    so keep ClockCycles where the caller must act before them."""
     edge = RisingEdge(clock)
     if count < 4:
         for _ in range(count):
