@@ -319,12 +319,15 @@ test_upstream_efficiency    pass   99.73 % of granted time, 89.77 % with guard
 Run time
 --------
 
-The simulator runs the top level at about 8,000 clocks a second with the
-testbench attached on an idle machine. test_registration simulates about
-1.5 million clocks, test_corners and test_review about 1.3 million each and
-test_upstream_efficiency about a million. On a shared machine under load the
-modules took 10, 9, 10 and 7 minutes, so every module is above the five
-minute aim there. test_upstream_efficiency spends most of its time
+Every test case runs as its own job. The bench wakes Python once a clock,
+for its monitor on the falling edge, and leaves the clocks and long waits to
+the simulator. test_registration simulates about 1.5 million clocks over its
+five cases, test_corners and test_review about 1.3 million each and
+test_upstream_efficiency about a million. At seed 7 on a shared machine with
+8 cores and a load average of 10 to 25, the longest cases were
+test_rtt_distances (540,000 clocks), which took 415 s on the simulator and
+210 s under Verilator, and test_register_sixteen (420,000 clocks), which took
+297 s and 238 s. test_upstream_efficiency spends most of its time
 registering 32 ONUs.
 
 Limits
