@@ -299,15 +299,22 @@ module gep_crypt_ks
     end
   end
 
-  // Read the head bank
+  // Read the head bank. An empty bank passes the block that is written into
+  // it in this clock, so a block issued in clock L serves from L + 11 as if
+  // the engine wrote its bank directly.
+  gep_block_t stored_block;
+  logic       head_stored;
+
   always_comb begin
-    head_block = '0;
+    stored_block = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (bank_rd[ctx_head[0]] == SLOT_W'(slot)) head_block = bank_data[ctx_head[0]][slot];
+      if (bank_rd[ctx_head[0]] == SLOT_W'(slot)) stored_block = bank_data[ctx_head[0]][slot];
     end
   end
 
-  assign head_ready   = (bank_count[ctx_head[0]] != '0);
+  assign head_stored  = (bank_count[ctx_head[0]] != '0);
+  assign head_block   = head_stored ? stored_block : done_block_q;
+  assign head_ready   = head_stored || bank_write[ctx_head[0]];
   assign next_valid   = ctx_valid[ctx_start] && !ctx_started[ctx_start];
   assign next_encrypt = ctx_encrypt[ctx_start];
   assign next_blank   = ctx_blank[ctx_start];
