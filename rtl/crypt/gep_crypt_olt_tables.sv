@@ -69,6 +69,7 @@ module gep_crypt_olt_tables
   gep_crypt_count_t count_enabled;
   logic             seq_write_needed;
   logic             seq_leave;
+  logic             seq_hold;
   state_t           seq_state_out;
   logic             expfifo_empty;
   queue_t           expfifo_queue;
@@ -193,6 +194,7 @@ module gep_crypt_olt_tables
   logic       fill_q;
   logic       fresh_q;
   queue_t     fresh_queue_q;
+  gep_time_t  fresh_time_q;
   logic       take_kill;
   logic       ann_kill;
   logic       fill_kill;
@@ -226,7 +228,10 @@ module gep_crypt_olt_tables
       ann_key   <= early_key;
       ann_state <= state_rdata;
     end
-    if (ann_q) fresh_queue_q <= queue_of(ann_llid);
+    if (ann_q) begin
+      fresh_queue_q <= queue_of(ann_llid);
+      fresh_time_q  <= ann_state.act_time;
+    end
   end
 
   assign ann_age          = ann_tq - ann_state.act_time;
@@ -259,7 +264,6 @@ module gep_crypt_olt_tables
   logic expq_full;
   logic expq_pop;
   queue_t expq_queue;
-  logic [2:0] expq_count;
 
   gep_fifo #(
       .WIDTH(LLID_W),
@@ -276,20 +280,44 @@ module gep_crypt_olt_tables
       .count(retq_count)
   );
 
-  gep_fifo #(
-      .WIDTH(QW),
-      .DEPTH(4)
-  ) u_check_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (fresh_q && !expq_full),
-      .wdata(fresh_queue_q),
-      .pop  (expq_pop),
-      .rdata(expq_queue),
-      .empty(expq_empty),
-      .full (expq_full),
-      .count(expq_count)
-  );
+  // Keep the finds of announcements in order, each with the activation time
+  // it found expired, so that a command can see the finds of its queue
+  localparam int unsigned FINDS = 4;
+
+  logic      [FINDS-1:0] find_valid;
+  logic      [FINDS-1:0] find_left;
+  logic      [FINDS-1:0] find_slot;
+  queue_t                find_queue [FINDS];
+  gep_time_t             find_time  [FINDS];
+
+  assign expq_empty = !find_valid[0];
+  assign expq_full  = find_valid[FINDS-1];
+  assign expq_queue = find_queue[0];
+
+  always_comb begin
+    find_left = expq_pop ? (find_valid >> 1) : find_valid;
+    find_slot = '0;
+    for (int slot = 0; slot < FINDS; slot++) begin
+      if (!find_left[slot] && (slot == 0 || find_left[slot-1])) find_slot[slot] = fresh_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) find_valid <= '0;
+    else find_valid <= find_left | find_slot;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < FINDS; slot++) begin
+      if (find_slot[slot]) begin
+        find_queue[slot] <= fresh_queue_q;
+        find_time[slot]  <= fresh_time_q;
+      end else if (expq_pop && slot < FINDS - 1) begin
+        find_queue[slot] <= find_queue[slot+1];
+        find_time[slot]  <= find_time[slot+1];
+      end
+    end
+  end
 
   // Step the sweep
   logic   [$clog2(SWEEP_INTERVAL)-1:0] sweep_timer;
@@ -435,10 +463,12 @@ module gep_crypt_olt_tables
   logic                   seq_expire;
   logic                   seq_enabled_up;
   logic                   seq_enabled_down;
+  logic                   seq_ends_key;
+  logic                   seq_disable;
 
   assign seq_idle  = (seq_state == S_IDLE);
   assign seq_read  = (seq_state == S_READ) && init_done;
-  assign seq_write = (seq_state == S_WRITE) && seq_write_needed;
+  assign seq_write = (seq_state == S_WRITE) && seq_write_needed && !seq_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,13 +521,15 @@ module gep_crypt_olt_tables
   // Decide the outcome from the registered rows
   always_ff @(posedge clk) begin
     if (seq_state == S_DECIDE) begin
-      seq_key_row   <= row_key;
-      seq_state_row <= row_state;
-      seq_refuse    <= 1'b0;
-      seq_do_write  <= 1'b0;
-      seq_key_write <= 1'b0;
+      seq_key_row      <= row_key;
+      seq_state_row    <= row_state;
+      seq_refuse       <= 1'b0;
+      seq_do_write     <= 1'b0;
+      seq_key_write    <= 1'b0;
       seq_enabled_up   <= 1'b0;
       seq_enabled_down <= 1'b0;
+      seq_ends_key     <= 1'b0;
+      seq_disable      <= 1'b0;
       case (seq_op)
         OP_KEY: begin
           if (row_state.enable && (row_state.active == seq_slot)) begin
@@ -517,6 +549,7 @@ module gep_crypt_olt_tables
                 seq_refuse <= 1'b1;
               end else begin
                 seq_do_write                   <= 1'b1;
+                seq_ends_key                   <= 1'b1;
                 seq_enabled_up                 <= (seq_cmd == CMD_ENABLE);
                 seq_state_row.enable           <= 1'b1;
                 seq_state_row.active           <= seq_slot;
@@ -527,6 +560,8 @@ module gep_crypt_olt_tables
             end
             default: begin
               seq_do_write         <= row_state.enable;
+              seq_ends_key         <= row_state.enable;
+              seq_disable          <= 1'b1;
               seq_enabled_down     <= row_state.enable;
               seq_state_row.enable <= 1'b0;
             end
@@ -535,6 +570,7 @@ module gep_crypt_olt_tables
         OP_RETIRE: begin
           seq_do_write     <= 1'b1;
           seq_key_write    <= 1'b1;
+          seq_ends_key     <= 1'b1;
           seq_enabled_down <= row_state.enable;
           seq_key_row      <= '0;
           seq_state_row    <= '0;
@@ -551,11 +587,32 @@ module gep_crypt_olt_tables
   assign seq_expire = (seq_op == OP_CHECK) && seq_state_row.enable && !seq_state_row.expired &&
       (row_age >= lifetime);
   assign seq_write_needed = (seq_op == OP_CHECK) ? seq_expire : seq_do_write;
-  assign seq_leave = (seq_state == S_WRITE) && (!take || !seq_write_needed);
+  assign seq_leave = (seq_state == S_WRITE) && !seq_hold && (!take || !seq_write_needed);
+
+  // Report an expiry that an announcement found before a command ends the
+  // key, because the check of that find runs later and sees only the new
+  // state. The command waits until the announcements taken during it have
+  // reached the check queue, and those read the same row.
+  logic seq_found;
+  logic seq_report;
+
+  always_comb begin
+    seq_found = fresh_q && (fresh_queue_q == seq_queue) && (fresh_time_q == row_state.act_time);
+    for (int slot = 0; slot < FINDS; slot++) begin
+      if (find_valid[slot] && (find_queue[slot] == seq_queue) &&
+          (find_time[slot] == row_state.act_time)) begin
+        seq_found = 1'b1;
+      end
+    end
+  end
+
+  assign seq_report = seq_ends_key && row_state.enable && !row_state.expired && seq_found;
+  assign seq_hold   = seq_ends_key && row_state.enable && !row_state.expired && (take_q || ann_q);
 
   always_comb begin
     seq_state_out = seq_state_row;
     if (seq_op == OP_CHECK) seq_state_out.expired = 1'b1;
+    if (seq_disable && seq_report) seq_state_out.expired = 1'b1;
   end
 
   // Answer the configuration bus and the retirement
@@ -580,7 +637,7 @@ module gep_crypt_olt_tables
   logic [3:0] expfifo_count;
   logic       exp_push;
 
-  assign exp_push = seq_leave && seq_expire;
+  assign exp_push = seq_leave && (seq_expire || seq_report);
 
   gep_fifo #(
       .WIDTH(QW),
@@ -641,7 +698,7 @@ module gep_crypt_olt_tables
   // Mark unused signals
   logic unused_tables;
 
-  assign unused_tables = ^{now.phase, ann_state.loaded, retq_count, expq_count, expfifo_count};
+  assign unused_tables = ^{now.phase, ann_state.loaded, retq_count, expfifo_count};
 
 `ifndef SYNTHESIS
   // Check from the first reset on
