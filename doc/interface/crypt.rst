@@ -173,7 +173,7 @@ cycle  step
 =====  ============================================================
 
 So encryption adds 7 cycles to the latency of an empty queue, 15 cycles
-without it, and the first block is ready 5 cycles before it is needed. The
+without it, and the first block is ready 6 cycles before it is needed. The
 downstream latency tests measure 22 cycles (``make test VARIANT=olt``).
 
 Keystream scheduling
@@ -192,8 +192,10 @@ announcement removes its context, which is always the youngest, and stops
 its blocks. Each has a bank of six
 blocks, and a block is issued only while its context has fewer than six blocks
 issued and not yet used. The two banks alternate between contexts. An engine
-finishes its block in its tenth clock, and the block is written into the bank
-one clock later, so a block issued in clock L can be XORed from clock L + 11.
+makes the last round of a block issued in clock L in clock L + 10, and the
+block is registered and written into its bank in clock L + 11. An empty bank
+passes the block that is written into it to the XOR stage in the same clock,
+so the block can be XORed from clock L + 11.
 
 In every clock in which an engine is free, the next block goes to whichever
 of the two contexts needs its next block first. Block j of a frame whose
@@ -216,16 +218,25 @@ cleared when that word leaves the XOR stage.
 The worst case is a frame whose registered announcement comes 6 clocks
 before its Start word enters the transmit path, right behind a frame whose
 blocks hold all three engines. Its block 0 is needed 14 clocks after the
-announcement. The earliest issue is 2 clocks after the announcement, so the
-block must find an engine within 1 clock, which is the whole margin. The
-shortest path of the OLT leaves 1 clock more. Blocks of the current frame
-that lie beyond its end are stopped at the word that ends it, which comes at
-least 4 clocks before the next Start, and the deadline order gives the next
-frame's first blocks the engines ahead of any block of the current frame
-that is needed later.
+announcement and is ready 11 clocks after its issue. The earliest issue is
+1 clock after the announcement, with the key row read for it, so the block
+must find an engine within 2 clocks, which is the margin. The shortest path
+of the OLT leaves 1 clock more. The deadline order gives the next frame's
+first blocks the engines ahead of any block of the current frame that is
+needed later.
 
-gep_crypt asserts that the block is in its bank whenever a word of the
-encrypted span reaches the XOR stage (a_keystream_never_late). Should a block
+A frame can also end long before the third bound, because an underrun or an
+errored end beat of gep_mac ends it at any word. Its blocks beyond the end
+are then stopped in the clock after the word that ends it enters the
+transmit path, and their engines take the next frame's first blocks in that
+clock. If the next Start word follows at the minimum gap, 4 clocks after the
+ending word, its block 0 is ready in exactly the clock in which it is XORed,
+so this path has no spare clock. It relies on the bank passing a block in the
+clock of its write.
+
+gep_crypt asserts that the block is in its bank, or is being written into
+it, whenever a word of the encrypted span reaches the XOR stage
+(a_keystream_never_late). Should a block
 ever be missing, the rest of the frame is sent as a blanked frame (see Expired
 keys), so neither plaintext nor a wrong keystream leaves.
 
@@ -247,6 +258,19 @@ flag, pushes the queue index into the expiry FIFO (8 entries) and raises the
 CRYPT interrupt. A full FIFO drops the event and counts it in
 CRYPT_EXP_LOST. The flag stays set until the queue is enabled again or
 switched to a loaded key, or the queue is retired.
+
+The sweep raises the interrupt at the end of its visit. A find at an
+announcement blanks the frame at once, but the flag, the event and the
+interrupt are left to gep_crypt's table pipeline, which serves retirements,
+configuration accesses and earlier finds first. A step of that pipeline takes
+at most 10 clocks, and a find waits for at most ten steps (the step in
+progress, two retirements, three earlier finds and a configuration access
+ahead of each find), so its interrupt is raised within FIND_IRQ_TQ = 25 TQ of
+the announcement's IV time. A switch,
+disable or retirement of the queue that is executed before the find is
+recorded pushes the event itself, and the find then has no further effect.
+So every find raises exactly one interrupt, and the flag ends as the command
+leaves it (set after a disable, clear after a switch or a retirement).
 
 A frame whose key has expired is sent with its encrypted span replaced by
 zeros and its Terminate replaced by an Error character (0xFE), with 0x55 in
