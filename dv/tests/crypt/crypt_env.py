@@ -476,19 +476,20 @@ class OltBench(CryptBench):
             options.append(other.announce(item.llid, tq, phase))
         before = len(self.model.pushed), self.model.lost_total
         item.decision = self.model.announce(item.llid, tq, phase)
-        self._note_expiry(before, tq)
+        self._note_expiry(before, tq, crypt.FIND_IRQ_TQ)
         if item.decision.either:
             options.append(crypt.TxDecision(item.decision.queue, item.llid, item.decision.iv_time,
                                             "blank"))
         item.options = [item.decision] + [o for o in options if o.pre45 != item.decision.pre45]
         item.expected = expected_words(item.frame, item.decision, item.end)
 
-    def _note_expiry(self, before, tq):
+    def _note_expiry(self, before, tq, slack=5):
         """Await an interrupt for each event the model pushed, and allow one for each it lost."""
         pushed, lost = before
         for _ in range(len(self.model.pushed) - pushed):
-            # The page gives no latency from finding an expiry to the interrupt, so allow 5 TQ
-            self.awaiting.append((tq + 5) % TIME_MOD)
+            # A find at an announcement may wait FIND_IRQ_TQ for its interrupt, a sweep visit 5 TQ
+            self.awaiting.append((tq + slack) % TIME_MOD)
+        self.awaiting.sort(key=lambda due: (due - tq) % TIME_MOD)
         self.optional_irqs += self.model.lost_total - lost
 
     def _match_irq(self):
