@@ -39,7 +39,7 @@ ONU build      64    290.8                  12,831               25     37,896  
 ``gep_host``   512   362.3                  2,735                25     56,093            ``make synth UNIT=host``
 ``gep_ogate``  512   155.3                  1,307                2      550               ``make synth UNIT=ogate``
 ``gep_orpt``   512   66.1                   2,798                12     28,207            ``make synth UNIT=orpt``
-``gep_crypt``  512   398.7                  4,581                8      8,204             ``make synth UNIT=crypt``
+``gep_crypt``  512   371.9                  4,708                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
 The build rows include ``gep_crypt``. The rows of the other units, and in
@@ -165,11 +165,14 @@ Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured
 ``gep_host``   362.3         674.2         437.2          718.2         ``make synth UNIT=host``
 ``gep_ogate``  155.3                                      367.7         ``make synth UNIT=ogate``
 ``gep_orpt``   66.1                                       122.1         ``make synth UNIT=orpt``
-``gep_crypt``  398.7         329.6         341.7          290.8         ``make synth UNIT=crypt``
+``gep_crypt``  371.9         329.6         341.7          290.8         ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,
 ``make synth VARIANT=olt LLIDS=512`` and ``make synth VARIANT=onu LLIDS=64``.
+The build columns of ``gep_crypt`` come from its RTL before the keystream bank
+began to pass a block in the clock of its write, and only ``make synth
+UNIT=crypt`` was run again after that change.
 
 Unit port paths
 ~~~~~~~~~~~~~~~
