@@ -4,7 +4,7 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. No test is listed as failing at present.
+failing the run.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +32,7 @@ failing the run. No test is listed as failing at present.
        so its round reads only registers and a block still holds it for ten
        clocks. The worst path inside ``gep_crypt`` then has 329.6 ps of slack
        at 64 LLIDs, 341.7 ps at 512 LLIDs and 290.8 ps in the ONU build, and
-       398.7 ps alone (``make synth UNIT=crypt``). One change to ``gep_dsq``
+       371.9 ps alone (``make synth UNIT=crypt``). One change to ``gep_dsq``
        took the scheduler's request off a path into ``gep_mac``. The best
        figures of the whole build seen were -41.4 ps at 512 LLIDs and
        +11.9 ps at 64, on earlier commits of this release, and runs of nearly
@@ -41,21 +41,24 @@ failing the run. No test is listed as failing at present.
      - The equivalence check of the routed ``gep_crypt`` gave no answer in
        35 minutes and was stopped, on a layout made before its engines took
        the first round key at the issue. It was not run on the layouts of
-       ``gep_crypt`` and of the ONU build made after that change. The
+       ``gep_crypt`` and of the ONU build made after that change, and those
+       layouts were not made again after the keystream bank began to pass a
+       block in the clock of its write and commands began to report an
+       expiry found at an announcement. The
        equivalence checks of the synthesized netlists, the start from
        unknown values, the gate-level tests and the layouts and equivalence
        checks of the ten OLT units other than ``gep_crypt`` ran on the RTL of
        release 1.0. They were not repeated after the changes of this release
        to ``gep_dsq``, ``gep_dss``, ``gep_mac``, ``gep_rs``, ``gep_mpcp``,
        ``gep_host``, ``gep_orpt`` and ``gep_ogate``.
-   * - Two encryption unit tests at seed 1
-     - At seed 1 ``test_crypt_olt_cut_frames`` of ``test_crypt_olt`` finds
-       the keystream late (assertion ``a_keystream_never_late``) for a frame
-       to LLID 1 in cycle 13,568, which is then blanked, and
-       ``test_crypt_olt_commands_meet_traffic`` finds no CRYPT interrupt for
-       an expiry event by cycle 1,705. Both fail in the same cycles on the
-       RTL before the engines took the first round key at the issue, and
-       both pass at seed 7. The cause was not found.
+   * - Cancellation test at seed 3
+     - At seed 3 ``test_crypt_olt.test_cancel_announcement`` reports one of
+       its 126 cancellations as not seen. The last cancellation was seen in
+       cycle 9,032 and the test ended in cycle 9,040, so its 0-byte
+       ``rd_done`` was most likely still planned when the bench drained,
+       because the drain waits for the planned words but not for planned
+       announcements and read ends. The RTL before the fixes of this release
+       fails in the same way and cycle. It passes at seeds 1, 2 and 7.
    * - Size of the ONU layout
      - The ONU build has 94,378 cells after layout, past the 40,000 up to
        which a block is laid out whole, and ``make pnr VARIANT=onu`` still

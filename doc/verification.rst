@@ -484,8 +484,10 @@ allowed outcome and no other:
   x 64 clocks after its age reaches the lifetime. The tests space their
   expiries further apart than that and read the expiry FIFO only after the
   bound.
-* The CRYPT interrupt of an expiry may follow the clock in which it was
-  found by up to 5 TQ, and an event lost at a full FIFO may raise it or not.
+* The CRYPT interrupt of an expiry found at an announcement may follow by up
+  to FIND_IRQ_TQ (25 TQ), as the page gives it, and that of one found by the
+  sweep by up to 5 TQ after the sweep bound. An event lost at a full FIFO may
+  raise it or not.
 * At the ONU, a register write answered from two clocks before to two clocks
   after the clock in which a Start word enters may act on that frame or not.
 * The preamble lanes of ``tx_out`` may carry bytes 4 and 5 of the sideband
@@ -514,6 +516,8 @@ test_crypt_olt_one_announcement_per_tq      two announcements in one TQ, and ann
 test_crypt_olt_commands_meet_traffic        key writes and switches at random times against
                                             steady traffic on one queue, lifetime 300 TQ, so
                                             that commands, announcements and the sweep meet
+                                            (at seed 1 a switch runs before the find of an
+                                            announcement is recorded)
 test_crypt_olt_disable_in_traffic           disable and enable with a new key while frames
                                             of two queues flow
 test_crypt_olt_expiry                       blanked frames, an idle key found by the sweep,

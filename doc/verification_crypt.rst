@@ -145,7 +145,32 @@ OLT's line in the middle of a frame, and it now watches from the reset on.
 After the engines began to take their first round key in the clock of the
 issue, every encryption test (the unit and top-level tests of both builds and
 the end-to-end test) passed again at seed 7 on the simulator and under
-Verilator. Other seeds were not run.
+Verilator.
+
+At seed 1 two OLT unit tests then failed, both in the RTL. In
+``test_crypt_olt_cut_frames`` a frame to LLID 1 was cut after 16 bytes, its
+blocks beyond the cut were stopped, and the next frame's block 0 took a
+freed engine in the clock after the ending word entered the transmit path,
+4 clocks before the next Start. The block then reached the XOR stage a clock
+late, because a finished block was usable only in the clock after its bank
+write, 12 clocks after its issue, where the schedule allows 11. The bank now
+passes a block to the XOR stage in the clock of its write. In
+``test_crypt_olt_commands_meet_traffic`` an announcement found the key of
+queue 2 expired and blanked its frame, a switch of the queue ran in the
+table pipeline before the check of that find, and the check then saw the
+new key, so no event and no interrupt followed. A switch, disable or
+retirement now reports such a find itself. The bound on the interrupt of a
+find at an announcement (FIND_IRQ_TQ) was added to the gep_crypt page, and
+the bench allows it.
+
+With both fixes, ``test_crypt_olt`` and ``test_crypt_onu`` passed whole at
+seeds 1, 2, 3 and 7 on the simulator, except
+``test_crypt_olt.test_cancel_announcement`` at seed 3 (known issues), and
+both passed at seed 7 under Verilator. ``test_olt_crypt`` passed at seed 7
+on the simulator, and the proof of the announcement tables passed at its
+depths. Of the four mutant rows of ``gep_crypt``, rows 38, 40 and 41 were
+killed, and row 39 survived as before and was proved equivalent again. The
+end-to-end test and ``test_onu_crypt`` were not run after the fixes.
 
 The longest cases are the end-to-end test (about 100,000 clocks, most of
 them before the first registration) and the tests that register links
