@@ -576,8 +576,11 @@ Every test of ``test_crypt_olt`` (15) and ``test_crypt_onu`` (10) passed at
 seed 7 on the simulator and under Verilator from random initial state, run
 with ``python3 dv/run_suite.py --variant olt --only test_crypt --seed 7`` and
 the same for ``onu``, each also with ``--sim verilator``. The OLT tests were
-also run at seed 1 on the simulator, where every test passed as well. On
-the final RTL two of them fail at seed 1 (known issues). At seed 7,
+also run at seed 1 on the simulator, where every test passed as well. After
+the fixes to the keystream bank and to the report of an expiry found at an
+announcement, every test of both modules passed at seeds 1, 2 and 7 on the
+simulator and at seed 7 under Verilator, and at seed 3 every test but
+``test_cancel_announcement`` (known issues). At seed 7,
 ``test_cancel_announcement`` cancelled 127 announcements (10 of them held
 for their TQ) among 275 frames, and 122 (13 held) among 265 at seed 1. The
 ONU tests were last run at seed 1 before ``rd_done`` was connected.
