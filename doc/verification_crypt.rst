@@ -169,8 +169,8 @@ seeds 1, 2, 3 and 7 on the simulator, except
 both passed at seed 7 under Verilator. ``test_olt_crypt`` passed at seed 7
 on the simulator, and the proof of the announcement tables passed at its
 depths. Of the four mutant rows of ``gep_crypt``, rows 38, 40 and 41 were
-killed, and row 39 survived as before and was proved equivalent again. The
-end-to-end test and ``test_onu_crypt`` were not run after the fixes.
+killed, and row 39 survived as before and was proved equivalent again.
+``test_onu_crypt`` and the end-to-end test passed at seed 7 on the simulator.
 
 The longest cases are the end-to-end test (about 100,000 clocks, most of
 them before the first registration) and the tests that register links
