@@ -197,6 +197,7 @@ module gep_dsq
   // Reader
 
   logic                       rstart_req;
+  logic                       rstart_candidate;
   gep_llid_t                  rstart_llid;
   logic                       rstart_grant;
   logic                       rstart_rsp_valid;
@@ -243,6 +244,7 @@ module gep_dsq
       .rd_req_valid     (rd_req_valid),
       .rd_req_ready     (rd_req_ready),
       .rstart_req       (rstart_req),
+      .rstart_candidate (rstart_candidate),
       .rstart_llid      (rstart_llid),
       .rstart_grant     (rstart_grant),
       .rstart_rsp_valid (rstart_rsp_valid),
@@ -369,6 +371,7 @@ module gep_dsq
       .ing_busy         (ing_busy),
       .ing_busy_llid    (ing_busy_llid),
       .rstart_req       (rstart_req),
+      .rstart_candidate (rstart_candidate),
       .rstart_llid      (rstart_llid),
       .rstart_grant     (rstart_grant),
       .rstart_rsp_valid (rstart_rsp_valid),

@@ -36,6 +36,7 @@ module gep_dsq_queue
 
     // Reader
     input  logic      rstart_req,
+    input  logic      rstart_candidate,
     input  gep_llid_t rstart_llid,
     output logic      rstart_grant,
     output logic      rstart_rsp_valid,
@@ -165,6 +166,7 @@ module gep_dsq_queue
   // Queue pipeline
 
   op_t                     sel_op;
+  op_t                     other_op;
   op_t                     s1_op;
   op_t                     s2_op;
   op_e                     s3_kind;
@@ -193,61 +195,81 @@ module gep_dsq_queue
 
   assign rstart_waits = admit_req && (admit_llid == rstart_llid);
 
-  // Pick one operation a cycle
+  // Pick one operation a cycle. The scheduler's request is late, so the others are picked first and
+  // a requested read start then takes the place of any operation below it.
+  logic rstart_first;
+  op_t  rstart_op;
+
+  assign rstart_first = core_ready && !wend_valid && !rend_req && !cfg_table_rd && !rstart_waits;
+
   always_comb begin
-    sel_op        = '0;
+    rstart_op      = '0;
+    rstart_op.kind = OP_RSTART;
+    rstart_op.llid = rstart_llid;
+    rstart_op.qidx = to_qidx(rstart_llid);
+    rstart_op.bad  = bad_llid(rstart_llid);
+  end
+
+  always_comb begin
+    other_op      = '0;
     admit_grant   = 1'b0;
-    rstart_grant  = 1'b0;
     rend_grant    = 1'b0;
     qctl_pop      = 1'b0;
     flush_pop     = 1'b0;
     cfg_op_issued = 1'b0;
     if (!core_ready) begin
-      sel_op = '0;
+      other_op = '0;
     end else if (wend_valid) begin
-      sel_op.kind   = OP_WEND;
-      sel_op.llid   = wend_llid;
-      sel_op.cell_ptr   = wend_cell;
-      sel_op.off    = wend_off;
-      sel_op.fbytes = wend_bytes;
-      sel_op.ncells = wend_cells;
+      other_op.kind     = OP_WEND;
+      other_op.llid     = wend_llid;
+      other_op.cell_ptr = wend_cell;
+      other_op.off      = wend_off;
+      other_op.fbytes   = wend_bytes;
+      other_op.ncells   = wend_cells;
     end else if (rend_req) begin
-      rend_grant    = 1'b1;
-      sel_op.kind   = OP_REND;
-      sel_op.llid   = rend_llid;
-      sel_op.cell_ptr   = rend_cell;
-      sel_op.off    = rend_off;
-      sel_op.fbytes = rend_bytes;
-      sel_op.ncells = rend_cells;
+      rend_grant        = 1'b1;
+      other_op.kind     = OP_REND;
+      other_op.llid     = rend_llid;
+      other_op.cell_ptr = rend_cell;
+      other_op.off      = rend_off;
+      other_op.fbytes   = rend_bytes;
+      other_op.ncells   = rend_cells;
     end else if (cfg_table_rd) begin
       cfg_op_issued = 1'b1;
-      sel_op.kind   = OP_CFG;
-      sel_op.llid   = gep_llid_t'(cfg_q.index);
-    end else if (rstart_req && !rstart_waits) begin
-      rstart_grant = 1'b1;
-      sel_op.kind  = OP_RSTART;
-      sel_op.llid  = rstart_llid;
+      other_op.kind = OP_CFG;
+      other_op.llid = gep_llid_t'(cfg_q.index);
     end else if (qctl_count != '0) begin
-      qctl_pop    = 1'b1;
-      sel_op.kind = qctl_head.open ? OP_OPEN : OP_CLOSE;
-      sel_op.llid = qctl_head.llid;
+      qctl_pop      = 1'b1;
+      other_op.kind = qctl_head.open ? OP_OPEN : OP_CLOSE;
+      other_op.llid = qctl_head.llid;
     end else if (flush_ok) begin
-      flush_pop   = 1'b1;
-      sel_op.kind = OP_FLUSH;
-      sel_op.llid = flush_head;
+      flush_pop     = 1'b1;
+      other_op.kind = OP_FLUSH;
+      other_op.llid = flush_head;
     end else if (admit_req && (alloc_valid || !cells_enough)) begin
       // With cells free the prefetch refills within a few cycles, so wait for it
-      admit_grant = 1'b1;
-      sel_op.kind = OP_ADMIT;
-      sel_op.llid = admit_llid;
+      admit_grant   = 1'b1;
+      other_op.kind = OP_ADMIT;
+      other_op.llid = admit_llid;
     end
-    sel_op.qidx = to_qidx(sel_op.llid);
-    sel_op.bad  = bad_llid(sel_op.llid);
+    other_op.qidx = to_qidx(other_op.llid);
+    other_op.bad = bad_llid(other_op.llid);
+
+    // Take the read start
+    rstart_grant = rstart_first && rstart_req;
+    sel_op = other_op;
+    if (rstart_grant) begin
+      sel_op      = rstart_op;
+      qctl_pop    = 1'b0;
+      flush_pop   = 1'b0;
+      admit_grant = 1'b0;
+    end
   end
 
   // Queue and threshold tables
 
   logic                 q_re;
+  logic   [LLID_AW-1:0] q_raddr;
   logic                 q_we;
   logic   [LLID_AW-1:0] q_waddr;
   entry_t               q_wdata;
@@ -257,7 +279,17 @@ module gep_dsq_queue
   thr_t                 t_wdata;
   thr_t                 t_rdata;
 
-  assign q_re = (sel_op.kind != OP_NONE) && !sel_op.bad && (sel_op.qidx != BCAST_QIDX);
+  // Read at a read start that may still be requested, so that only the address waits for the
+  // request. A read that no operation uses is harmless.
+  logic                 rstart_reads;
+  logic                 other_reads;
+  logic                 rstart_port;
+
+  assign rstart_reads = rstart_first && rstart_candidate && !rstart_op.bad && (rstart_op.qidx != BCAST_QIDX);
+  assign other_reads = (other_op.kind != OP_NONE) && !other_op.bad && (other_op.qidx != BCAST_QIDX);
+  assign rstart_port = rstart_first && rstart_candidate && (rstart_req || (other_op.kind == OP_NONE));
+  assign q_re = rstart_reads || other_reads;
+  assign q_raddr = rstart_port ? rstart_op.qidx[LLID_AW-1:0] : other_op.qidx[LLID_AW-1:0];
 
   gep_ram_1r1w #(
       .DEPTH(LLIDS),
@@ -265,7 +297,7 @@ module gep_dsq_queue
   ) u_queue (
       .clk  (clk),
       .re   (q_re),
-      .raddr(sel_op.qidx[LLID_AW-1:0]),
+      .raddr(q_raddr),
       .rdata(q_rdata),
       .we   (q_we),
       .waddr(q_waddr),
@@ -278,7 +310,7 @@ module gep_dsq_queue
   ) u_thresh (
       .clk  (clk),
       .re   (q_re),
-      .raddr(sel_op.qidx[LLID_AW-1:0]),
+      .raddr(q_raddr),
       .rdata(t_rdata),
       .we   (t_we),
       .waddr(t_waddr),
@@ -613,6 +645,11 @@ module gep_dsq_queue
       .rst_n(rst_n),
       .on   (checks_on)
   );
+
+  // Check that every operation that reads the tables finds its own queue there
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) (sel_op.kind != OP_NONE) && !sel_op.bad
+      && (sel_op.qidx != BCAST_QIDX) |-> q_re && (q_raddr == sel_op.qidx[LLID_AW-1:0]));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rstart_req |-> rstart_candidate);
 
   // Check message FIFO bounds
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(qctl.valid && qctl_count == 3'(QCTL_DEPTH)));

@@ -20,6 +20,7 @@ module gep_dsq_reader
 
     // Read start through the queue pipeline
     output logic      rstart_req,
+    output logic      rstart_candidate,
     output gep_llid_t rstart_llid,
     input  logic      rstart_grant,
     input  logic      rstart_rsp_valid,
@@ -248,7 +249,8 @@ module gep_dsq_reader
   assign resume = (state == R_IDLE) && rd_req_valid && core_ready && (resume_kept || resume_fresh);
   assign resumed = resume;
   assign resumed_llid = rd_req.llid;
-  assign rstart_req = (state == R_IDLE) && rd_req_valid && core_ready && !resume;
+  assign rstart_candidate = (state == R_IDLE) && core_ready && !resume_kept && !resume_fresh;
+  assign rstart_req = rstart_candidate && rd_req_valid;
   assign rstart_llid = rd_req.llid;
   assign rd_req_ready = resume || (rstart_req && rstart_grant);
   // Offer the read end in the cycle the last word returns, and hold it in R_END if it waits
@@ -503,6 +505,7 @@ module gep_dsq_reader
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) out_lasts <= out_count);
 
   // Check the scheduler handshake
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rstart_req == ((state == R_IDLE) && rd_req_valid && core_ready && !resume));
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rd_req_valid && !rd_req_ready && core_ready |=> rd_req_valid);
 
   // Check that a crossing has every read back
