@@ -15,30 +15,25 @@ seed of CI the runner reports it as passing.
    * - Item
      - Reason
    * - Clock of the OLT build
-     - ``make synth VARIANT=olt LLIDS=512`` misses 3.2 ns by 215.1 ps on a
-       path from the visit state of ``gep_dss`` through the read request into
-       the read enable of the threshold table macro of ``gep_dsq``, which
-       the refill fixes opened. ``make synth VARIANT=olt LLIDS=64`` misses by
-       6.4 ps on a path inside ``gep_mpcp``, from ``ring_push_llid`` of its
-       link table into ``notify``. That path had 417.2 ps of slack in a run
-       on the same ``gep_mpcp`` RTL before the last change to ``gep_crypt``,
-       so it moved with the rest of the build. ``gep_crypt`` missed by
-       113.8 ps at 64 LLIDs, on a path from its announcement queue through
-       the key selection and an engine's first round into the finished-block
-       register, which was false in operation but timed. A register after
-       the last round took its miss at 512 LLIDs from 57.7 to 41.4 ps and was
-       kept. An engine that only added the first round key in its load clock
-       took eleven clocks a block, and the unit tests then found late
-       keystream at line rate, so it was taken back. An engine now takes its
-       block and first round key in the clock in which the block is issued,
-       so its round reads only registers and a block still holds it for ten
-       clocks. The worst path inside ``gep_crypt`` then has 329.6 ps of slack
-       at 64 LLIDs, 341.7 ps at 512 LLIDs and 290.8 ps in the ONU build, and
-       371.9 ps alone (``make synth UNIT=crypt``). One change to ``gep_dsq``
-       took the scheduler's request off a path into ``gep_mac``. The best
-       figures of the whole build seen were -41.4 ps at 512 LLIDs and
-       +11.9 ps at 64, on earlier commits of this release, and runs of nearly
-       the same RTL have moved the worst path by over 100 ps.
+     - ``make synth VARIANT=olt LLIDS=64`` misses 3.2 ns by 68.4 ps on a
+       path inside ``gep_mpcp``, from ``ring_push_llid`` of its link table
+       through the forwarding of a table entry and the drift and timeout
+       arithmetic into ``notify``. That RTL did not change in this release,
+       and the same path had from -6.4 to +417.2 ps in runs of nearly the
+       same build, so it moves with the rest of the build.
+       ``make synth VARIANT=olt LLIDS=512`` meets the clock with 68.2 ps to
+       spare, on the same path. Three changes brought it there from a miss
+       of 355.5 ps on a path from the visit state of ``gep_dss`` through the
+       read request into the read enable of the threshold table of
+       ``gep_dsq``: ``gep_dss`` keeps the outcome of a frame's charge in
+       registers and selects the LLID of its read request from registers
+       alone, and ``gep_dsq`` reads its queue and threshold tables whenever
+       a read start is possible, so that the request only steers the
+       address. ``gep_crypt`` missed by 113.8 ps at 64 LLIDs on its engine
+       load path until an engine took its block and first round key in the
+       clock in which the block is issued. Its worst path has 419.5 ps to
+       spare at 512 LLIDs. Runs of nearly the same RTL have moved the worst
+       path of a build by over 100 ps.
    * - Sign-off runs not repeated
      - The equivalence check of the routed ``gep_crypt`` gave no answer in
        35 minutes and was stopped, on a layout made before its engines took

@@ -24,12 +24,12 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    -6.4                   18,065               86     150,160           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   -215.1                 18,805               144    218,516           ``make synth VARIANT=olt LLIDS=512``
-ONU build      64    290.8                  12,831               25     37,896            ``make synth VARIANT=onu``
+OLT build      64    -68.4                  18,204               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   68.2                   18,931               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+ONU build      64    247.8                  12,829               25     37,896            ``make synth VARIANT=onu``
 ``gep_rs``     512   636.5                  339                  0      0                 ``make synth UNIT=rs``
 ``gep_mac``    512   88.8                   875                  0      0                 ``make synth UNIT=mac``
-``gep_dsq``    512   13.4                   2,212                46     111,176           ``make synth UNIT=dsq``
+``gep_dsq``    512   17.3                   2,219                46     111,176           ``make synth UNIT=dsq``
 ``gep_dss``    512   16.1                   1,978                15     4,103             ``make synth UNIT=dss``
 ``gep_mpcp``   512   110.5                  3,136                9      2,477             ``make synth UNIT=mpcp``
 ``gep_dba``    512   439.7                  1,072                22     6,467             ``make synth UNIT=dba``
@@ -42,13 +42,15 @@ ONU build      64    290.8                  12,831               25     37,896  
 ``gep_crypt``  512   371.9                  4,708                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
-The build rows include ``gep_crypt``. The rows of the other units, and in
-the area scaling and slack-by-unit tables below the rows of every unit but
-``gep_crypt``, were measured on release 1.0 and not repeated. Both OLT builds
-miss the clock (known issues): at 512 LLIDs on a path from ``gep_dss`` into
-the read enable of a ``gep_dsq`` table macro, and at 64 LLIDs by 6.4 ps on a
-path inside ``gep_mpcp``. No path inside ``gep_crypt`` has negative slack in
-any of the three builds.
+The build rows include ``gep_crypt`` and were measured on the RTL of this
+release as it landed. The rows of ``gep_dsq``, ``gep_dss`` and ``gep_crypt``
+were measured on this release before its last changes to other units. The
+rows of the other units, and in the area scaling and slack-by-unit tables
+below the rows of every unit but ``gep_crypt``, were measured on release 1.0
+and not repeated. The OLT build at 64 LLIDs misses the clock by 68.4 ps on a
+path inside ``gep_mpcp`` (known issues), and at 512 LLIDs its worst path is
+the same one, with 68.2 ps to spare. No path inside ``gep_crypt`` has
+negative slack in any of the three builds.
 
 ``gep_crypt`` is synthesized alone in its OLT configuration.
 Its key table (513 x 256 bits) takes two ``fakeram7_256x256`` and one
@@ -109,7 +111,7 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build with
-``gep_crypt`` grows from 18,065 µm² to 18,805 µm², which is 4.1 %, so the
+``gep_crypt`` grows from 18,204 µm² to 18,931 µm², which is 4.0 %, so the
 target of growth under 5 % is met. Release 1.0, without ``gep_crypt``, grew
 from 13,390 µm² to 14,019 µm² (4.7 %). Runs of the same RTL have moved single
 instances by up to 15 µm². The table gives the area of every unit instance in
@@ -165,14 +167,13 @@ Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured
 ``gep_host``   362.3         674.2         437.2          718.2         ``make synth UNIT=host``
 ``gep_ogate``  155.3                                      367.7         ``make synth UNIT=ogate``
 ``gep_orpt``   66.1                                       122.1         ``make synth UNIT=orpt``
-``gep_crypt``  371.9         329.6         341.7          290.8         ``make synth UNIT=crypt``
+``gep_crypt``  371.9         157.8         419.5          537.0         ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,
 ``make synth VARIANT=olt LLIDS=512`` and ``make synth VARIANT=onu LLIDS=64``.
-The build columns of ``gep_crypt`` come from its RTL before the keystream bank
-began to pass a block in the clock of its write, and only ``make synth
-UNIT=crypt`` was run again after that change.
+The build columns of ``gep_crypt`` come from the RTL of this release as it
+landed.
 
 Unit port paths
 ~~~~~~~~~~~~~~~
