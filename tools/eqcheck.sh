@@ -8,6 +8,7 @@ root=$(realpath "$(dirname "$0")/..")
 mkdir -p "$4"
 work=$(realpath "$4")
 budget=${EQCHECK_BUDGET_S:-3000}
+threads=${EQCHECK_THREADS:-$(nproc)}
 lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 
 # Read a build with its LLID count, or a unit with its defaults from the build that holds it
@@ -97,6 +98,7 @@ coarse_cells: true
 $clock_line
 $reset_line
 budget_wall_s: $budget
+threads: $threads
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 $hint_line
@@ -104,7 +106,7 @@ $ignore_line
 JOB
 
 # Run in the real folder; only exit 0 is a pass
-echo "[eqcheck] proving $netlist against the RTL, budget ${budget} s"
+echo "[eqcheck] proving $netlist against the RTL, budget ${budget} s, $threads threads"
 start=$(date +%s)
 set +e
 (cd "$work" && eqcheck --config job.yaml) > "$work/eqcheck.out" 2>&1

@@ -102,7 +102,7 @@ $(SIGNOFF_NETLIST):
 
 # Prove the netlist equal to the RTL, macros compared at their pins
 eqcheck: $(NETLIST)
-	bash tools/eqcheck.sh $(SYNTH_TOP) $(LLIDS) $(NETLIST) $(SIGNOFF_DIR)
+	EQCHECK_THREADS=$(JOBS) bash tools/eqcheck.sh $(SYNTH_TOP) $(LLIDS) $(NETLIST) $(SIGNOFF_DIR)
 
 # One top-level test against the netlist
 gatesim: $(NETLIST)
