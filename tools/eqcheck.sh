@@ -48,9 +48,9 @@ echo "[eqcheck] reference findings other than names:"
 grep -v -E '^(wire|memory|module|file|box) ' "$work/ref/findings.txt" || echo "  none"
 
 # Let an x of the RTL take any value where synthesis may pick one (parallel
-# or full case, undriven net, read past the end of an array). Under free the
-# netlist would have to match every value, which for a read past the end only
-# an invariant on the index can show, and the search never finds one.
+# or full case, undriven net, read past the end of an array). Under free a
+# read past the end needs an invariant on its index, and the search found
+# none for gep_crypt within its budget.
 golden_x=${EQCHECK_GOLDEN_X:-free}
 if [ -z "${EQCHECK_GOLDEN_X:-}" ] && grep -q -E '^(parallel_case|full_case|undriven) |can pass the end' "$work/ref/findings.txt"; then
   golden_x=dont_care
