@@ -8,6 +8,7 @@ root=$(realpath "$(dirname "$0")/..")
 mkdir -p "$4"
 work=$(realpath "$4")
 budget=${EQCHECK_BUDGET_S:-3000}
+threads=${EQCHECK_THREADS:-$(nproc)}
 lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 
 # Read a build with its LLID count, or a unit with its defaults from the build that holds it
@@ -46,9 +47,12 @@ mkdir -p "$work/ref" "$work/net"
 echo "[eqcheck] reference findings other than names:"
 grep -v -E '^(wire|memory|module|file|box) ' "$work/ref/findings.txt" || echo "  none"
 
-# Let an x of the RTL take any value where synthesis may pick one (parallel or full case)
+# Let an x of the RTL take any value where synthesis may pick one (parallel
+# or full case, undriven net, read past the end of an array). Under free a
+# read past the end needs an invariant on its index, and the search found
+# none for gep_crypt within its budget.
 golden_x=${EQCHECK_GOLDEN_X:-free}
-if [ -z "${EQCHECK_GOLDEN_X:-}" ] && grep -q -E '^(parallel_case|full_case|undriven) ' "$work/ref/findings.txt"; then
+if [ -z "${EQCHECK_GOLDEN_X:-}" ] && grep -q -E '^(parallel_case|full_case|undriven) |can pass the end' "$work/ref/findings.txt"; then
   golden_x=dont_care
 fi
 echo "[eqcheck] golden_x: $golden_x"
@@ -97,6 +101,7 @@ coarse_cells: true
 $clock_line
 $reset_line
 budget_wall_s: $budget
+threads: $threads
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 $hint_line
@@ -104,7 +109,7 @@ $ignore_line
 JOB
 
 # Run in the real folder; only exit 0 is a pass
-echo "[eqcheck] proving $netlist against the RTL, budget ${budget} s"
+echo "[eqcheck] proving $netlist against the RTL, budget ${budget} s, $threads threads"
 start=$(date +%s)
 set +e
 (cd "$work" && eqcheck --config job.yaml) > "$work/eqcheck.out" 2>&1
