@@ -15,7 +15,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 DURATIONS = ROOT / "dv" / "tests" / "durations.tsv"
-DURATIONS_HEADER = ("# Seconds each test case ran, written by `python3 dv/run_suite.py --record`.\n"
+DURATIONS_HEADER = ("# Seconds each test case ran, written by `python3 dv/run_suite.py --record`\n"
+                    "# or `--record-from LOG`.\n"
                     "# The runner starts the longest cases first; a case not listed starts first.\n"
                     "# build\tsimulator\tcase\tseconds\n")
 
@@ -65,6 +66,18 @@ def write_durations(table):
     DURATIONS.write_text(DURATIONS_HEADER + "".join(rows))
 
 
+def record_from_log(path, table):
+    """Take each case's run time from the lines that a run of this runner printed."""
+    sim = None
+    for line in Path(path).read_text().splitlines():
+        header = re.match(r"\[suite\] .* on (sim|verilator): ", line)
+        if header:
+            sim = header.group(1)
+        case = re.match(r"\[suite\] (?:pass|FAIL) (olt|onu) (\S+) in (\d+) s", line)
+        if case and sim:
+            table[(case.group(1), sim, case.group(2))] = float(case.group(3))
+
+
 def run_one(job, variant, seed, sim, timeout):
     testdir, top, module, name, extra = job
     build = ROOT / "build" / "suite" / variant / sim / module / name
@@ -106,10 +119,17 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on module names")
     parser.add_argument("--record", action="store_true",
                         help="write each case's run time into the durations table")
+    parser.add_argument("--record-from", metavar="LOG",
+                        help="write the run times that a log of this runner gives, and run nothing")
     args = parser.parse_args()
 
     # Start the longest cases of every build first so that none ends the run alone
     durations = read_durations()
+    if args.record_from:
+        record_from_log(args.record_from, durations)
+        write_durations(durations)
+        print(f"[suite] {len(durations)} run times in {DURATIONS.relative_to(ROOT)}")
+        return 0
     jobs = [(variant, job) for variant in args.variant for job in load_jobs(variant)
             if re.search(args.only, job[2])]
     def order(variant_job):
