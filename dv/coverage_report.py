@@ -168,6 +168,10 @@ def report_build(build, suite, out, worst, problems):
     print(f"[coverage] {build}: {len(pragmas)} exclusions in the RTL")
     print(f"[coverage] annotated sources in {(out / build / 'annotated').relative_to(ROOT)}")
 
+    # A merge that matched no file of the build measured nothing
+    if lines[0] == 0 or branches[0] == 0:
+        problems.append(f"{build}: the coverage data name no line or branch of the build's RTL")
+        return
     line_pct = percent(lines[1], lines[0])
     branch_pct = percent(branches[1], branches[0])
     print(f"[coverage] {build}: lines {line_pct:.1f} % ({lines[1]} of {lines[0]}), "
