@@ -34,20 +34,14 @@ seed of CI the runner reports it as passing.
        clock in which the block is issued. Its worst path has 419.5 ps to
        spare at 512 LLIDs. Runs of nearly the same RTL have moved the worst
        path of a build by over 100 ps.
-   * - Sign-off runs not repeated
-     - The equivalence check of the routed ``gep_crypt`` gave no answer in
-       35 minutes and was stopped, on a layout made before its engines took
-       the first round key at the issue. It was not run on the layouts of
-       ``gep_crypt`` and of the ONU build made after that change, and those
-       layouts were not made again after the keystream bank began to pass a
-       block in the clock of its write and commands began to report an
-       expiry found at an announcement. The
-       equivalence checks of the synthesized netlists, the start from
-       unknown values, the gate-level tests and the layouts and equivalence
-       checks of the ten OLT units other than ``gep_crypt`` ran on the RTL of
-       release 1.0. They were not repeated after the changes of this release
-       to ``gep_dsq``, ``gep_dss``, ``gep_mac``, ``gep_rs``, ``gep_mpcp``,
-       ``gep_host``, ``gep_orpt`` and ``gep_ogate``.
+   * - Gate-level tests on earlier RTL
+     - ``make gatesim VARIANT=onu`` passed on the first commit of this
+       release work and ``make gatesim VARIANT=olt LLIDS=64`` on a later
+       one, both before the last changes to ``gep_crypt`` and the second
+       before the last change to ``gep_dsq``. Each takes 20 to 40 minutes,
+       and neither was run on the RTL as it landed. Every layout, equivalence
+       check and start from unknown values was run on that RTL or on RTL of
+       the unit that has not changed since (``tools/README.rst``).
    * - Cancellation test at seed 3
      - At seed 3 ``test_crypt_olt.test_cancel_announcement`` reports one of
        its 126 cancellations as not seen. The last cancellation was seen in
@@ -57,16 +51,22 @@ seed of CI the runner reports it as passing.
        announcements and read ends. The RTL before the fixes of this release
        fails in the same way and cycle. It passes at seeds 1, 2 and 7.
    * - Size of the ONU layout
-     - The ONU build has 94,378 cells after layout, past the 40,000 up to
+     - The ONU build has 94,049 cells after layout, past the 40,000 up to
        which a block is laid out whole, and ``make pnr VARIANT=onu`` still
        lays it out whole, as release 1.0 did with 62,489 cells.
    * - CI time
-     - A full ``.ci/run`` of this release was not timed. It has 56 more test
-       cases than release 1.0, whose run took 1,985 s on 8 cores and 5,022 s
-       on 2, so it is expected to pass the 30-minute aim on 8 cores and to
-       come near the 120-minute limit on 2. The longest new cases are the
-       encrypted end-to-end test and the top-level tests that register
-       links, about 80,000 to 100,000 clocks each.
+     - A clean-clone ``.ci/run`` took 2,092 s on 8 cores, over the aim of
+       about 30 minutes, and 6,571 s on 2 cores (on an earlier commit of
+       this release), inside the 120-minute limit but not well inside it.
+       The 8-core run used 12,380 s of CPU time, so two cores need at least
+       6,190 s for the landed commit. Both runs shared two cores with each
+       other for 35 minutes. The test step runs every case on the simulator
+       and the coverage step runs every case again under Verilator, and
+       these two steps take 1,970 s of the 2,092 s. The longest cases are
+       ``test_efficiency.test_upstream_efficiency`` (434 s on 8 cores) and
+       the registration tests, whose first registration completes only
+       about 70,000 clocks after reset. The 8-core run ordered its cases
+       without the table of run times that CI now uses.
    * - Layout of the OLT top level
      - The OLT build has about 90,000 cells, so ``make pnr VARIANT=olt``
        lays out its eleven units one by one against ``syn/unit.sdc``. The logic

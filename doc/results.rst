@@ -241,28 +241,31 @@ pnr`` fails when the check fails.
 OLT units
 ~~~~~~~~~
 
-All eleven units are laid out, and every one passes the check. The first
-ten rows are from release 1.0, ``gep_crypt`` from this release's RTL. Cells are the
-standard cells of the routed netlist, with the tie cells and buffers that the
-layout adds and without fill and tap cells. The slack is the lowest over the
-path groups of the unit. A net counts as routed when it has wire and the
-wiring check finds no open, dead end or ring on it.
+All eleven units are laid out on the RTL of this release, and every one
+passes the check. The rows of ``gep_crypt`` and ``gep_dsq`` are from the RTL
+as it landed, that of ``gep_dss`` from an earlier commit with the same
+``gep_dss`` RTL, and the other eight from the first commit of this release
+work, whose RTL of those units did not change later. Cells are the standard
+cells of the routed netlist, with the tie cells and buffers that the layout
+adds and without fill and tap cells. The slack is the lowest over the path
+groups of the unit. A net counts as routed when it has wire and the wiring
+check finds no open, dead end or ring on it.
 
-============== ====== ====== ========== ================ =============== ================ ========================
+============== ====== ====== ========== ================ =============== ================ ==================================
 Unit           Cells  Macros Router DRC Setup, slow (ps) Hold, fast (ps) Nets routed      Measured by
-============== ====== ====== ========== ================ =============== ================ ========================
-``gep_rs``     2,612  0      0          1,148.0          27.4            2,743 of 2,743   ``make pnr VARIANT=olt``
-``gep_mac``    6,413  0      0          363.6            25.0            6,825 of 6,825   ``make pnr VARIANT=olt``
-``gep_dsq``    22,667 46     0          47.0             22.5            24,532 of 24,532 ``make pnr VARIANT=olt``
-``gep_dss``    17,109 15     0          413.4            17.8            18,716 of 18,716 ``make pnr VARIANT=olt``
-``gep_mpcp``   27,348 9      0          155.8            21.9            28,601 of 28,601 ``make pnr VARIANT=olt``
-``gep_dba``    12,642 22     0          444.4            19.7            14,383 of 14,383 ``make pnr VARIANT=olt``
-``gep_usched`` 9,236  9      0          156.8            24.1            10,174 of 10,174 ``make pnr VARIANT=olt``
-``gep_usmon``  6,402  2      0          124.0            28.3            6,792 of 6,792   ``make pnr VARIANT=olt``
-``gep_usq``    7,687  8      0          1,489.8          30.5            8,108 of 8,108   ``make pnr VARIANT=olt``
-``gep_host``   34,658 25     0          172.7            12.5            37,998 of 37,998 ``make pnr VARIANT=olt``
-``gep_crypt``  38,497 8      0          874.7            17.6            39,867 of 39,867 ``make pnr VARIANT=olt UNIT=crypt``
-============== ====== ====== ========== ================ =============== ================ ========================
+============== ====== ====== ========== ================ =============== ================ ==================================
+``gep_rs``     2,773  0      0          1,534.7          27.2            2,921 of 2,921   ``make pnr VARIANT=olt UNIT=rs``
+``gep_mac``    6,444  0      0          365.0            24.8            6,857 of 6,857   ``make pnr VARIANT=olt UNIT=mac``
+``gep_dsq``    26,892 46     0          23.7             26.0            28,759 of 28,759 ``make pnr VARIANT=olt UNIT=dsq``
+``gep_dss``    17,950 15     0          120.4            18.6            19,558 of 19,558 ``make pnr VARIANT=olt UNIT=dss``
+``gep_mpcp``   27,728 9      0          261.0            20.6            28,997 of 28,997 ``make pnr VARIANT=olt UNIT=mpcp``
+``gep_dba``    12,956 22     0          466.1            19.7            14,696 of 14,696 ``make pnr VARIANT=olt UNIT=dba``
+``gep_usched`` 9,236  9      0          156.8            24.1            10,174 of 10,174 ``make pnr VARIANT=olt UNIT=usched``
+``gep_usmon``  6,402  2      0          124.0            28.3            6,792 of 6,792   ``make pnr VARIANT=olt UNIT=usmon``
+``gep_usq``    7,687  8      0          1,489.8          30.5            8,108 of 8,108   ``make pnr VARIANT=olt UNIT=usq``
+``gep_host``   37,813 25     0          150.8            18.0            41,331 of 41,331 ``make pnr VARIANT=olt UNIT=host``
+``gep_crypt``  38,681 8      0          927.8            20.1            40,049 of 40,049 ``make pnr VARIANT=olt UNIT=crypt``
+============== ====== ====== ========== ================ =============== ================ ==================================
 
 ``gep_host`` is the only unit with both clocks. Its figures by path group are
 these:
@@ -270,10 +273,10 @@ these:
 ======================================= ================ ===============
 Path group                              Setup, slow (ps) Hold, fast (ps)
 ======================================= ================ ===============
-``clk``                                 172.7            12.5
-``pclk``                                5,209.6          31.0
-Bridge crossing (``path delay``)        1,868.3          not timed
-Recovery and removal (``asynchronous``) 9,763.6          60.1
+``clk``                                 150.8            18.0
+``pclk``                                5,354.7          33.6
+Bridge crossing (``path delay``)        1,578.3          not timed
+Recovery and removal (``asynchronous``) 9,685.6          42.9
 ======================================= ================ ===============
 
 The port delays of ``syn/unit.sdc`` count from the clock at the unit's clock
@@ -289,19 +292,19 @@ ONU build
 ~~~~~~~~~
 
 ``make pnr VARIANT=onu`` lays out the ONU build whole, ``gep_crypt``
-included. Every net is routed,
+included, here on the RTL as it landed. Every net is routed,
 the router leaves no DRC violation and no antenna violation, and no path
 group has negative slack.
 
 ============================== =================== ========================
 Figure                         ONU build, 64 LLIDs Measured by
 ============================== =================== ========================
-Cells                          94,378              ``make pnr VARIANT=onu``
+Cells                          94,049              ``make pnr VARIANT=onu``
 Macros                         25                  ``make pnr VARIANT=onu``
 Router DRC violations          0                   ``make pnr VARIANT=onu``
-Nets routed                    96,891 of 96,891    ``make pnr VARIANT=onu``
-Worst setup slack, slow corner +685.9 ps           ``make pnr VARIANT=onu``
-Worst hold slack, fast corner  +16.1 ps            ``make pnr VARIANT=onu``
+Nets routed                    96,562 of 96,562    ``make pnr VARIANT=onu``
+Worst setup slack, slow corner +729.6 ps           ``make pnr VARIANT=onu``
+Worst hold slack, fast corner  +19.2 ps            ``make pnr VARIANT=onu``
 ============================== =================== ========================
 
 The router used to leave about 2,000 violations at the pins of the register
