@@ -142,6 +142,17 @@ seed of CI the runner reports it as passing.
        nor of one resumed after the link while the frame is still being
        written. The buffer page bounds a read only when the frame's words are
        in the RAM, and the latency table covers an empty queue only.
+   * - First beat one word before a cell end
+     - A probe outside the suite resumed a read kept one word before the end
+       of a cell, with a wholly written next frame of 300 to 2,000 bytes,
+       and saw its first beat 9 or 10 cycles after the request, where the
+       buffer page allows 8 (4 and the crossing's 4). Frames of up to 264
+       bytes came in 7 or 8. No test of the suite checks this case.
+   * - Sweep visits under configuration load
+     - Reasoning on ``gep_crypt`` finds that while the configuration bus
+       keeps its table pipeline busy, the key-state sweep's visits can be
+       put off by other work, and a delay of over 64 clocks would skip a
+       visit. No test loads the bus that long during a sweep.
    * - Looseness of some checks
      - The drift test of ``test_corners`` bounds the polling gap by the pacing rules
        (47,575 clocks), about twice the largest gap seen, so it catches a link
