@@ -63,7 +63,8 @@ seed of CI the runner reports it as passing.
        other for 35 minutes. The test step runs every case on the simulator
        and the coverage step runs every case again under Verilator, and
        these two steps take 1,970 s of the 2,092 s. The longest cases are
-       ``test_efficiency.test_upstream_efficiency`` (434 s on 8 cores) and
+       the upstream efficiency test of ``test_efficiency`` (434 s on 8
+       cores) and
        the registration tests, whose first registration completes only
        about 70,000 clocks after reset. The 8-core run ordered its cases
        without the table of run times that CI now uses.
