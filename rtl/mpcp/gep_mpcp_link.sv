@@ -231,7 +231,6 @@ module gep_mpcp_link
   logic        [1:0] lookup_kind1;
   logic        [1:0] lookup_kind2;
   index_t            lookup_llid1;
-  index_t            lookup_llid2;
   logic              lookup_enabled3;
 
   localparam logic [1:0] LookupTable = 2'd0;
@@ -262,24 +261,57 @@ module gep_mpcp_link
   always_ff @(posedge clk) begin
     read_q <= link_rdata;
     lookup_llid1 <= index_t'(lookup_req.llid);
-    lookup_llid2 <= lookup_llid1;
     lookup_kind1 <= (lookup_req.llid == LLID_BCAST) ? LookupBcast : in_range(
         lookup_req.llid
     ) ? LookupTable : LookupNone;
     lookup_kind2 <= lookup_kind1;
   end
 
-  // Forward the newest in-flight write. S2 uses a word read two cycles
-  // earlier, which misses the write in S3 and the two writes before it.
-  function automatic link_entry_t forward(index_t llid, link_entry_t data, write_t now_write,
-                                          write_t older1, write_t older2);
-    link_entry_t result;
-    result = data;
-    if (older2.valid && older2.llid == llid) result = older2.data;
-    if (older1.valid && older1.llid == llid) result = older1.data;
-    if (now_write.valid && now_write.llid == llid) result = now_write.data;
-    return result;
-  endfunction
+  // S2 uses a word read two cycles earlier, which misses the write in S3
+  // and the two writes before it. The newest of them that hits the LLID is
+  // chosen in S1 and registered, so that no LLID compare sits in front of
+  // the drift and timeout arithmetic of S2.
+  typedef struct packed {
+    logic write;
+    logic history1;
+    logic history2;
+    logic ram;
+  } forward_t;
+
+  logic     s1_busy;
+  index_t   s1_llid;
+  logic     hit_write;
+  logic     hit_history1;
+  logic     hit_history2;
+  forward_t forward_next;
+  forward_t forward_sel;
+  logic     write_entry;
+  index_t   s2_llid;
+
+  // Match the S1 slot against the coming writes
+  assign s1_busy      = s1.valid || lookup1;
+  assign s1_llid      = lookup1 ? lookup_llid1 : index_t'(s1.event_q.llid);
+  assign hit_write    = s1_busy && write_entry && (s2_llid == s1_llid);
+  assign hit_history1 = s1_busy && w3.valid && (w3.llid == s1_llid);
+  assign hit_history2 = s1_busy && history1.valid && (history1.llid == s1_llid);
+
+  // Keep only the newest hit
+  always_comb begin
+    forward_next          = '0;
+    forward_next.write    = hit_write;
+    forward_next.history1 = !hit_write && hit_history1;
+    forward_next.history2 = !hit_write && !hit_history1 && hit_history2;
+    forward_next.ram      = !hit_write && !hit_history1 && !hit_history2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_sel     <= '0;
+      forward_sel.ram <= 1'b1;
+    end else begin
+      forward_sel <= forward_next;
+    end
+  end
 
   function automatic logic is_enabled(link_state_e state);
     return (state == LINK_PENDING) || (state == LINK_REGISTERED);
@@ -303,8 +335,6 @@ module gep_mpcp_link
 
   link_entry_t             entry;
   link_entry_t             next;
-  index_t                  s2_llid;
-  logic                    write_entry;
   logic                    push_notify;
   notify_t                 notify_next;
   logic                    send_report;
@@ -327,7 +357,10 @@ module gep_mpcp_link
   logic        [      7:0] ack_flags;
 
   assign s2_llid = index_t'(s2.event_q.llid);
-  assign entry = forward(s2_llid, read_q, w3, history1, history2);
+  assign entry = ({LINK_W{forward_sel.write}} & w3.data)
+               | ({LINK_W{forward_sel.history1}} & history1.data)
+               | ({LINK_W{forward_sel.history2}} & history2.data)
+               | ({LINK_W{forward_sel.ram}} & read_q);
   assign {req_mac, req_pending, req_laser_on, req_laser_off} = s2.event_q.payload;
   assign {ack_port, ack_flags} = s2.event_q.payload[23:0];
 
@@ -512,8 +545,11 @@ module gep_mpcp_link
     end
   end
 
+  // Load the message on every event, not on push_notify. The receiver
+  // takes it only with notify_valid, and the enable would otherwise hang
+  // the whole register off the end of the S2 decision.
   always_ff @(posedge clk) begin
-    if (push_notify) notify <= notify_next;
+    if (s2.valid) notify <= notify_next;
   end
 
   always_comb begin
@@ -569,16 +605,16 @@ module gep_mpcp_link
 
   // RS filter answer, LOOKUP_LATENCY cycles after the request
 
+  logic lookup_link_enabled;
+
+  assign lookup_link_enabled = (lookup_kind2 == LookupTable) && is_enabled(entry.state);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_enabled3 <= 1'b0;
       lookup_rsp      <= '0;
     end else begin
-      lookup_enabled3  <= (lookup_kind2 == LookupBcast)
-                       || ((lookup_kind2 == LookupTable)
-                           && is_enabled(
-          forward(lookup_llid2, read_q, w3, history1, history2).state
-      ));
+      lookup_enabled3 <= (lookup_kind2 == LookupBcast) || lookup_link_enabled;
       lookup_rsp.valid <= lookup3;
       lookup_rsp.enabled <= lookup3 && lookup_enabled3;
     end
@@ -610,6 +646,35 @@ module gep_mpcp_link
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) reg_pending <= 4'(REG_FIFO));
   a_no_stage_collision :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(lookup2 && s2.valid));
+  a_forward_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) $onehot(forward_sel));
+
+  // Compare the registered choice with the newest matching write
+  index_t      check_lookup_llid;
+  index_t      check_llid;
+  link_entry_t check_entry;
+
+  always_ff @(posedge clk) begin
+    check_lookup_llid <= lookup_llid1;
+  end
+
+  assign check_llid = lookup2 ? check_lookup_llid : s2_llid;
+
+  function automatic link_entry_t forward(index_t llid, link_entry_t data, write_t now_write,
+                                          write_t older1, write_t older2);
+    link_entry_t result;
+    result = data;
+    if (older2.valid && older2.llid == llid) result = older2.data;
+    if (older1.valid && older1.llid == llid) result = older1.data;
+    if (now_write.valid && now_write.llid == llid) result = now_write.data;
+    return result;
+  endfunction
+
+  assign check_entry = forward(check_llid, read_q, w3, history1, history2);
+
+  a_forward_newest :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    s2.valid || lookup2 |-> entry == check_entry);
 `endif
 
 endmodule
