@@ -57,16 +57,19 @@ Link pipeline
 -------------
 
 ``model/mpcp_pipe.m`` is the read-modify-write pipeline cycle by cycle, with
-the SRAM returning the old word when a read and a write meet, the source
-FIFOs for received MPCPDUs and deregistrations, the round-robin issue left
-free, a cycle in which the RS lookup takes the read port, and forwarding from
-the write in S3 and the two writes before it. Two LLIDs and a one-bit
-generation are enough, because an event can only meet events on its own
-LLID or on one other. Every event checks in S2 that the forwarded entry
-equals the entry that one-at-a-time processing in issue order would give,
-and a REPORT that follows a deregistration of its LLID by one cycle must be
-dropped. Covers show that REPORTs are both passed and dropped. The model
-explores 0.3 million states in about a second.
+the SRAM returning the old word when a read and a write meet, the source FIFOs
+for received MPCPDUs and deregistrations, the round-robin issue left free, a
+cycle in which the RS lookup takes the read port, and forwarding from the
+write in S3 and the two writes before it. As in the RTL, the forwarding source
+is chosen while the event is in S1, from the write that S2 makes in that
+cycle, the write port and the write of one cycle earlier, and S2 takes the
+entry from the chosen source without comparing LLIDs. Two LLIDs and a one-bit
+generation are enough, because an event can only meet events on its own LLID
+or on one other. Every event checks in S2 that the forwarded entry equals the
+entry that one-at-a-time processing in issue order would give, and a REPORT
+that follows a deregistration of its LLID by one cycle must be dropped. Covers
+show that REPORTs are both passed and dropped. The model explores 0.3 million
+states in about a second.
 
 Findings and decisions
 ----------------------

@@ -13,6 +13,8 @@ type
   state_t: enum { S_UNREGISTERED, S_REGISTERED };
   kind_t: enum { E_REGISTER, E_REPORT, E_DEREG };
   source_t: enum { SRC_RX, SRC_DEREG };
+  -- Forwarding source of S2, chosen while the event is in S1
+  select_t: enum { SEL_WRITE, SEL_HISTORY1, SEL_HISTORY2, SEL_RAM };
 
   entry_t: record
     state: state_t;
@@ -28,6 +30,7 @@ type
     valid: boolean;
     event: event_t;
     data: entry_t;           -- SRAM read data, as read in S0
+    select: select_t;        -- set on the way from S1 to S2
   end;
 
   write_t: record
@@ -54,6 +57,7 @@ begin
   s.valid := false;
   undefine s.event;
   undefine s.data;
+  undefine s.select;
 end;
 
 procedure clear_write(var w: write_t);
@@ -63,15 +67,25 @@ begin
   undefine w.data;
 end;
 
--- Newest matching write wins
-function forward(l: llid_t; d: entry_t): entry_t;
-var r: entry_t;
+-- Newest write that S2 will see on the LLID: the one S2 makes now, then the
+-- write port, then the write of one cycle earlier
+function choose(l: llid_t; w: write_t): select_t;
 begin
-  r := d;
-  if FORWARD >= 3 & history[2].valid & history[2].llid = l then r := history[2].data; endif;
-  if FORWARD >= 2 & history[1].valid & history[1].llid = l then r := history[1].data; endif;
-  if FORWARD >= 1 & s3.valid & s3.llid = l then r := s3.data; endif;
-  return r;
+  if FORWARD >= 1 & w.valid & w.llid = l then return SEL_WRITE; endif;
+  if FORWARD >= 2 & s3.valid & s3.llid = l then return SEL_HISTORY1; endif;
+  if FORWARD >= 3 & history[1].valid & history[1].llid = l then return SEL_HISTORY2; endif;
+  return SEL_RAM;
+end;
+
+-- Entry that S2 takes from its chosen source
+function forward(s: stage_t): entry_t;
+begin
+  switch s.select
+  case SEL_WRITE: return s3.data;
+  case SEL_HISTORY1: return history[1].data;
+  case SEL_HISTORY2: return history[2].data;
+  else return s.data;
+  endswitch;
 end;
 
 -- Entry as one-at-a-time processing in issue order leaves it: the SRAM
@@ -154,7 +168,7 @@ begin
   -- S2: forward and compute
   clear_write(next_s3);
   if s2.valid then
-    d := forward(s2.event.llid, s2.data);
+    d := forward(s2);
     expected := current(s2.event.llid);
     assert d.state = expected.state & d.gen = expected.gen
       "S2 does not see an earlier event on its LLID";
@@ -169,6 +183,11 @@ begin
       next_s3.llid := s2.event.llid;
       next_s3.data := d;
     endif;
+  endif;
+
+  -- S1: choose the forwarding source before the writes move on
+  if s1.valid then
+    s1.select := choose(s1.event.llid, next_s3);
   endif;
 
   -- S0: issue and read, old word on a same-cycle write
