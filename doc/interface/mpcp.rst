@@ -306,19 +306,21 @@ stage    work
 =======  =====================================================================
 S0       arbitrate and present the read address (a REGISTER_REQ takes its LLID
          from the free ring here)
-S1       SRAM read
-S2       register the read word, forward newer writes, compute the new entry
-         and the actions
+S1       SRAM read, choose the write to forward from
+S2       register the read word, take the entry from the chosen write or the
+         word, compute the new entry and the actions
 S3       write the entry, send the report, counter, interrupt and message
 =======  =====================================================================
 
-An event reads its entry in S0 and uses it in S2. The writes made in the
-cycle of the read and in the next two cycles are not in the word it reads,
-so S2 takes the entry from the youngest of the three writes in S3 and the two
-before it that hit the same LLID. Back-to-back events on one LLID therefore
-behave as if they were processed one at a time, in issue order. A REPORT
-issued one cycle after a deregistration of its LLID sees the retiring state
-and is dropped as stale.
+An event reads its entry in S0 and uses it in S2. The writes made in the cycle
+of the read and in the next two cycles are not in the word it reads, so S2
+takes the entry from the youngest of the three writes in S3 and the two before
+it that hit the same LLID. That write is chosen in S1, against the write that
+S2 is making, the write in S3 and the one before it, because those are the
+three that S2 will see one cycle later. Back-to-back events on one LLID
+therefore behave as if they were processed one at a time, in issue order. A
+REPORT issued one cycle after a deregistration of its LLID sees the retiring
+state and is dropped as stale.
 
 A received MPCPDU is dropped and counted (CNT_MPCP_STALE) when its source
 FIFO is full. Events are issued only while the deregistration message queue
