@@ -194,6 +194,228 @@ Unit  Base      Block
 its bit in IRQ_ENABLE (host page). Bits 0 to 15 come from the other units and
 the host, and bit 16 (CRYPT) from gep_crypt in both builds.
 
+Dual-rate upstream
+------------------
+
+The RTL of this release does not yet implement the dual-rate upstream.
+
+The OLT build can also serve 10/1G-EPON asymmetric ONUs, which receive the
+same 10 Gb/s downstream and send their bursts at 1 Gb/s on the upstream
+wavelength of the 10 Gb/s ONUs. The dual-rate burst-mode receiver hands each
+burst to one of two PCSs. The 10 Gb/s PCS delivers it on ``xgmii_rx`` as
+before, and the 1 Gb/s PCS (1000BASE-PX) delivers it on the GMII receive
+port. gep_rs packs the GMII bytes into XGMII words, so everything behind it
+is one datapath for both rates. Both PCSs are testbench models.
+
+Every window on the upstream timeline has one rate, and every registered LLID
+has the rate of the discovery window in which it registered. All times stay
+in TQ at both rates. A TQ carries 20 bytes at 10 Gb/s and 2 bytes at 1 Gb/s,
+so REPORT values, grants and RTT keep their meaning, and only the overheads
+of a burst are programmed per rate.
+
+The ONU build stays a 10 Gb/s ONU. It answers only discovery GATEs that open a
+10 Gb/s window (MPCP page).
+
+Ports
+~~~~~
+
+=================== ===== ===== ===== ==================================================
+Port                Dir   Width Build Function
+=================== ===== ===== ===== ==================================================
+``gmii_rx_clk``     in    1     OLT   GMII receive clock, 125 MHz.
+``gmii_rx_rst_n``   in    1     OLT   GMII receive reset, active low, asynchronous
+                                      assertion.
+``gmii_rxd``        in    8     OLT   GMII receive data, sampled on the rising edge
+                                      of ``gmii_rx_clk``.
+``gmii_rx_dv``      in    1     OLT   GMII receive data valid (RX_DV).
+``gmii_rx_er``      in    1     OLT   GMII receive error (RX_ER).
+``burst_rate``      out   1     OLT   Rate of the window announced by ``burst_start``,
+                                      0 for 10 Gb/s and 1 for 1 Gb/s.
+=================== ===== ===== ===== ==================================================
+
+The GMII port follows the 1000 Mb/s GMII of IEEE Std 802.3 (Clause 35).
+``burst_rate`` changes only in a cycle in which ``burst_start`` pulses and
+holds the rate of that strobe's window until the next strobe. It is 0 after
+a core reset.
+
+Clocks and resets
+~~~~~~~~~~~~~~~~~
+
+``gmii_rx_clk`` clocks only the GMII input registers, the packer and the
+write side of an asynchronous FIFO of four words in gep_rs. It must be locked
+in frequency to ``clk``, because both derive from the OLT's one reference, but
+its phase is free. Every path between the two clocks passes through the
+synchronizer wrapper, so synthesis treats them as asynchronous clock groups.
+
+A reset of either domain resets both sides of the FIFO, and each reset is
+synchronized into the other domain for that purpose.
+
+* A reset of the GMII domain alone empties the FIFO. If the 1 Gb/s path is
+  selected and a frame from it is in progress, gep_rs ends that frame with an
+  Error character and counts it (CNT_RS_RX_CUT). The 10 Gb/s path, the
+  downstream, the registers and every table go on.
+* A core reset also holds the GMII side in reset until the core is ready, so
+  a 1 Gb/s frame held in the FIFO or arriving during the reset is lost
+  without a count.
+* The GMII side leaves reset on the second rising edge of ``gmii_rx_clk``
+  after ``gmii_rx_rst_n`` is high and the core is ready. A frame whose RX_DV
+  rises at the next edge or later is received whole. A frame whose RX_DV was
+  already high is ignored up to its end, because its start was not seen.
+
+Receive delay and fiber time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each rate has a receive delay D, in clocks, from the optical receiver's input
+to the ``xgmii_rx`` pins or to the point of gep_rs that stands for them on the
+1 Gb/s path. D is programmed in gep_usched (RX_DELAY_10G and RX_DELAY_1G,
+host page). gep_mpcp subtracts the D of a frame's path from its arrival before
+it computes RTT, so RTT, every window time and the no-overlap rule are in
+fiber time at the optical receiver for both rates. That is where two bursts
+must not overlap, because a burst leaves the fiber D earlier than it reaches
+gep_rs.
+
+The reset value of the 10 Gb/s D is 0, the latency of the testbench's
+10 Gb/s PCS model, so every 10 Gb/s time and figure of release 1.1 holds
+unchanged. The reset value
+of the 1 Gb/s D is 653 clocks. It is the nominal latency of the 1 Gb/s path
+plus 2 clocks, worked out as follows.
+
+============================================================ ===============
+Term                                                         Clocks
+============================================================ ===============
+1 Gb/s PCS model, fixed latency P (2,048 ns, one 255-byte    640
+FEC codeword and one byte)
+gep_rs, from the GMII edge that takes a word's lane-0 byte   10
+to the write of that word (four ``gmii_rx_clk`` cycles)
+gep_rs, from the first ``clk`` edge after the write to the   1
+point that stands for the pins
+Nominal latency                                              651
+Middle of the variable terms below, rounded to a clock       2
+1 Gb/s D, reset value                                        653
+============================================================ ===============
+
+If your PCS has another latency, program D = P / 3.2 ns + 13.
+
+The 1 Gb/s RTT carries terms that the 10 Gb/s path does not have. They are
+one-sided, which is why D lies 2 clocks above the nominal latency.
+
+========================================================= ==================
+Term                                                      Error
+========================================================= ==================
+The PCS hands a byte to the first ``gmii_rx_clk`` edge at 0 to 2.5 clocks
+or after its arrival plus P, which depends on the fiber
+length modulo 8 ns
+The first ``clk`` edge after the write of a word comes up 0 to 1 clock
+to 1 clock after the write, because the two clocks are
+locked in frequency but not in phase
+D above the nominal latency                               -2 clocks
+Arrival less D against the fiber time                     -2 to +1.5 clocks
+Rounding of a whole number of clocks to the nearest TQ    at most 0.4 TQ
+RTT error                                                 at most 0.8 TQ
+========================================================= ==================
+
+The budget assumes that a 1 Gb/s ONU, as a 10 Gb/s one, sends every MPCPDU
+with its DA at a TQ boundary of its local time, and that the PCS adds no
+variation of its own beyond the byte quantization above. Note that the EFM
+Clause 65 Test Suite (test "Delay variation") allows 16 bit times of
+variation through a PHY, which is 16 ns or 1 TQ at 1 Gb/s. A PHY that uses
+that whole allowance takes the RTT error past 1 TQ.
+
+For example, with ``gmii_rx_clk`` edges 0.8 ns after ``clk`` edges and a fiber
+RTT of 4,999.25 clocks (999.85 TQ), and clocks counted from the timestamp of
+the MPCPDU, the DA reaches the GMII at clock 5,640.25,
+its word is written at 5,650.25, the first ``clk`` edge after that is 5,651,
+the arrival is 5,652, and 5,652 - 653 = 4,999 clocks round to 1,000 TQ.
+
+Arrival of a 1 Gb/s frame
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The arrival of a received frame is the local time and phase of the point
+that stands for the pins, taken for the word that holds the first byte of the
+DA. On the 1 Gb/s path the lanes of one word were taken 8 ns (2.5 clocks)
+apart, and the reference of a word is its lane 0. A frame with its SLD in
+byte 3 has its DA in lane 0, so its arrival is exact. A realigned frame (SLD
+in byte 2) has its DA in lane 3 of the second word, and its arrival is taken
+8 clocks after that word's, which leaves an error of 0.5 clock inside the
+budget above. At 10 Gb/s the arrival is as before.
+
+Discovery
+~~~~~~~~~
+
+gep_dba opens one discovery window for each rate enabled in DISC_RATES every
+discovery period, the 10 Gb/s window first and the 1 Gb/s window right
+behind it. Each discovery GATE carries the sync time of its own rate and the
+discovery information of its own window. A REGISTER_REQ is checked against
+the rate of the path it arrived on, which is the rate of its window, and a
+REGISTER_REQ that fails the check is dropped and counted
+(CNT_MPCP_RATE_DROP). The ONU retries in a later window. The REGISTER carries
+the sync time of the link's rate.
+
+The project's reference documents do not define the discovery information
+field. The block uses the layout below in the discovery GATE and in
+REGISTER_REQ, which is the 10G-EPON one of IEEE Std 802.3 (Clause 77). Bits
+that the table does not name are sent as programmed and ignored on receive.
+
+=== ======================================= =====================================
+Bit Discovery GATE (OLT)                    REGISTER_REQ (ONU)
+=== ======================================= =====================================
+0   OLT can receive at 1 Gb/s               ONU can send at 1 Gb/s
+1   OLT can receive at 10 Gb/s              ONU can send at 10 Gb/s
+4   this window is a 1 Gb/s window          registration attempt at 1 Gb/s
+5   this window is a 10 Gb/s window         registration attempt at 10 Gb/s
+=== ======================================= =====================================
+
+The OLT sets exactly one of bits 4 and 5 in each discovery GATE. With the
+reset values its 10 Gb/s discovery GATE carries 0x0023 and its 1 Gb/s one
+0x0013. The ONU build sends 0x0022.
+
+Registers and counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+The per-rate registers sit in free offsets of units 1, 5, 6 and 7 of the map
+above, and the host page lists them with their fields and reset values. At
+the reset values the 10 Gb/s behaviour is that of release 1.1, except that
+the discovery information now carries capability bits, which the OLT sends
+and checks. The three new counters (CNT_RS_RX_CUT, CNT_RS_FALSE_CARRIER and
+CNT_MPCP_RATE_DROP) are kept in the global row only, under counter ids 32 to
+34. No interrupt bit is added.
+
+Test models
+~~~~~~~~~~~
+
+The testbench's receiver model routes each burst to the PCS of the rate on
+``burst_rate`` at its strobe, from the window's start on, so a burst at the
+wrong rate reaches neither path. The 1 Gb/s PCS model drives a byte whose first
+bit reached the receiver at time t for the first ``gmii_rx_clk`` edge at or
+after t + P and decodes FEC with RS(255,239), so every frame on the line is
+longer than on the GMII by 16 bytes for each started 239 bytes. The testbench
+keeps ``gmii_rx_clk`` edges away from ``clk`` edges (0.8 ns and 2.4 ns after
+them), because coincident edges would leave the crossing to the simulator's
+order of events.
+
+Targets with both rates
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These targets are added to those of the README. None is measured yet, because
+the feature is not built.
+
+================================ =====================================================
+Target                           Figure
+================================ =====================================================
+Upstream efficiency, both rates  At least 93 % of granted time carries frames and their
+                                 gaps, with the 32 saturated LLIDs split into 24 at
+                                 10 Gb/s and 8 at 1 Gb/s, random 64 to 1,518-byte
+                                 frames and a 250 us cycle. Granted time excludes the
+                                 laser, sync and rate-change guards.
+RTT of 1 Gb/s links              Within 1 TQ of the fiber model from 0 to 20 km. At 0,
+                                 10 and 20 km the test takes ten fiber RTTs one clock
+                                 apart at each of the two GMII clock phases, which
+                                 moves the fiber length in steps under 8 ns.
+GMII receive clock               125 MHz at the ASAP7 slow corner.
+Area growth, 64 to 512 LLIDs     Under 5 %, unchanged. The rate is one bit in tables
+                                 that are already in SRAM.
+================================ =====================================================
+
 Unit pages
 ----------
 
