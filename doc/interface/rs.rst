@@ -200,3 +200,178 @@ after reset.
 
 The unit tests of gep_rs run together with those of gep_mac and are listed in
 the MAC framing page.
+
+Dual-rate upstream
+------------------
+
+The RTL of this release does not yet implement the GMII receive path.
+
+In the OLT build gep_rs also receives 1 Gb/s bursts on a GMII port. A packer
+in the ``gmii_rx_clk`` domain turns the bytes into 32-bit words in the XGMII
+receive format, and the words cross into ``clk`` through an asynchronous FIFO.
+A receive select then takes the words of one path, 10 Gb/s or 1 Gb/s, into the
+shared datapath. From there the SLD search, the CRC-8, the LLID filter, the
+restored preamble and everything in gep_mac are one piece of logic for both
+rates, and the interoperability suite's OLT receive cases run on both paths.
+The 10 Gb/s path keeps its timing, and every XGMII word still leaves on
+``mac_rx`` exactly ``RX_LATENCY`` clocks after it was on ``xgmii_rx``.
+
+Ports
+~~~~~
+
+===================  ======  ========  ===================================================
+port                 dir     domain    description
+===================  ======  ========  ===================================================
+``gmii_rx_clk``      in      GMII      GMII receive clock, 125 MHz
+``gmii_rx_rst_n``    in      GMII      GMII reset, active low, asynchronous assertion
+``gmii_rxd``         in      GMII      receive data, sampled on the rising edge
+``gmii_rx_dv``       in      GMII      RX_DV
+``gmii_rx_er``       in      GMII      RX_ER
+``rx_sel``           in      clk       receive select from gep_usched (valid, rate),
+                                       one pulse per window
+``mac_rx_valid``     out     clk       the word on ``mac_rx`` is valid
+===================  ======  ========  ===================================================
+
+``mac_rx_meta`` gains ``rate``, the path of the frame (0 for 10 Gb/s, 1 for
+1 Gb/s), valid with the Start word as the other fields. In the ONU build the
+GMII inputs are tied off, ``rx_sel`` is idle and ``mac_rx_valid`` is always
+set.
+
+Packer
+~~~~~~
+
+The packer takes one byte on every rising edge of ``gmii_rx_clk`` and fills
+the four lanes of a word in order. A frame's first byte is the one at which
+RX_DV rises, and it always starts a new word, so a frame starts word-aligned.
+The idle word being filled at that moment is dropped.
+
+=========================================== ======================================
+GMII byte                                   lane
+=========================================== ======================================
+RX_DV rises, RX_ER low                      Start (0xFB, control) in lane 0
+RX_DV rises, RX_ER high                     Error (0xFE, control) in lane 0
+RX_DV high inside a frame, RX_ER low        the byte, as data
+RX_DV high inside a frame, RX_ER high       Error (0xFE, control)
+first byte with RX_DV low after a frame     Terminate (0xFD, control)
+RX_DV low, RX_ER low or high                Idle (0x07, control)
+RX_DV high outside a frame that the packer  Idle (0x07, control)
+saw start
+=========================================== ======================================
+
+A Terminate that follows a byte in lane 3 is lane 0 of the next word. A word
+is written into the FIFO on the fourth edge after the edge that took its
+lane-0 byte, so the packer writes exactly one word every four cycles of
+``gmii_rx_clk`` (32 ns, ten clocks of ``clk``), idle words included, and the
+grid of words moves only where a frame starts.
+
+A frame whose first byte carries RX_ER has no Start, so gep_rs treats it as
+noise between frames. It is neither passed up nor counted. RX_ER inside a
+frame puts an Error character in the shared datapath. In the preamble it
+discards the frame (CNT_RS_SLD_DISCARD), and after the preamble gep_mac ends
+the frame and counts it as any frame that ends in a control character other
+than Terminate (CNT_MAC_RX_FCS_ERR).
+
+RX_ER with RX_DV low is false carrier. Each run of such bytes counts one
+CNT_RS_FALSE_CARRIER event, whatever RXD holds and whether or not the 1 Gb/s
+path is selected. The event is given when the word that holds the run's first
+byte reaches the core side, and when two runs start in one word the two
+events follow in consecutive clocks.
+
+Clock crossing
+~~~~~~~~~~~~~~
+
+The FIFO holds four words. It sits behind its own wrapper in ``rtl/common``,
+and its gray-coded pointers, three bits each, pass through the synchronizer
+wrapper of two flops. The core side takes a word into its output register in
+the second clock after the first synchronizer flop has seen the new write
+pointer, and it never stalls, so the FIFO holds at most two words. A write to
+a full FIFO cannot happen while the clocks are locked. It is dropped, and an
+assertion reports it.
+
+A 1 Gb/s word stands at the select stage one clock after the first
+``clk`` edge that follows its write plus one clock, where an XGMII word stands
+one clock after the pins. Its pin-equivalent clock is therefore 11 clocks
+after the GMII edge that took its lane-0 byte, plus the 0 to 1 clock from the
+write to the next ``clk`` edge. The top-level page gives the receive delay D
+that follows from this and the RTT budget.
+
+Receive select
+~~~~~~~~~~~~~~
+
+After reset the 10 Gb/s path is selected. gep_usched sends one ``rx_sel``
+pulse for every window, at the window's start plus the D of its rate. The
+first word taken from the named path is the one whose pin-equivalent clock is
+the clock of the pulse. A pulse that names the selected path changes nothing.
+The words of the path that is not selected are discarded before the shared
+datapath, and the FIFO is read at its own pace whichever path is selected.
+
+When the pulse names the other path and a frame from the path being left is in
+progress at the select stage (its Start has been taken and no control
+character after it), gep_rs ends it. The first word taken from the new path is
+replaced by ``FE 07 07 07`` (Error and idle), and CNT_RS_RX_CUT is counted in
+the global row. The timeline starts every window with laser-on and sync time,
+so that word carries no frame byte. A frame cut before its second word is also
+discarded by the preamble check and counts CNT_RS_SLD_DISCARD.
+
+The burst gap of a path is counted in the words taken from it, against
+RS_BURST_GAP for the 10 Gb/s path and RS_BURST_GAP_1G for the 1 Gb/s path.
+A pulse that changes the path sets the run to infinite, so the first frame on
+the new path is marked ``burst_first``. The reset value of RS_BURST_GAP_1G is
+32 words. The largest gap between two 1 Gb/s frames of one burst is 31 words
+(12 bytes and 16 bytes of FEC parity for each of the 7 codewords of a 1,518-byte
+frame), and the shortest guard between two bursts is 34 words (69 TQ of
+laser-off, laser-on and 1 Gb/s sync time at their reset values, 2 bytes a TQ).
+
+Word-valid qualifier
+~~~~~~~~~~~~~~~~~~~~
+
+``mac_rx_valid`` qualifies every word on ``mac_rx``. The 10 Gb/s path sets it
+in every clock. The 1 Gb/s path sets it once for each word, about every ten
+clocks, with one exception. gep_rs holds the Start word of a frame until the
+frame's second word has arrived, because the SLD, CRC-8 and LLID decision
+needs both, and then sends it in the clock before the second word. Every other
+word leaves exactly ``RX_LATENCY`` clocks after its pin-equivalent clock, so
+the Start word of a 1 Gb/s frame leaves 18 clocks after its own. At 10 Gb/s the
+two rules give the same timing as before.
+
+gep_mac and every unit that takes frames from it (gep_mpcp, gep_usq and the
+host receive queue) must accept words and beats with any number of clocks
+between them. gep_mac processes a word only in a clock in which
+``mac_rx_valid`` is set, and its arrival of a frame is that of the word that
+holds the DA, as the top-level page gives it. The LLID lookup of a 1 Gb/s
+frame keeps its fixed latency of ``LOOKUP_LATENCY`` after the request.
+
+Resets
+~~~~~~
+
+A reset of the GMII domain alone resets the write side of the FIFO at once
+and the read side within three clocks of ``clk``, so the FIFO is empty. When
+the reset reaches the core side with the 1 Gb/s path selected and a frame of
+it in progress (including a held Start word), gep_rs puts ``FE 07 07 07`` on
+the shared datapath in that clock and counts CNT_RS_RX_CUT. The 10 Gb/s path
+and the transmit side go on. The core side leaves reset two clocks after the
+GMII side, before the first word can be written.
+
+A core reset resets both sides at once and holds the GMII side in reset until
+``core_ready`` has been high for two edges of ``gmii_rx_clk``. The select
+returns to the 10 Gb/s path and the run to infinite. What the FIFO held is lost
+and not counted.
+
+When a pulse on ``rx_sel`` and the arrival of a GMII reset at the core side
+fall in the same clock, the frame in progress is ended once and counted once.
+
+Counters and registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Both counters use the global row (LLID 0x7FFF).
+
+====================== ==========================================================
+counter                event
+====================== ==========================================================
+CNT_RS_RX_CUT          a frame in progress at the select stage was ended with an
+                       Error by a change of path or by a reset of the GMII side
+CNT_RS_FALSE_CARRIER   a run of RX_ER with RX_DV low began
+====================== ==========================================================
+
+RS_BURST_GAP_1G (offset 0x008) and RS_RX_PATH (offset 0x00C) are given on
+the host page with the other per-rate registers.
