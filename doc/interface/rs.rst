@@ -288,9 +288,10 @@ pointer, and it never stalls, so the FIFO holds at most two words. A write to
 a full FIFO cannot happen while the clocks are locked. It is dropped, and an
 assertion reports it.
 
-A 1 Gb/s word stands at the select stage one clock after the first
-``clk`` edge that follows its write plus one clock, where an XGMII word stands
-one clock after the pins. Its pin-equivalent clock is therefore 11 clocks
+A 1 Gb/s word reaches the select stage two clocks after the first ``clk``
+edge that follows its write, and an XGMII word reaches it one clock after the
+pins. The pin-equivalent clock of a 1 Gb/s word, the clock at which an XGMII
+word would have been at the pins to stand beside it, is therefore 11 clocks
 after the GMII edge that took its lane-0 byte, plus the 0 to 1 clock from the
 write to the next ``clk`` edge. The top-level page gives the receive delay D
 that follows from this and the RTT budget.
