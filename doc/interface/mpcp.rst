@@ -442,6 +442,129 @@ earlier registration of the same ONU.
 Every received MPCPDU without error gives a ``ts_evt`` with its timestamp
 and its arrival time and phase, four cycles after its last beat.
 
+Dual-rate upstream
+------------------
+
+The RTL of this release does not yet implement the rate of a link in
+gep_mpcp.
+
+In the OLT build every link has a rate, 0 for 10 Gb/s and 1 for 1 Gb/s, which
+is the rate of the path on which its REGISTER_REQ arrived. gep_mpcp writes it
+into the link entry when the REGISTER_REQ takes an LLID and sends it with
+``ltim`` and ``reg_msg``, so gep_usched and gep_dba keep their own copies.
+Every MPCPDU is stamped and parsed as before, and only the receive delay, the
+sync time and the discovery information depend on the rate.
+
+Ports and fields
+~~~~~~~~~~~~~~~~
+
+==================== ====== =====================================================
+port or field        dir    description
+==================== ====== =====================================================
+``rx_beat.rate``     in     path of the received frame, valid on sof, from gep_mac
+``rx_delay``         in     D of each rate from gep_usched, as whole TQ and the
+                            remaining clocks (0 to 4)
+``gate_req.rate``    in     rate of the window, used by a discovery GATE
+``ltim.rate``        out    rate of the link
+``reg_msg.rate``     out    rate of the link, valid with ``registered`` = 1
+==================== ====== =====================================================
+
+The link entry gains bit 105, ``rate``, and reads 0 after reset.
+
+RTT
+~~~
+
+gep_mpcp first moves the arrival back by the D of the frame's path, taking
+whole TQ from ``arrival.tq`` and the remaining clocks from ``arrival.phase``
+with a borrow of one TQ where the phase would fall below 0. The RTT, its
+rounding, the range check of 0 to 12,500 TQ and the drift check then follow
+the rules above on the moved arrival, so they hold in fiber time. With both D
+at 0 the result is that of release 1.1. All of it is modular, and the 2^32 TQ
+wrap needs no special case.
+
+A 1 Gb/s link drifts, is checked against DRIFT_GUARD, counted and deregistered
+as a 10 Gb/s one. A REPORT from a 1 Gb/s link that meets its deregistration one
+cycle later in the link pipeline is dropped and counted as stale, as at
+10 Gb/s, because the pipeline does not depend on the rate.
+
+Discovery GATE and REGISTER
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A discovery GATE carries the sync time and the discovery information of the
+rate in ``gate_req.rate``.
+
+========== ============== =====================================================
+rate       sync time      discovery information
+========== ============== =====================================================
+10 Gb/s    SYNC_TIME      DISC_INFO with bit 5 set and bit 4 clear
+1 Gb/s     SYNC_TIME_1G   DISC_INFO with bit 4 set and bit 5 clear
+========== ============== =====================================================
+
+Bits 5 and 4 of DISC_INFO are ignored, and every other bit is sent as
+programmed. The frame stays 31 bytes long. A REGISTER carries the sync time of
+the link's rate. The top-level page gives the bit layout of the discovery
+information.
+
+REGISTER_REQ rate check
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A REGISTER_REQ that arrives on the path of rate r is accepted only when its
+discovery information has the capability bit of r set, the attempt bit of r
+set and the attempt bit of the other rate clear. Capability bits are bit 1 for
+10 Gb/s and bit 0 for 1 Gb/s, attempt bits are bit 5 and bit 4.
+
+=============================================== ===================================
+REGISTER_REQ                                    outcome
+=============================================== ===================================
+10 Gb/s path, 0x0022 (or any value with bits 1  accepted
+and 5 set and bit 4 clear)
+1 Gb/s path, 0x0011, or 0x0013 from an ONU      accepted
+that can send at both rates
+10 Gb/s path, bit 1 clear (for example the      dropped, CNT_MPCP_RATE_DROP
+0x0020 of release 1.1)
+either path, attempt bit of the other rate set  dropped, CNT_MPCP_RATE_DROP
+1 Gb/s path, bit 0 or bit 4 clear               dropped, CNT_MPCP_RATE_DROP
+=============================================== ===================================
+
+The checks are made before the link pipeline in this order: the rate check,
+the RTT range check, then the free LLID and the pending place. A REGISTER_REQ
+that fails one is counted once, by the first check it fails. A rate drop
+takes no LLID, changes no entry, counts in the global row and pulses
+``IRQ_REG_DROP`` like CNT_MPCP_REG_DROP. The ONU retries in a later window.
+
+A burst sent at the wrong rate never reaches gep_mpcp, because the receiver
+routes it to the PCS of the window's rate, which cannot lock to it. A 10 Gb/s
+ONU that answers a 1 Gb/s discovery GATE, or a 1 Gb/s ONU that answers a
+10 Gb/s one, is therefore not counted here, and it waits for a REGISTER
+until its own timeout.
+
+Two REGISTER_REQs that collide in a 1 Gb/s discovery window overlap at the
+receiver, and the 1 Gb/s PCS model turns the overlap into RX_ER. Both frames
+are discarded by gep_rs or ended as errored by gep_mac, neither reaches
+gep_mpcp, and both ONUs retry after their random backoff, as at 10 Gb/s.
+
+ONU build
+~~~~~~~~~
+
+The ONU answers a discovery GATE only when bit 5 of its discovery information
+is set. Any other discovery GATE gives no ``onu_grant`` and no counter event,
+and as a broadcast MPCPDU it does not restart the MPCP timeout. In ONU mode
+DISC_INFO is read only and holds 0x0022, the 10 Gb/s capability and attempt
+bits, which every REGISTER_REQ carries.
+
+Registers and counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+SYNC_TIME_1G (word 0x11) and the changed DISC_INFO (word 0x0A) are given on
+the host page with the other per-rate registers. SYNC_TIME_1G must equal
+SYNC_1G_TQ of gep_usched, as SYNC_TIME equals SYNC_TQ.
+
+=================== ====== =====================================================
+counter             row    event
+=================== ====== =====================================================
+CNT_MPCP_RATE_DROP  global REGISTER_REQ dropped by the rate check
+=================== ====== =====================================================
+
 Unit tests
 ----------
 
