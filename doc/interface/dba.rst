@@ -251,6 +251,90 @@ Ports
      - in
      - End of the last placed window, OLT time at the receiver
 
+Dual-rate upstream
+------------------
+
+The RTL of this release does not yet implement the link rate in gep_dba.
+
+Each service entry holds the rate of its link in bit 112 (0 for 10 Gb/s, 1
+for 1 Gb/s), written by the registration message from ``reg_msg.rate`` and 0
+after reset. Tokens, reports, grants and the pacing are in TQ at both rates,
+so a visit works as above. The rate selects only two values.
+
+* The granted length is the data part plus REPORT_TQ at 10 Gb/s, or plus
+  REPORT_1G_TQ at 1 Gb/s.
+* The rule for a backlog that fits no reported total compares the allowance
+  with MAX_FRAME_TQ at 10 Gb/s, or with MAX_FRAME_1G_TQ at 1 Gb/s.
+
+Every grant carries the rate on ``grant.rate``. The reset values of the two
+1 Gb/s registers assume the testbench's 1 Gb/s ONUs, which send a REPORT of
+64 bytes with its FCS, and FEC parity of 16 bytes for each started 239 bytes
+of a frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - REPORT_1G_TQ
+     - MAX_FRAME_1G_TQ
+   * - Frame with FCS, preamble and minimum gap
+     - 64 + 8 + 12 = 84 bytes
+     - 1,518 + 8 + 12 = 1,538 bytes
+   * - FEC parity
+     - 16 bytes (one codeword)
+     - 112 bytes (seven codewords)
+   * - Line time at 2 bytes a TQ
+     - 50 TQ
+     - 825 TQ
+   * - Start and end of the ONU's REPORT on whole TQ
+     - 2 TQ
+     -
+   * - Reset value
+     - 52 TQ
+     - 825 TQ
+
+An ONU that sends longer REPORTs needs more. The 89-byte REPORT of the ONU
+build would need 67 TQ at 1 Gb/s.
+
+Note that a maximum frame takes 825 TQ at 1 Gb/s, against 88 TQ at 10 Gb/s.
+You must program the maximum grant of every 1 Gb/s link in the allowance
+table to at least MAX_FRAME_1G_TQ, because the reset value of 512 TQ cannot
+carry a 1,518-byte frame at 1 Gb/s and the backlog rule never applies below
+it. Rates in the allowance table stay fractions of the line time, so a 1 Gb/s
+link with a committed rate of 0x0400 (1/64) gets a tenth of the bytes a
+10 Gb/s link gets at that rate.
+
+Discovery
+~~~~~~~~~
+
+DISC_RATES selects the rates that get a discovery window. At the first visit
+boundary after DISC_PERIOD_TQ has elapsed, gep_dba issues one discovery grant
+for each rate whose bit is set, the 10 Gb/s grant first (length DISC_LEN_TQ)
+and the 1 Gb/s grant next (length DISC_LEN_1G_TQ), with no visit and no
+message between them. Both carry LLID 0x7FFF, generation 0 and their rate.
+The run-ahead limit is checked before the first grant only, so the two
+windows stay back to back on the timeline. The 10 Gb/s window goes first
+because its D is the smaller one, so no rate-change gap falls between the two
+windows at the reset values.
+
+With DISC_RATES at 0 no discovery grant is issued, and the period timer is held
+as when DISC_EN is clear. A write to DISC_RATES takes effect at the next
+discovery. The reset value of 0x1 opens 10 Gb/s windows only, as release 1.1
+did.
+
+The window that is largest with the reset values is now a 1 Gb/s one. A 1 Gb/s
+window of 825 TQ with its REPORT slot and guards, and the rate-change gap of
+gep_usched, spans about 1,080 TQ. AHEAD_LIMIT_TQ keeps its reset value, which
+only makes the allocator stop somewhat earlier when such a window was placed
+last.
+
+Registers
+~~~~~~~~~
+
+DISC_RATES (0x24), DISC_LEN_1G_TQ (0x28), REPORT_1G_TQ (0x2C) and
+MAX_FRAME_1G_TQ (0x30) are given on the host page with the other per-rate
+registers.
+
 Verification
 ------------
 
