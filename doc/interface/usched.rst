@@ -237,6 +237,147 @@ Ports
      - out
      - One-cycle strobe to the burst-mode receiver
 
+Dual-rate upstream
+------------------
+
+The RTL of this release does not yet implement window rates in gep_usched.
+
+Every window has a rate. A normal window takes the rate of its link from bit
+48 of the link-timing entry, which ``ltim.rate`` writes at registration, and a
+discovery window takes ``grant.rate``. The rate chooses the sync time and the
+strobe lead, and it is written into the window ring entry (``rate``) and sent
+with the GATE request (``gate_req.rate``). A, the GATE start, the deadline and
+every time in the ring stay in fiber time at the receiver for both rates.
+
+=============== ============== =======================
+Quantity        10 Gb/s        1 Gb/s
+=============== ============== =======================
+sync time       SYNC_TQ        SYNC_1G_TQ
+strobe lead     BURST_LEAD_CYC BURST_LEAD_1G_CYC
+receive delay   RX_DELAY_10G   RX_DELAY_1G
+=============== ============== =======================
+
+The sync time of the window's rate takes the place of SYNC_TQ in the window's
+length, its ring arrival and its next free time, for normal and discovery
+windows alike.
+
+Receive delay
+~~~~~~~~~~~~~
+
+gep_usched holds the receive delay D of both rates in clocks. It splits each
+into whole TQ and the remaining clocks by a multiply by a constant, which is
+exact below 16,384 and takes three clocks after a write, and it sends both
+forms to gep_mpcp and gep_usmon on ``rx_delay``. Change D only while the ring
+is empty and both enables of gep_dba are clear, because windows placed
+before the change keep the old values in their gap and their receive-select
+time.
+
+Rate-change gap
+~~~~~~~~~~~~~~~
+
+A window's last byte reaches gep_rs at its end plus the D of its rate. Where a
+window follows one of another rate with a larger D, gep_usched places it at
+least the difference later, or its first words would reach gep_rs while the
+tail of the previous window is still draining. For a new window of rate n
+after a window of rate p, the arrival time becomes
+
+``A = max(next_free + G, now + LEAD_TQ + RTT)``
+
+with ``G = ceil((D_p - D_n) / 5)`` TQ when D_p is larger than D_n and
+``G = 0`` otherwise. p is the rate of the last placed window, 10 Gb/s after
+reset, and next_free is taken after its pull-up to local time. The gap counts
+as guard time. It is neither granted nor part of the GATE length, and
+next_free moves past the window alone. With the reset values a 10 Gb/s window
+after a 1 Gb/s one has a gap of ceil(653 / 5) = 131 TQ, and a 1 Gb/s window
+after a 10 Gb/s one has none.
+
+Two invariants hold for every pair of consecutive windows, with every mix of
+rates and guards included, and both are asserted in the RTL.
+
+* The later window starts no earlier than the end of the earlier one, in
+  fiber time.
+* The later window's start plus its D is no earlier than the earlier window's
+  end plus its D, in clocks.
+
+The second makes the receive-select times and the window closes of gep_usmon
+come in ring order. The formal harness of the placement stage does not yet
+check it.
+
+Receive select
+~~~~~~~~~~~~~~
+
+gep_usched sends one ``rx_sel`` pulse with the rate for every placed window,
+withdrawn windows included, in ring order. The pulse comes in the clock at
+which ``5 x now.tq + now.phase`` equals ``5 x A + D`` of the window's rate,
+modulo ``5 x 2^32``, where A is the window's start before laser-on. By the
+second invariant no two pulses fall in one clock. A is at least LEAD_TQ
+ahead of local time when the window is placed, so the pulse is never late.
+
+The switch is safe while every window keeps these bounds. The margins count
+the 0 to 3.5 clocks of the 1 Gb/s path and its Terminate word.
+
+================================================ ============================ ===================
+Word                                             Bound                        Margin at reset
+================================================ ============================ ===================
+first frame of the new window, after the switch  ``5 x (ON + SYNC) - 2``      303 clocks (1 Gb/s),
+                                                 clocks, at least 1           200 (10 Gb/s)
+last word of the previous window, before it      ``5 x OFF - 4`` clocks, at   36 clocks (1 Gb/s),
+                                                 least 1                      38 (10 Gb/s)
+================================================ ============================ ===================
+
+Laser-on plus sync time and laser-off must therefore each be at least 1 TQ
+in every window. A frame that still runs at the switch, because its ONU sent
+past its window, is cut by gep_rs and counted (CNT_RS_RX_CUT).
+
+Burst-start strobe and burst rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``burst_start`` pulses BURST_LEAD_CYC clocks before A for a 10 Gb/s window and
+BURST_LEAD_1G_CYC clocks before A for a 1 Gb/s window. ``burst_rate`` takes
+the window's rate in the cycle of the pulse and keeps it until the next one.
+Strobes come in window order, at least one cycle apart. When the strobe time
+of a window falls before that of the previous window, because the two leads
+differ by more than the windows are apart, it fires in the cycle after the
+previous strobe. Keep the two leads within five times the shortest window of
+each other, in clocks, to avoid this. The reset values are equal.
+
+Tables, ports and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link-timing entry gains bit 48, ``rate``, with a reset value of 0. The
+ring entry gains ``rate``, read through the ring port with the other fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port or field
+     - Direction
+     - Description
+   * - ``grant.rate``
+     - in
+     - Rate of a discovery grant. A normal grant carries its link's rate,
+       which gep_usched does not use.
+   * - ``ltim.rate``
+     - in
+     - Rate of the link, written into the link-timing entry
+   * - ``gate_req.rate``, ``ring_rd_data.rate``
+     - out
+     - Rate of the window
+   * - ``rx_sel``
+     - out
+     - Receive-select pulse with the rate, to gep_rs
+   * - ``rx_delay``
+     - out
+     - D of both rates, whole TQ and remaining clocks, to gep_mpcp and
+       gep_usmon
+   * - ``burst_rate``
+     - out
+     - Rate of the strobe's window
+
+SYNC_1G_TQ (0x24), BURST_LEAD_1G_CYC (0x28), RX_DELAY_10G (0x2C) and
+RX_DELAY_1G (0x30) are given on the host page with the other per-rate
+registers.
+
 Verification
 ------------
 
