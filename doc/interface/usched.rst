@@ -320,9 +320,9 @@ the 0 to 3.5 clocks of the 1 Gb/s path and its Terminate word.
 Word                                             Bound                        Margin at reset
 ================================================ ============================ ===================
 first frame of the new window, after the switch  ``5 x (ON + SYNC) - 2``      303 clocks (1 Gb/s),
-                                                 clocks, at least 1           200 (10 Gb/s)
-last word of the previous window, before it      ``5 x OFF - 4`` clocks, at   36 clocks (1 Gb/s),
-                                                 least 1                      38 (10 Gb/s)
+                                                 clocks, at least 1           198 (10 Gb/s)
+last word of the previous window, before it      ``5 x OFF - 4`` clocks, at   36 clocks
+                                                 least 1
 ================================================ ============================ ===================
 
 Laser-on plus sync time and laser-off must therefore each be at least 1 TQ
