@@ -140,6 +140,62 @@ Ports
      - in
      - One-cycle withdrawal of a window slot
 
+Dual-rate upstream
+------------------
+
+The RTL of this release does not yet implement window rates in gep_usmon.
+
+Every ring entry carries the rate of its window, and ``rx_delay`` from
+gep_usched gives the D of both rates. Window times are in fiber time at the
+receiver, while a burst's arrival is the time at which its DA reached gep_rs,
+which is D later. The monitor therefore moves each burst's arrival back by the
+D of the window it is compared with, taking whole TQ and remaining clocks with
+a borrow, and compares the whole TQ of the result as above. It moves local
+time back by the window's D in the same way before it decides that the window
+is no longer current or that it closes. With D at 0 every rule is that of
+release 1.1.
+
+A window's REPORT then reaches the allocator's report table within about 8 TQ
+of the window's end plus its D, at both rates, inside the reset
+CLOSE_MARGIN_TQ of 16 TQ. gep_usched keeps each window's start plus its D no
+earlier than the previous window's end plus its D, so windows of mixed rates
+become current and close in ring order.
+
+Outcomes with both rates
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Outcome
+   * - 1 Gb/s burst in its 1 Gb/s window
+     - Judged as a 10 Gb/s burst, against the window moved by the 1 Gb/s D
+   * - 1 Gb/s burst outside its window
+     - Early, late or foreign as above. While the 10 Gb/s path is selected
+       it is not seen at all, and its own window closes missing.
+   * - 1 Gb/s burst that runs past its window into the next window, of
+       10 Gb/s
+     - Its first frame is judged as usual. The frame still running at the
+       switch is cut by gep_rs (CNT_RS_RX_CUT) and counted as errored by
+       gep_mac, and the rest of the burst is routed to the 10 Gb/s PCS and
+       lost. The next burst is good when the overrun ends before its first
+       frame, and its first frames are garbled otherwise, so its first
+       surviving frame is judged late or the window closes missing.
+   * - Burst at the wrong rate (a 10 Gb/s burst in a 1 Gb/s window or the
+       reverse)
+     - Seen nowhere, because the receiver routes it to the PCS of the
+       window's rate, which cannot lock to it. The window closes missing,
+       counts CNT_USMON_MISSING and adds one to the link's miss count.
+   * - LLID 0x7FFF in a 1 Gb/s discovery window
+     - Accepted, any number of bursts
+   * - 1 Gb/s link drifting past DRIFT_GUARD during traffic
+     - Its bursts are judged early or late by the drift until gep_mpcp finds
+       the drift on a REPORT and deregisters the link, as at 10 Gb/s
+
+Every comparison stays modular, so windows of either rate placed across the
+2^32 TQ wrap are judged and closed as any other.
+
 Verification
 ------------
 
