@@ -496,6 +496,101 @@ address and write frames as 1 then 0, and releases MDIO (``mdio_oe`` low)
 from the turnaround of a read frame to its end. ``mdio_oe`` and MDC are low
 between frames.
 
+Dual-rate upstream
+------------------
+
+The RTL of this release does not yet implement the registers and counters of
+the dual-rate upstream.
+
+The dual-rate upstream adds no unit and no interrupt bit. Its registers sit in
+free offsets of the unit windows of gep_rs, gep_mpcp, gep_dba and gep_usched,
+and its three counters use spare words of the counter table's global row, so
+the counter storage does not grow.
+
+Registers
+~~~~~~~~~
+
+The table gives every register that the dual-rate upstream adds or changes,
+with its byte offset inside its unit's window. Each register follows the
+access rules of its unit page. The registers of units 6 and 7 exist in the
+OLT build only. In the ONU build the new offsets of units 1 and 5 answer as
+unknown offsets.
+
+====  ======  =================  ======  ===========  ===========================================
+unit  offset  name               access  reset        fields
+====  ======  =================  ======  ===========  ===========================================
+1     0x008   RS_BURST_GAP_1G    RW      32           [15:0] burst gap in 1 Gb/s words
+1     0x00C   RS_RX_PATH         RO      0            [0] path selected (0 for 10 Gb/s, 1 for
+                                                      1 Gb/s), [1] GMII side in reset
+5     0x028   DISC_INFO          RW      0x0003       OLT: [15:0] discovery information of every
+                                                      discovery GATE, bits 5 and 4 set per window
+5     0x028   DISC_INFO          RO      0x0022       ONU: discovery information of every
+                                                      REGISTER_REQ
+5     0x044   SYNC_TIME_1G       RW      53           OLT: [15:0] sync time in TQ in the 1 Gb/s
+                                                      discovery GATE and in the REGISTER of a
+                                                      1 Gb/s link
+6     0x024   DISC_RATES         RW      0x1          [0] 10 Gb/s discovery window, [1] 1 Gb/s
+                                                      discovery window
+6     0x028   DISC_LEN_1G_TQ     RW      1,024        [15:0] 1 Gb/s discovery window length as
+                                                      the ONU sees it
+6     0x02C   REPORT_1G_TQ       RW      52           [15:0] REPORT allowance of a 1 Gb/s grant
+6     0x030   MAX_FRAME_1G_TQ    RW      825          [15:0] maximum frame at 1 Gb/s with FEC
+                                                      parity
+7     0x024   SYNC_1G_TQ         RW      53           [15:0] receiver sync time of a 1 Gb/s
+                                                      window
+7     0x028   BURST_LEAD_1G_CYC  RW      64           [15:0] strobe lead of a 1 Gb/s window in
+                                                      clock cycles
+7     0x02C   RX_DELAY_10G       RW      0            [13:0] receive delay D of the 10 Gb/s path
+                                                      in clocks
+7     0x030   RX_DELAY_1G        RW      653          [13:0] receive delay D of the 1 Gb/s path
+                                                      in clocks
+====  ======  =================  ======  ===========  ===========================================
+
+The offsets of gep_mpcp are its word addresses 0x0A and 0x11 times four.
+DISC_INFO keeps its offset. Its OLT reset value was 0x0020 and its ONU
+register was read-write with 0x0020 in release 1.1. The sync time of 53 TQ is
+848 ns, the default SyncTime of the EFM Clause 65 Test Suite (test "Buffer
+depth"). SYNC_TIME_1G and SYNC_1G_TQ must hold the same value. The top-level
+page derives the 653 clocks of RX_DELAY_1G, and the gep_dba page derives 52
+and 825 TQ.
+
+Counters
+~~~~~~~~
+
+The 32 counter ids of an LLID row are all in use in the OLT build, so the new
+counters have ids 32 to 34 and exist in the global row only. The global row
+is held in a register-file macro of 64 words of which release 1.1 used 32, and
+it now has 64 counters. An event with an id of 32 or more goes to the global
+row whatever its LLID. The table index of a global-row counter is
+``LLIDS * 32 + id`` for ids 0 to 63, and a higher index fails. Ids 35 to 63
+are never counted and read as written. The initialization walk clears all 64
+words of the global row in its first 64 cycles.
+
+===  ====================  ====================================================
+id   counter               event
+===  ====================  ====================================================
+32   CNT_RS_RX_CUT         gep_rs ended a frame in progress with an Error at a
+                           change of receive path or a reset of the GMII side
+33   CNT_RS_FALSE_CARRIER  a run of RX_ER with RX_DV low began on the GMII
+34   CNT_MPCP_RATE_DROP    a REGISTER_REQ failed the rate check
+===  ====================  ====================================================
+
+The counter id field of CNT_OVF widens to bits 21:16, so ids below 32 read as
+before.
+
+A false-carrier run lasts at least one GMII byte and is followed by at least
+one other, so gep_rs gives at most one CNT_RS_FALSE_CARRIER event in five clk
+cycles. A cut comes at most once per window, and a rate drop at most once per
+REGISTER_REQ. A 1 Gb/s frame takes ten times the clocks of a 10 Gb/s one, so
+the line-rate event figures above are the worst case with both rates.
+
+Interrupts
+~~~~~~~~~~
+
+No interrupt bit is added. A REGISTER_REQ dropped by the rate check sets
+REG_DROP (bit 8), as a REGISTER_REQ dropped for want of an LLID does.
+Counters wrap and post to CNT_OVF as any other.
+
 Verification
 ------------
 
