@@ -215,3 +215,63 @@ the requirements and the whole plan.
        synthesized alone first, and the 13 cycles are in the latency budget
        of the specification.
      - ``make synth UNIT=crypt_round``, ``test_olt_crypt.test_latency_encrypted``
+
+Dual-rate upstream
+------------------
+
+The dual-rate upstream was reviewed in the same way, against the requirements
+and the whole plan. The RTL does not implement it yet, so no row is covered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 30 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The 1 Gb/s PCS holds a whole FEC codeword (about 2.04 us) and the
+       10 Gb/s PCS about 0.2 us. With RTT taken at the MAC, a 1 Gb/s window
+       placed after a 10 Gb/s one turns its laser on about 1.3 us before the
+       10 Gb/s ONU's last bit arrives, and one strobe lead is late for every
+       1 Gb/s burst or early into the previous 10 Gb/s one.
+     - Frames lost every cycle
+     - A receive delay D per rate from the optical receiver to gep_rs, taken
+       off the arrival before RTT, so that RTT and every window time are in
+       fiber time. A strobe lead per rate, the receive select at each window's
+       start plus its D, a gap of the difference of the D values rounded up
+       to whole TQ where the earlier window's D is larger, and each window's
+       D added in gep_usmon.
+     - Not yet run, because the feature is not built
+   * - D2
+     - A fiber RTT of 999.85 TQ puts the DA on the GMII 7.2 ns after its
+       arrival, and the crossing takes its extra clock, so with the nominal
+       delay the OLT measures 1,001 TQ, an error of 1.15 TQ.
+     - Target missed (RTT within 1 TQ)
+     - The reset value of the 1 Gb/s D is the nominal latency plus 2 clocks
+       (653 clocks), which leaves at most 0.8 TQ with every term stated. The
+       RTT test moves the fiber length in steps under 8 ns at two GMII clock
+       phases.
+     - Not yet run, because the feature is not built
+   * - D3
+     - With both discovery rates enabled and the 1 Gb/s window first, the
+       ONU build answers the 1 Gb/s window at 10 Gb/s. Its REGISTER_REQ is
+       lost, it waits through the 10 Gb/s window for a REGISTER that never
+       comes, and in the field it destroys the 1 Gb/s REGISTER_REQs it
+       overlaps. It also sent no capability bits for the rate check.
+     - Registration fails
+     - The ONU answers only a discovery GATE with the 10 Gb/s window-open bit
+       and sends 0x0022 (10 Gb/s capability and attempt bits). The end-to-end
+       test runs with both discovery rates enabled.
+     - Not yet run, because the feature is not built
+   * - D4
+     - The receiver routes each burst to the PCS of its window's rate, so a
+       10 Gb/s burst in a 1 Gb/s window reaches a PCS that cannot lock, and
+       no frame start appears on either path. A count of wrong-rate frame
+       starts could never fire.
+     - Diagnostic that never fires
+     - No such count. A burst at the wrong rate is seen nowhere and its
+       window closes missing.
+     - Not yet run, because the feature is not built
