@@ -254,8 +254,8 @@ RX_DV high inside a frame, RX_ER low        the byte, as data
 RX_DV high inside a frame, RX_ER high       Error (0xFE, control)
 first byte with RX_DV low after a frame     Terminate (0xFD, control)
 RX_DV low, RX_ER low or high                Idle (0x07, control)
-RX_DV high outside a frame that the packer  Idle (0x07, control)
-saw start
+RX_DV high in a frame whose start the       Idle (0x07, control)
+packer did not see
 =========================================== ======================================
 
 A Terminate that follows a byte in lane 3 is lane 0 of the next word. A word
@@ -284,9 +284,10 @@ The FIFO holds four words. It sits behind its own wrapper in ``rtl/common``,
 and its gray-coded pointers, three bits each, pass through the synchronizer
 wrapper of two flops. The core side takes a word into its output register in
 the second clock after the first synchronizer flop has seen the new write
-pointer, and it never stalls, so the FIFO holds at most two words. A write to
-a full FIFO cannot happen while the clocks are locked. It is dropped, and an
-assertion reports it.
+pointer, and it never stalls, so the FIFO holds at most one word. The write
+side sees the read pointer two ``gmii_rx_clk`` cycles late and still never
+finds the FIFO full while the clocks are locked. A write to a full FIFO is
+dropped, and an assertion reports it.
 
 A 1 Gb/s word reaches the select stage two clocks after the first ``clk``
 edge that follows its write, and an XGMII word reaches it one clock after the
@@ -301,8 +302,8 @@ Receive select
 
 After reset the 10 Gb/s path is selected. gep_usched sends one ``rx_sel``
 pulse for every window, at the window's start plus the D of its rate. The
-first word taken from the named path is the one whose pin-equivalent clock is
-the clock of the pulse. A pulse that names the selected path changes nothing.
+first word taken from the named path is the first one whose pin-equivalent
+clock is at or after the clock of the pulse. A pulse that names the selected path changes nothing.
 The words of the path that is not selected are discarded before the shared
 datapath, and the FIFO is read at its own pace whichever path is selected.
 
@@ -332,7 +333,8 @@ clocks, with one exception. gep_rs holds the Start word of a frame until the
 frame's second word has arrived, because the SLD, CRC-8 and LLID decision
 needs both, and then sends it in the clock before the second word. Every other
 word leaves exactly ``RX_LATENCY`` clocks after its pin-equivalent clock, so
-the Start word of a 1 Gb/s frame leaves 18 clocks after its own. At 10 Gb/s the
+the Start word of a 1 Gb/s frame leaves 18 clocks after its own
+pin-equivalent clock. At 10 Gb/s the
 two rules give the same timing as before.
 
 gep_mac and every unit that takes frames from it (gep_mpcp, gep_usq and the
