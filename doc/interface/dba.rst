@@ -317,8 +317,9 @@ windows stay back to back on the timeline. The 10 Gb/s window goes first
 because its D is the smaller one, so no rate-change gap falls between the two
 windows at the reset values.
 
-With DISC_RATES at 0 no discovery grant is issued, and the period timer is held
-as when DISC_EN is clear. A write to DISC_RATES takes effect at the next
+DISC_EN in CTRL still enables discovery as a whole. With DISC_RATES at 0 no
+discovery grant is issued, and the period timer is held as when DISC_EN is
+clear. A write to DISC_RATES takes effect at the next
 discovery. The reset value of 0x1 opens 10 Gb/s windows only, as release 1.1
 did.
 
