@@ -483,9 +483,9 @@ at 0 the result is that of release 1.1. All of it is modular, and the 2^32 TQ
 wrap needs no special case.
 
 A 1 Gb/s link drifts, is checked against DRIFT_GUARD, counted and deregistered
-as a 10 Gb/s one. A REPORT from a 1 Gb/s link that meets its deregistration one
-cycle later in the link pipeline is dropped and counted as stale, as at
-10 Gb/s, because the pipeline does not depend on the rate.
+as a 10 Gb/s one. A REPORT from a 1 Gb/s link that enters the link pipeline
+one cycle after the link's deregistration is dropped and counted as stale, as
+at 10 Gb/s, because the pipeline does not depend on the rate.
 
 Discovery GATE and REGISTER
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -510,8 +510,9 @@ REGISTER_REQ rate check
 
 A REGISTER_REQ that arrives on the path of rate r is accepted only when its
 discovery information has the capability bit of r set, the attempt bit of r
-set and the attempt bit of the other rate clear. Capability bits are bit 1 for
-10 Gb/s and bit 0 for 1 Gb/s, attempt bits are bit 5 and bit 4.
+set and the attempt bit of the other rate clear. The capability bit is bit 1
+for 10 Gb/s and bit 0 for 1 Gb/s. The attempt bit is bit 5 for 10 Gb/s and
+bit 4 for 1 Gb/s.
 
 =============================================== ===================================
 REGISTER_REQ                                    outcome
