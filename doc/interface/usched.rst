@@ -292,7 +292,7 @@ after a 1 Gb/s one has a gap of ceil(653 / 5) = 131 TQ, and a 1 Gb/s window
 after a 10 Gb/s one has none.
 
 Two invariants hold for every pair of consecutive windows, with every mix of
-rates and guards included, and both are asserted in the RTL.
+rates and guards included, and the RTL must assert both.
 
 * The later window starts no earlier than the end of the earlier one, in
   fiber time.
