@@ -321,11 +321,12 @@ Clause 65 Test Suite (test "Delay variation") allows 16 bit times of
 variation through a PHY, which is 16 ns or 1 TQ at 1 Gb/s. A PHY that uses
 that whole allowance takes the RTT error past 1 TQ.
 
-For example, with ``gmii_rx_clk`` edges 0.8 ns after ``clk`` edges and a fiber
-RTT of 4,999.25 clocks (999.85 TQ), and clocks counted from the timestamp of
-the MPCPDU, the DA reaches the GMII at clock 5,640.25,
-its word is written at 5,650.25, the first ``clk`` edge after that is 5,651,
-the arrival is 5,652, and 5,652 - 653 = 4,999 clocks round to 1,000 TQ.
+For example, count clocks from the TQ boundary of an MPCPDU's timestamp, let
+a rising edge of ``gmii_rx_clk`` fall at clock 0.25 (0.8 ns) so that its edges
+are at 0.25 + 2.5k, and let the fiber RTT be 4,999.25 clocks (999.85 TQ). The
+DA is then on the GMII at the edge at 5,640.25, its word is written at
+5,650.25, the first ``clk`` edge after that is 5,651, the arrival is 5,652, and
+5,652 - 653 = 4,999 clocks round to 1,000 TQ.
 
 Arrival of a 1 Gb/s frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -391,9 +392,10 @@ after t + P and decodes FEC with RS(255,239), so every frame on the line is
 longer than on the GMII by 16 bytes for each started 239 bytes. Where two
 1 Gb/s bursts overlap it drives RX_ER with RX_DV, as the 10 Gb/s model drives
 error characters. The testbench
-keeps ``gmii_rx_clk`` edges away from ``clk`` edges (0.8 ns and 2.4 ns after
-them), because coincident edges would leave the crossing to the simulator's
-order of events.
+keeps ``gmii_rx_clk`` edges away from ``clk`` edges, because coincident edges
+would leave the crossing to the simulator's order of events. It runs at two
+phases, with a rising edge 0.2 ns or 1.4 ns after a ``clk`` edge, so that the
+crossing term of the budget comes near both of its ends.
 
 Targets with both rates
 ~~~~~~~~~~~~~~~~~~~~~~~
