@@ -328,14 +328,17 @@ Word-valid qualifier
 ~~~~~~~~~~~~~~~~~~~~
 
 ``mac_rx_valid`` qualifies every word on ``mac_rx``. The 10 Gb/s path sets it
-in every clock. The 1 Gb/s path sets it once for each word, about every ten
-clocks, with one exception. gep_rs holds the Start word of a frame until the
-frame's second word has arrived, because the SLD, CRC-8 and LLID decision
+in every clock. At the select stage the 1 Gb/s path sets it once for each
+word, at most once in ten clocks. gep_rs holds the Start word of a frame until
+the frame's second word has arrived, because the SLD, CRC-8 and LLID decision
 needs both, and then sends it in the clock before the second word. Every other
 word leaves exactly ``RX_LATENCY`` clocks after its pin-equivalent clock, so
 the Start word of a 1 Gb/s frame leaves 18 clocks after its own
-pin-equivalent clock. At 10 Gb/s the
-two rules give the same timing as before.
+pin-equivalent clock, and on ``mac_rx`` the Start word and the second word of
+a 1 Gb/s frame come in consecutive clocks while every later word keeps the
+spacing of the select stage. At 10 Gb/s the two rules give the same timing as
+before. Because both paths leave at the same latency after the select stage,
+a change of path never reorders words on ``mac_rx``.
 
 gep_mac and every unit that takes frames from it (gep_mpcp, gep_usq and the
 host receive queue) must accept words and beats with any number of clocks
