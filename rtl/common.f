@@ -6,3 +6,4 @@ common/gep_ram_1r1w.sv
 common/gep_checks_on.sv
 common/gep_fifo.sv
 common/gep_cfg_answer.sv
+common/gep_async_fifo.sv
