@@ -194,6 +194,81 @@ Unit  Base      Block
 its bit in IRQ_ENABLE (host page). Bits 0 to 15 come from the other units and
 the host, and bit 16 (CRYPT) from gep_crypt in both builds.
 
+Common wrappers
+---------------
+
+Asynchronous FIFO
+~~~~~~~~~~~~~~~~~
+
+``gep_async_fifo`` carries words from one clock domain into another. In the
+OLT build it takes the 32-bit XGMII-format words of the 1 Gb/s receive path
+from ``gmii_rx_clk`` (125 MHz) into ``clk``. Its read and write pointers cross
+in gray code through the synchronizer wrapper, and each reset reaches the other
+side through the reset synchronizer wrapper.
+
+========== ================== =====================================================
+Parameter  Default            Meaning
+========== ================== =====================================================
+``data_t`` ``gep_xgmii_t``    Type of one word (36 bits by default).
+``DEPTH``  4                  Words stored, a power of two of at least 4.
+========== ================== =====================================================
+
+============ ===== ============ ============================================================
+Port         Dir   Clock        Function
+============ ===== ============ ============================================================
+``wr_clk``   in                 Write clock.
+``wr_rst_n`` in    ``wr_clk``   Write-side reset, active low, released synchronously.
+``wr_en``    in    ``wr_clk``   Offer ``wr_data`` in this clock.
+``wr_data``  in    ``wr_clk``   Word to write.
+``wr_full``  out   ``wr_clk``   No word can be taken in this clock.
+``wr_drop``  out   ``wr_clk``   ``wr_en`` with ``wr_full``. The word is not stored.
+``rd_clk``   in                 Read clock.
+``rd_rst_n`` in    ``rd_clk``   Read-side reset, active low, released synchronously.
+``rd_valid`` out   ``rd_clk``   A word is at ``rd_data``.
+``rd_data``  out   ``rd_clk``   Oldest word not yet taken.
+``rd_pop``   in    ``rd_clk``   Take the word at ``rd_data`` in this clock.
+============ ===== ============ ============================================================
+
+A word offered with ``wr_en`` while ``wr_full`` is low is stored at that
+``wr_clk`` edge. The FIFO holds exactly ``DEPTH`` words. Words leave in the
+order they were stored, each once. ``rd_data`` holds its word while
+``rd_valid`` is high and ``rd_pop`` is low, and you must raise ``rd_pop`` only
+while ``rd_valid`` is high. A word stored into an empty FIFO raises
+``rd_valid`` after the third ``rd_clk`` rising edge that follows the storing
+``wr_clk`` edge. Where the first of those edges falls inside the capture
+window of the synchronizer, it is the fourth. The simulator does not model
+that window and measures three.
+
+At the rates of the 1 Gb/s path the FIFO never fills. The writer offers at most
+one word every 4 ``wr_clk`` cycles and the reader takes at most one every 10
+``clk`` cycles, and ``wr_full`` stays low with ``DEPTH`` at 4.
+
+A word offered while ``wr_full`` is high is refused. It is
+not stored, nothing already stored changes, and ``wr_drop`` is high in that
+clock so that the writer can count the loss. No assertion fails, because the
+refusal is defined behavior.
+
+A reset of either side resets both sides, because a pointer that
+returns to zero on one side alone would let the other side read or overwrite
+stale words. Both sides enter reset as soon as either reset is asserted.
+``rd_valid`` falls, ``wr_full`` rises and every stored word is discarded.
+While a side is held in reset it takes no word and presents none, so every
+word offered then is refused with ``wr_drop``. Each side leaves reset
+synchronously to its own clock, and both come back empty:
+
+=================== ================================== ==================================
+Reset released      Write side                         Read side
+=================== ================================== ==================================
+``wr_rst_n``        takes a word at the first          leaves reset after 2 ``rd_clk``
+                    ``wr_clk`` edge after the release   edges
+``rd_rst_n``        leaves reset after 2 ``wr_clk``    leaves reset at once
+                    edges, so the first two words
+                    offered are refused
+=================== ================================== ==================================
+
+Where both resets overlap, each side leaves reset at the later of the two
+releases as seen in its own clock.
+
 Unit pages
 ----------
 
