@@ -2,7 +2,9 @@
 
 from dataclasses import dataclass, field
 
-from model.mpcp import tq_diff
+from model.mpcp import BCAST_LLID, TIME_MOD, tq_diff
+from model.rates import RATE_1G, RATE_10G, RATES
+from model.timeline import KIND_DISCOVERY, KIND_NORMAL
 
 FRAC = 1 << 16                     # tokens are 16.16 fixed point, rates 0.16
 ELAPSED_MAX = 0xFFFF               # largest elapsed time a visit refills for
@@ -32,6 +34,20 @@ class DbaRegisters:
     ahead_limit: int = 13304
     cycle: int = 15625
     excess: int = 15625
+    disc_en: bool = True
+    disc_rates: int = 0x1
+    disc_len_1g: int = 1024
+    report_1g: int = 52
+    max_frame_1g: int = 825
+
+    def report_tq(self, rate):
+        return self.report_1g if rate == RATE_1G else self.report
+
+    def max_frame_tq(self, rate):
+        return self.max_frame_1g if rate == RATE_1G else self.max_frame
+
+    def disc_len_tq(self, rate):
+        return self.disc_len_1g if rate == RATE_1G else self.disc_len
 
 
 @dataclass
@@ -43,6 +59,7 @@ class Service:
     last: int = 0
     outstanding: bool = False
     leaving: bool = False
+    rate: int = RATE_10G
 
 
 @dataclass
@@ -60,6 +77,8 @@ class Grant:
     data: int
     allowance: int
     largest_report: int
+    rate: int = RATE_10G
+    kind: int = KIND_NORMAL
 
 
 def elapsed_since(now, last):
@@ -118,6 +137,7 @@ class Allocator:
         self.retired = []
         self.excess_left = self.p.excess
         self.cycle_start = 0
+        self.discovery_start = None
 
     # Tables
 
@@ -132,12 +152,12 @@ class Allocator:
 
     # Messages
 
-    def register(self, llid, gen, now):
+    def register(self, llid, gen, now, rate=RATE_10G):
         if llid not in self.ring:
             behind = self.visited in self.ring
             place = self.ring.index(self.visited) + 1 if behind else len(self.ring)
             self.ring.insert(place, llid)
-        self.links[llid] = Service(gen=gen, last=now)
+        self.links[llid] = Service(gen=gen, last=now, rate=rate)
 
     def deregister(self, llid):
         if llid in self.links:
@@ -175,15 +195,15 @@ class Allocator:
         allowance = allowance_tq(gtok, ptok, self.excess_left, entry.max_grant)
         report = self.report_entry(llid)
         totals = report.totals if report.gen == link.gen else []
-        data = pick_total(totals, allowance, self.p.max_frame)
+        data = pick_total(totals, allowance, self.p.max_frame_tq(link.rate))
 
         # Charge and write the service entry back
         link.gtok, link.ptok, pused = charge(gtok, ptok, data)
         self.excess_left -= pused
         link.last = now
         link.outstanding = True
-        return Grant(llid, link.gen, data + self.p.report, data, allowance,
-                     max(totals, default=0))
+        return Grant(llid, link.gen, data + self.p.report_tq(link.rate), data, allowance,
+                     max(totals, default=0), link.rate)
 
     def unlink(self, llid):
         index = self.ring.index(llid)
@@ -192,6 +212,25 @@ class Allocator:
         self.ring.pop(index)
         del self.links[llid]
         self.retired.append(llid)
+
+    # Discovery and pacing
+
+    def paced(self, timeline_end, now):
+        """Whether the run-ahead limit stops the engine."""
+        lead = (timeline_end - now) % TIME_MOD
+        return self.p.ahead_limit < lead < 1 << 31
+
+    def discovery(self, now):
+        """Discovery grants due at a visit boundary, 10 Gb/s first, none if not due."""
+        rates = [rate for rate in RATES if self.p.disc_rates >> rate & 1]
+        if not self.p.disc_en or not rates:
+            self.discovery_start = None
+            return []
+        if self.discovery_start is not None and tq_diff(now, self.discovery_start) < self.p.disc_period:
+            return []
+        self.discovery_start = now
+        return [Grant(BCAST_LLID, 0, self.p.disc_len_tq(rate), 0, 0, 0, rate, KIND_DISCOVERY)
+                for rate in rates]
 
     def next_visit(self, now):
         """Visit links in polling order until one is granted, None if none is."""

@@ -2,7 +2,8 @@
 
 from dataclasses import dataclass
 
-from model.mpcp import BCAST_LLID, tq_add, tq_diff
+from model.mpcp import BCAST_LLID, CLOCK_MOD, TQ_CLOCKS, clock_diff, move_back, tq_add, tq_diff
+from model.rates import RATE_10G, RX_DELAYS
 from model.timeline import KIND_DISCOVERY, KIND_NORMAL
 
 
@@ -11,6 +12,12 @@ class MonitorParams:
     tol: int = 8
     margin: int = 16
     miss_limit: int = 8
+    rx_delay_10g: int = 0
+    rx_delay_1g: int = 653
+
+    @property
+    def delays(self):
+        return (self.rx_delay_10g, self.rx_delay_1g)
 
 
 @dataclass
@@ -24,6 +31,7 @@ class RingWindow:
     length: int
     withdrawn: bool = False
     served: bool = False
+    rate: int = RATE_10G
 
     @property
     def end(self):
@@ -47,8 +55,26 @@ class MonitorModel:
         entry = self.links.get(llid)
         return entry is not None and entry[0] and entry[1] == gen
 
-    def burst(self, window, llid, arrival):
-        """First frame of a burst judged against the window it belongs to."""
+    def delay(self, window):
+        return self.p.delays[window.rate]
+
+    def current_until(self, window):
+        """Clock of local time after which the window is no longer current."""
+        return (TQ_CLOCKS * tq_add(window.end, self.p.tol) + self.delay(window)) % CLOCK_MOD
+
+    def close_clock(self, window):
+        """Clock of local time at which the window closes."""
+        due = tq_add(window.end, max(self.p.margin, self.p.tol))
+        return (TQ_CLOCKS * due + self.delay(window)) % CLOCK_MOD
+
+    def burst(self, window, llid, arrival, phase=0, rate=None):
+        """First frame of a burst judged against the window it belongs to.
+
+        The arrival is at gep_rs. A burst whose rate is given and is not its
+        window's reaches neither PCS, so it gives no outcome.
+        """
+        if window is not None and rate is not None and rate != window.rate:
+            return
         if window is None or window.withdrawn:
             self.events.append(("foreign", llid))
             return
@@ -62,7 +88,8 @@ class MonitorModel:
         if window.served:
             return
         window.served = True
-        diff = tq_diff(arrival, window.arrival)
+        moved, _ = move_back(arrival, phase, self.delay(window))
+        diff = tq_diff(moved, window.arrival)
         if not self.current(llid, window.gen):
             return
         if diff < -self.p.tol:
@@ -84,3 +111,35 @@ class MonitorModel:
         if self.p.miss_limit and entry[2] >= self.p.miss_limit:
             self.deregs.append(window.llid)
             entry[2] = 0
+
+
+class ReceivePath:
+    """Path of the receiver and of gep_rs at each clock, from the placed windows.
+
+    The receiver routes light to the PCS of a window's rate from the window's
+    start A, and gep_rs selects that rate's path from A + D.
+    """
+
+    def __init__(self, delays=RX_DELAYS):
+        self.delays = delays
+        self.switches = []
+
+    def add(self, win_start, rate):
+        start = TQ_CLOCKS * win_start % CLOCK_MOD
+        self.switches.append((start, (start + self.delays[rate]) % CLOCK_MOD, rate))
+
+    def rate_at(self, clock, column):
+        for switch in reversed(self.switches):
+            if clock_diff(clock, switch[column]) >= 0:
+                return switch[2]
+        return RATE_10G
+
+    def routed(self, clock):
+        return self.rate_at(clock, 0)
+
+    def selected(self, clock):
+        return self.rate_at(clock, 1)
+
+    def seen(self, rate, clock):
+        """Whether a burst of the rate whose DA reaches the receiver at the clock gets through."""
+        return self.routed(clock) == rate and self.selected(clock + self.delays[rate]) == rate

@@ -1,7 +1,10 @@
 # MPCP reference model
 
 import struct
+from collections import Counter, deque
 from dataclasses import dataclass, field
+
+from model.rates import RATE_1G, RATE_10G, RX_DELAYS, delay_parts
 
 TQ_CLOCKS = 5
 TIME_MOD = 1 << 32
@@ -23,7 +26,16 @@ REG_REREGISTER = 1
 REG_DEREGISTER = 2
 REG_ACK = 3
 REG_NACK = 4
+
+# Discovery information bits, GATE and REGISTER_REQ alike
+DISC_CAP_1G = 1 << 0
+DISC_CAP_10G = 1 << 1
+DISC_INFO_1G = 1 << 4
 DISC_INFO_10G = 1 << 5
+DISC_WINDOW_BITS = DISC_INFO_1G | DISC_INFO_10G
+CAPABILITY_BIT = {RATE_10G: DISC_CAP_10G, RATE_1G: DISC_CAP_1G}
+ATTEMPT_BIT = {RATE_10G: DISC_INFO_10G, RATE_1G: DISC_INFO_1G}
+ONU_DISC_INFO = DISC_CAP_10G | DISC_INFO_10G
 
 
 def tq_add(a, b):
@@ -46,10 +58,26 @@ def rtt_clocks(arrival_tq, arrival_phase, timestamp):
     return clock_diff(TQ_CLOCKS * arrival_tq + arrival_phase, TQ_CLOCKS * timestamp)
 
 
-def rtt_tq(arrival_tq, arrival_phase, timestamp):
-    """RTT as the OLT measures it: clocks, rounded to the nearest TQ."""
+def move_back(tq, phase, delay):
+    """Time less a delay in clocks, as whole TQ and then clocks with a borrow."""
+    whole, rest = delay_parts(delay)
+    tq -= whole
+    phase -= rest
+    if phase < 0:
+        phase += TQ_CLOCKS
+        tq -= 1
+    return tq % TIME_MOD, phase
+
+
+def rtt_tq(arrival_tq, arrival_phase, timestamp, delay=0):
+    """RTT as the OLT measures it: arrival less D, in clocks, rounded to the nearest TQ."""
+    arrival_tq, arrival_phase = move_back(arrival_tq, arrival_phase, delay)
     clocks = rtt_clocks(arrival_tq, arrival_phase, timestamp)
     return (clocks + TQ_CLOCKS // 2) // TQ_CLOCKS
+
+
+def rtt_in_range(rtt, max_rtt=12500):
+    return 0 <= rtt <= max_rtt
 
 
 def fiber_clocks_one_way(km):
@@ -59,6 +87,23 @@ def fiber_clocks_one_way(km):
 
 def fiber_rtt_clocks(km):
     return 2 * fiber_clocks_one_way(km)
+
+
+def window_disc_info(disc_info, rate):
+    """Discovery information of a discovery GATE that opens a window of the rate."""
+    return (disc_info & ~DISC_WINDOW_BITS) | ATTEMPT_BIT[rate]
+
+
+def rate_check(disc_info, rate):
+    """Whether a REGISTER_REQ that came on the path of the rate passes the rate check."""
+    other = RATE_1G if rate == RATE_10G else RATE_10G
+    wanted = CAPABILITY_BIT[rate] | ATTEMPT_BIT[rate]
+    return disc_info & wanted == wanted and not disc_info & ATTEMPT_BIT[other]
+
+
+def onu_answers(disc_info):
+    """Whether the ONU build answers a discovery GATE, 10 Gb/s windows only."""
+    return bool(disc_info & DISC_INFO_10G)
 
 
 @dataclass
@@ -202,3 +247,71 @@ class TimeCounter:
     @property
     def phase(self):
         return self.clocks % TQ_CLOCKS
+
+
+# OLT registration with link rates
+
+
+@dataclass
+class MpcpRegisters:
+    sync_time: int = 32
+    sync_time_1g: int = 53
+    disc_info: int = 0x0003
+    laser_on: int = 8
+    laser_off: int = 8
+    max_rtt: int = 12500
+
+    def sync(self, rate):
+        return self.sync_time_1g if rate == RATE_1G else self.sync_time
+
+
+@dataclass
+class Link:
+    llid: int
+    gen: int
+    mac: bytes
+    rtt: int
+    rate: int
+    state: str = "pending"
+
+
+class OltRegistration:
+    """Discovery GATEs, REGISTER_REQ checks and link rates of the OLT's gep_mpcp."""
+
+    def __init__(self, registers=None, llids=512, delays=RX_DELAYS):
+        self.p = registers or MpcpRegisters()
+        self.delays = delays
+        self.free = deque(range(llids))
+        self.gens = {}
+        self.links = {}
+        self.counts = Counter()
+        self.sent = []
+
+    def discovery_gate(self, rate, start, length):
+        return Mpcpdu(opcode=OP_GATE, grants=[Grant(start, length)], discovery=True,
+                      sync_time=self.p.sync(rate), disc_info=window_disc_info(self.p.disc_info, rate))
+
+    def register_req(self, pdu, rate, arrival_tq, arrival_phase):
+        """Outcome of a REGISTER_REQ on the path of the rate: "accepted" or its counter."""
+        if not rate_check(pdu.disc_info, rate):
+            return self.drop("CNT_MPCP_RATE_DROP")
+        rtt = rtt_tq(arrival_tq, arrival_phase, pdu.timestamp, self.delays[rate])
+        if not rtt_in_range(rtt, self.p.max_rtt):
+            return self.drop("CNT_MPCP_STALE")
+        if not self.free:
+            return self.drop("CNT_MPCP_REG_DROP")
+
+        # Take an LLID and queue the REGISTER with the sync time of the rate
+        llid = self.free.popleft()
+        gen = (self.gens.get(llid, 0) + 1) % 16
+        self.gens[llid] = gen
+        self.links[llid] = Link(llid, gen, pdu.sa, rtt, rate)
+        self.sent.append(Mpcpdu(opcode=OP_REGISTER, da=pdu.sa, port=llid, flags=REG_ACK,
+                                sync_time=self.p.sync(rate), echoed_pending=pdu.pending_grants,
+                                laser_on=max(pdu.laser_on, self.p.laser_on),
+                                laser_off=max(pdu.laser_off, self.p.laser_off)))
+        return "accepted"
+
+    def drop(self, counter):
+        self.counts[counter] += 1
+        return counter

@@ -2,7 +2,8 @@
 
 from dataclasses import dataclass
 
-from model.mpcp import TIME_MOD, tq_add, tq_diff
+from model.mpcp import CLOCK_MOD, TIME_MOD, TQ_CLOCKS, clock_diff, tq_add, tq_diff
+from model.rates import RATE_1G, RATE_10G, RX_DELAYS, rate_gap
 
 # Window kinds as the grant and the window ring carry them
 KIND_NORMAL = 0
@@ -14,10 +15,15 @@ class Guards:
     laser_on: int = 8
     sync: int = 16
     laser_off: int = 8
+    sync_1g: int = 53
 
     @property
     def total(self):
         return self.laser_on + self.sync + self.laser_off
+
+    def total_at(self, rate):
+        sync = self.sync_1g if rate == RATE_1G else self.sync
+        return self.laser_on + sync + self.laser_off
 
 
 @dataclass
@@ -28,6 +34,8 @@ class Window:
     gate_length: int    # guards included
     granted: int        # guards excluded
     kind: str = "normal"
+    rate: int = RATE_10G
+    gap: int = 0        # rate-change gap in front of the window
 
     @property
     def end(self):
@@ -42,25 +50,31 @@ class Window:
 class Timeline:
     """Window placement A = max(next_free, now + lead + RTT)."""
 
-    def __init__(self, guards=None, lead=2000, max_rtt=12500):
+    def __init__(self, guards=None, lead=2000, max_rtt=12500, delays=RX_DELAYS):
         self.guards = guards or Guards()
         self.lead = lead
         self.max_rtt = max_rtt
+        self.delays = delays
         self.next_free = 0
+        self.last_rate = RATE_10G
         self.windows = []
 
     def pull_up(self, now):
         if tq_diff(self.next_free, now) < 0:
             self.next_free = now
 
-    def place(self, llid, granted, rtt, now, kind="normal"):
+    def place(self, llid, granted, rtt, now, kind="normal", rate=RATE_10G):
         self.pull_up(now)
+        gap = rate_gap(self.last_rate, rate, self.delays)
         earliest = tq_add(now, self.lead + rtt)
-        arrival = earliest if tq_diff(earliest, self.next_free) > 0 else self.next_free
-        gate_length = granted + self.guards.total
+        free = tq_add(self.next_free, gap)
+        arrival = earliest if tq_diff(earliest, free) > 0 else free
+        gate_length = granted + self.guards.total_at(rate)
         occupied = gate_length + (self.max_rtt if kind == "discovery" else 0)
-        window = Window(llid, arrival, (arrival - rtt) % TIME_MOD, gate_length, granted, kind)
+        window = Window(llid, arrival, (arrival - rtt) % TIME_MOD, gate_length, granted, kind,
+                        rate, gap)
         self.next_free = tq_add(arrival, occupied)
+        self.last_rate = rate
         self.windows.append(window)
         return window
 
@@ -83,6 +97,22 @@ def find_overlaps(intervals):
     return found
 
 
+def fiber_faults(spans, delays=RX_DELAYS):
+    """Consecutive (start, end, rate) windows that break either placement invariant.
+
+    Each window must start no earlier than the previous one ends, in fiber time,
+    and its start plus its D no earlier than the previous end plus that one's D.
+    """
+    faults = []
+    for (start, end, rate), (next_start, next_end, next_rate) in zip(spans, spans[1:]):
+        if tq_diff(next_start, end) < 0:
+            faults.append(("overlap", start, next_start))
+        drained = TQ_CLOCKS * end + delays[rate]
+        if clock_diff(TQ_CLOCKS * next_start + delays[next_rate], drained) < 0:
+            faults.append(("drain", start, next_start))
+    return faults
+
+
 # Register-exact placement of one grant, as the unit places it
 
 
@@ -96,6 +126,20 @@ class PlacementParams:
     burst_lead: int = 64
     disc_on: int = 32
     disc_off: int = 32
+    sync_1g: int = 53
+    burst_lead_1g: int = 64
+    rx_delay_10g: int = 0
+    rx_delay_1g: int = 653
+
+    @property
+    def delays(self):
+        return (self.rx_delay_10g, self.rx_delay_1g)
+
+    def sync_tq(self, rate):
+        return self.sync_1g if rate == RATE_1G else self.sync
+
+    def strobe_lead(self, rate):
+        return self.burst_lead_1g if rate == RATE_1G else self.burst_lead
 
 
 @dataclass
@@ -110,6 +154,10 @@ class Placement:
     gate_length: int
     deadline: int
     end: int            # next_free after the window
+    rate: int = RATE_10G
+    gap: int = 0
+    rx_select: int = 0  # clock of the receive select, 5A + D
+    strobe: int = 0     # clock of burst_start
 
 
 class PlacementModel:
@@ -118,6 +166,8 @@ class PlacementModel:
     def __init__(self, params=None):
         self.p = params or PlacementParams()
         self.next_free = 0
+        self.last_rate = RATE_10G
+        self.last_strobe = None
 
     def pull_up(self, now):
         """Follow local time; True when next_free was pulled back from far ahead."""
@@ -126,20 +176,34 @@ class PlacementModel:
             self.next_free = now
         return ahead >= (1 << 24)
 
-    def place(self, now, llid, gen, length, kind, rtt=0, laser_on=0, laser_off=0):
+    def place(self, now, llid, gen, length, kind, rtt=0, laser_on=0, laser_off=0,
+              rate=RATE_10G):
         p = self.p
         if kind == KIND_DISCOVERY:
             rtt, laser_on, laser_off, extra = 0, p.disc_on, p.disc_off, p.max_rtt
         else:
             extra = 0
+        gap = rate_gap(self.last_rate, rate, p.delays)
         cand = tq_add(now, p.lead + rtt)
-        win_start = cand if tq_diff(cand, self.next_free) > 0 else self.next_free
-        guard = laser_on + p.sync
+        free = tq_add(self.next_free, gap)
+        win_start = cand if tq_diff(cand, free) > 0 else free
+        guard = laser_on + p.sync_tq(rate)
         end = tq_add(win_start, guard + length + extra + laser_off)
         start = (win_start - rtt) % TIME_MOD
+
+        # Strobe in window order, one cycle after the previous one at the earliest
+        strobe = (TQ_CLOCKS * win_start - p.strobe_lead(rate)) % CLOCK_MOD
+        if self.last_strobe is not None and clock_diff(strobe, self.last_strobe) <= 0:
+            strobe = (self.last_strobe + 1) % CLOCK_MOD
+
         placed = Placement(llid=llid, gen=gen, kind=kind, win_start=win_start,
                            arrival=tq_add(win_start, guard), ring_length=length + extra,
                            start=start, gate_length=guard + length + laser_off,
-                           deadline=(start - p.onu_proc - p.gate) % TIME_MOD, end=end)
+                           deadline=(start - p.onu_proc - p.gate) % TIME_MOD, end=end,
+                           rate=rate, gap=gap,
+                           rx_select=(TQ_CLOCKS * win_start + p.delays[rate]) % CLOCK_MOD,
+                           strobe=strobe)
         self.next_free = end
+        self.last_rate = rate
+        self.last_strobe = strobe
         return placed
