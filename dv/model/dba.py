@@ -226,7 +226,8 @@ class Allocator:
         if not self.p.disc_en or not rates:
             self.discovery_start = None
             return []
-        if self.discovery_start is not None and tq_diff(now, self.discovery_start) < self.p.disc_period:
+        started = self.discovery_start
+        if started is not None and tq_diff(now, started) < self.p.disc_period:
             return []
         self.discovery_start = now
         return [Grant(BCAST_LLID, 0, self.p.disc_len_tq(rate), 0, 0, 0, rate, KIND_DISCOVERY)

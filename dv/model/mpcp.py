@@ -288,8 +288,9 @@ class OltRegistration:
         self.sent = []
 
     def discovery_gate(self, rate, start, length):
+        info = window_disc_info(self.p.disc_info, rate)
         return Mpcpdu(opcode=OP_GATE, grants=[Grant(start, length)], discovery=True,
-                      sync_time=self.p.sync(rate), disc_info=window_disc_info(self.p.disc_info, rate))
+                      sync_time=self.p.sync(rate), disc_info=info)
 
     def register_req(self, pdu, rate, arrival_tq, arrival_phase):
         """Outcome of a REGISTER_REQ on the path of the rate: "accepted" or its counter."""

@@ -6,7 +6,6 @@ from fractions import Fraction
 RATE_10G = 0
 RATE_1G = 1
 RATES = (RATE_10G, RATE_1G)
-RATE_NAMES = {RATE_10G: "10G", RATE_1G: "1G"}
 
 TQ_CLOCKS = 5
 

@@ -104,7 +104,7 @@ def fiber_faults(spans, delays=RX_DELAYS):
     and its start plus its D no earlier than the previous end plus that one's D.
     """
     faults = []
-    for (start, end, rate), (next_start, next_end, next_rate) in zip(spans, spans[1:]):
+    for (start, end, rate), (next_start, _, next_rate) in zip(spans, spans[1:]):
         if tq_diff(next_start, end) < 0:
             faults.append(("overlap", start, next_start))
         drained = TQ_CLOCKS * end + delays[rate]
