@@ -187,7 +187,8 @@ Modules live in ``dv/tests/upstream``. Run one with, for example::
 
 The model self-checks run without the simulator::
 
-  python3 -m pytest dv/tests/upstream/test_models.py dv/tests/upstream/test_loopback.py
+  python3 -m pytest dv/tests/upstream/test_models.py dv/tests/upstream/test_loopback.py \
+      dv/tests/upstream/test_models_dualrate.py
 
 The loopback runs a Python model of the OLT's upstream control against the
 emulators through the same checks as the top-level tests, and then injects
@@ -281,6 +282,148 @@ every data frame and REPORT sent in those windows. The test prints both
 ratios, with and without the guard bands, and the measured cycle, and
 requires at least 93 % without the guard bands and a cycle within 10 % of
 250 us.
+
+Dual-rate model
+---------------
+
+The dual-rate upstream has no RTL yet, so its rules exist only in the
+reference model and in the model's own checks. The model follows the
+"Dual-rate upstream" sections of the interface pages. Every rate argument
+defaults to 10 Gb/s and every new register to its reset value, so the
+release 1.1 tests run against the same model as before.
+
+===================== ====================================================
+Module                What the model adds
+===================== ====================================================
+``model/rates.py``    Rate codes, the reset receive delays (0 and 653
+                      clocks), the rate-change gap and the 1 Gb/s receive
+                      path
+``model/mpcp.py``     Discovery information bits, the REGISTER_REQ rate
+                      check, the arrival less D with a borrow before the
+                      RTT rounding, and ``OltRegistration``, which records
+                      each link's rate and sends the sync time of that
+                      rate
+``model/dba.py``      The rate of each link, the REPORT allowance and
+                      maximum frame of that rate, discovery grants by
+                      DISC_RATES and the run-ahead limit
+``model/timeline.py`` Window rate, sync time and strobe lead of the rate,
+                      the gap, the receive-select clock ``5 x A + D``, the
+                      strobe order, and ``fiber_faults``, which checks
+                      both placement invariants
+``model/monitor.py``  The window's D in the arrival comparison and in the
+                      current and close times, the burst at the wrong
+                      rate, and ``ReceivePath``, which tells whether a
+                      burst gets through the receiver's routing and the
+                      receive select
+===================== ====================================================
+
+``OltRegistration`` applies the checks of a REGISTER_REQ in the order of
+the MPCP page (rate, RTT range, free LLID) and counts each one by the first
+check it fails. ``ReceivePath`` routes light to the PCS of a window's rate
+from the window's start A and selects that rate in gep_rs from ``A + D``. A
+burst of one rate gets through only where both name its rate.
+
+1 Gb/s arrival
+~~~~~~~~~~~~~~
+
+``rates.arrival_1g`` gives the arrival of a 1 Gb/s frame for a fiber model.
+You pass the clock at which the first bit of the DA reached the receiver,
+counted from the TQ boundary of the frame's timestamp, and the phase of the
+GMII clock. The helper adds the PCS latency of 640 clocks, moves to the next
+``gmii_rx_clk`` edge, adds the 10 clocks to the FIFO write, takes the first
+``clk`` edge after the write and adds 1 clock. A realigned frame has its DA
+in lane 3, so the helper takes the word's lane 0 three bytes earlier and adds
+8 clocks. Times are fractions, so the two phases of the testbench (edges
+0.2 ns and 1.4 ns after a ``clk`` edge) stay exact. ``rates.arrival_clocks``
+gives the same for both rates, and at 10 Gb/s it is the fiber RTT itself.
+
+Self-checks
+~~~~~~~~~~~
+
+Every expected value in ``test_models_dualrate`` is worked from the
+interface pages, and the test shows the arithmetic next to it.
+
+========================================== ============================================
+Test                                       What it shows
+========================================== ============================================
+test_receive_delay_reset_values            D of 0 and 653 clocks, 653 split as 130 TQ
+                                           and 3 clocks
+test_rate_change_gap                       131 TQ after a 1 Gb/s window at reset, none
+                                           the other way, rounding up with other D
+                                           values
+test_mixed_rate_placement                  five windows of both rates and kinds, each
+                                           start, end, GATE field, gap, receive select
+                                           and strobe worked by hand
+test_gap_against_lead_and_reset_rate       the lead hides a gap behind local time, and
+                                           the last rate is 10 Gb/s after reset
+test_strobe_order_with_unequal_leads       a strobe that would fall before the previous
+                                           one fires one cycle after it
+test_mixed_rate_sequence_never_overlaps    3,000 random windows across the 2^32 wrap
+                                           keep both invariants, and the same grants
+                                           placed without the 1 Gb/s D break the drain
+                                           rule
+test_simple_timeline_rates                 the loopback's timeline places rates alike
+test_rtt_in_fiber_time                     the worked example of the top-level page
+                                           (fiber RTT 4,999.25 clocks, arrival 5,652,
+                                           1,000 TQ) and the borrow
+test_rtt_sweep_1g                          fiber RTT 0 to 20 km in steps of 7.36 ns at
+                                           both phases, plain and realigned
+test_rtt_ten_points_at_three_distances     ten RTTs one clock apart at 0, 10 and 20 km
+                                           at both phases, both rates
+test_rate_check_table                      the outcome table of the MPCP page and all
+                                           16 values of bits 0, 1, 4 and 5 on both
+                                           paths
+test_register_req_outcomes                 counting order, the 1 Gb/s range check in
+                                           fiber time, link rate and sync time in
+                                           REGISTER
+test_discovery_gates                       0x0023 and 0x0013 with 32 and 53 TQ at
+                                           reset, programmed bits kept, the ONU's 10
+                                           Gb/s answer
+test_discovery_windows_per_mask            grants for masks 0 to 3, 10 Gb/s first, the
+                                           period across the wrap, the held timer
+test_discovery_pair_placed_back_to_back    the 1 Gb/s discovery window starts at the 10
+                                           Gb/s one's end
+test_pacing_limit                          the run-ahead limit from AHEAD_LIMIT_TQ + 1
+                                           to 2^31 - 1
+test_per_rate_report_and_max_frame         52 and 825 TQ from the gep_dba page, and the
+                                           backlog rule against 88 and 825 TQ
+test_monitor_moves_arrival_by_window_delay early, good and late 1 Gb/s bursts judged
+                                           after D, a 10 Gb/s window judged without it
+test_monitor_wrong_rate_and_discovery      bursts at the wrong rate give no outcome and
+                                           their windows close missing
+test_receive_path                          routing and receive select of three windows
+========================================== ============================================
+
+Results
+~~~~~~~
+
+The figures below come from ``python3 -m pytest -q
+dv/tests/upstream/test_models_dualrate.py``, which passes all 20 tests in
+about 7 s. ``make test`` does not run this file yet.
+
+=========================================== ===================================
+Check                                       Figure
+=========================================== ===================================
+1 Gb/s RTT error over 108,696 sweep points  at most 0.58 TQ, plain and realigned
+Arrival less D against the fiber time       -1.90 to +1.40 clocks
+Random mixed-rate sequence                  3,000 windows, 751 changes from 1
+                                            to 10 Gb/s, no fault
+Same grants placed without the 1 Gb/s D     709 drain faults
+=========================================== ===================================
+
+Limits of the model
+~~~~~~~~~~~~~~~~~~~
+
+The model reads the gep_dba page as follows where it leaves a choice. While
+DISC_EN is clear or DISC_RATES is 0 the period timer is held, and the first
+discovery grants come at the first visit boundary after both are set, as the
+unit test of release 1.1 expects. The rate-change gap is added to
+``next_free`` after its pull-up to local time, so the gap also applies to a
+window placed on an idle timeline, where the reset lead of 185 TQ hides it.
+
+The model leaves out the pending places of REGISTER_REQ, the strobe of a
+window placed with less time than its lead, and a burst that runs past its
+window into a window of the other rate.
 
 Cover points
 ------------
