@@ -20,7 +20,7 @@ module gep_rs_gmii
 
   localparam int unsigned Lanes = 4;
   localparam int unsigned LaneW = 2;
-  localparam int unsigned RunsW = 3;
+  localparam int unsigned RunsW = $bits(word_false_carrier);
 
   localparam logic [LaneW-1:0] LastLane = LaneW'(Lanes - 1);
   localparam logic [RunsW-1:0] RunsMax = '1;
@@ -31,11 +31,9 @@ module gep_rs_gmii
     RX_UNSEEN = 2'd2
   } rx_state_e;
 
-  // Input registers
-
-  // Sample the pins in every cycle, reset included, and leave these flops
-  // without a reset. The byte taken at the edge that releases reset then
-  // tells a frame already in progress from one whose RX_DV rises next.
+  // Register the pins in every cycle, reset included. These flops have no
+  // reset, so the byte taken at the edge that releases reset tells a frame
+  // already in progress from one whose RX_DV rises at the next edge.
   logic [7:0] rxd_in;
   logic       dv_in;
   logic       er_in;
@@ -46,7 +44,7 @@ module gep_rs_gmii
     er_in  <= gmii_rx_er;
   end
 
-  // Lane character
+  // Map each byte to its lane character
 
   rx_state_e             state;
   rx_state_e             state_next;
@@ -80,6 +78,7 @@ module gep_rs_gmii
           lane_ctrl = 1'b0;
         end
       end
+      // Ignore a frame whose start was not seen
       default: begin
         if (!dv_in) state_next = RX_IDLE;
       end
