@@ -596,7 +596,7 @@ async def test_reset(dut):
             f"release at edge {release}, first write at {first_write}")
     counted = sum(runs for *_, runs in writes)
     assert counted == bench.carrier_runs() == 1, f"{counted} false-carrier runs counted"
-    dut._log.info(f"{len(segments(bench.samples))} resets, writes resume after each")
+    dut._log.info(f"{len(segments(bench.samples))} reset releases, writes resume after each")
 
 
 @cocotb.test()
