@@ -117,6 +117,13 @@ cycle when the other bank is the reader's, without a pass through the queue
 pipeline, which saves four cycles. Any other request ends the kept
 position, and so does a close of the queue, so a flush never meets it.
 
+In the cycle after a read ends, the reader looks up the next cell of the
+cell that the read ended in, and it takes every later link of that cell
+from the writer. The result is known before the queue can be asked for
+again. A read resumed at a used-up cell therefore starts in the next cell,
+and a read resumed a few words before the end of a cell crosses into the
+next cell without a lookup, whatever the length of the frame.
+
 The reader also keeps the head of the newest queue to go from no frames to
 one. The admission that sends ``nonempty`` passes the head with it, and the
 reader takes it one cycle later, together with the writer's position. A
@@ -139,14 +146,26 @@ any of these, when the frame starts fewer than 6 words      4 more
 before the end of a cell
 ==========================================================  ==========
 
-A frame still being written leaves as the writer allows, and on an empty
-queue within the latency budget below. With these bounds and those of
-gep_dss, a frame whose first beat reaches the ingress at least 21 cycles
-before the end of the previous frame's minimum gap leaves at that gap,
-whether or not its queue was empty for a moment in between. The gap is
-counted at the XGMII pins without the fixed delay of gep_crypt, so at the
-pins of the OLT build the frame must arrive 21 + CRYPT_TX_LATENCY (28)
-cycles before the end of the gap.
+While the frame ahead is still leaving, each bound extends to the cycle
+after its last beat.
+
+When the frame's first word is not yet in the RAM at the request, the first
+beat is offered within 5 cycles after the cycle in which the writer writes
+that word into its bank, or within the bound of the table, whichever is
+later. This covers a read that follows the writer into a frame still being
+written, wherever the frame starts in its cell. It also covers a read
+resumed at a used-up cell before the writer has linked the next cell. Such
+a read waits for the link, which the writer makes in the cycle in which it
+writes the frame's first word or one cycle before. In the unit testbench
+the word's cycle is the first cycle after the frame's admission in which
+the ingress write enable of a bank is asserted.
+
+With these bounds and those of gep_dss, a frame whose first beat reaches
+the ingress at least 21 cycles before the end of the previous frame's
+minimum gap leaves at that gap, whether or not its queue was empty for a
+moment in between. The gap is counted at the XGMII pins without the fixed
+delay of gep_crypt, so at the pins of the OLT build the frame must arrive
+21 + CRYPT_TX_LATENCY (28) cycles before the end of the gap.
 
 A cell crossing stops the reads for up to 7 cycles while the next cell is
 looked up. To keep the output from running dry there, the first beat of a
@@ -168,8 +187,9 @@ words reach the RAM one and three cycles apart in turn, and the second
 word is awaited before the first beat goes out to absorb that jitter. A
 reader that follows the writer steps into the writer's next cell with the
 read of the last word of a cell, so the crossing costs it no cycle. A read
-resumed from a kept position at the end of a cell starts in the cell that
-the writer has linked to it, so that crossing costs no cycle either. If the
+resumed from a kept position at the end of a cell starts in the next cell,
+so that crossing costs no cycle either. When the writer has not linked the
+next cell yet, the read steps into it in the cycle after the link. If the
 host pauses ``s_axis_tvalid`` inside such a frame, the reader catches up
 and ``rd_valid`` falls, which gep_mac turns into an underrun. With a steady
 host no underrun happens, cell crossings included.
@@ -370,8 +390,7 @@ test_dsq_resume_unlinked              the same with the next frame offered from 
                                       which resumes some reads before the writer can
                                       have written the frame's first word: frames
                                       whole and in order, no underrun. The first beat
-                                      is not checked, because this page gives no bound
-                                      for that case
+                                      is not checked
 ====================================  ====================================================
 
 The tests were run in the simulator at 64 LLIDs with seeds 1 and 2, in
