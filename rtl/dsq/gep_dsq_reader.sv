@@ -177,12 +177,37 @@ module gep_dsq_reader
   cell_t              idle_cell;
   off_t               idle_off;
   logic               kept_linked;
+  logic               kept_hold;
+  logic               kept_waits;
+  cell_t              kept_next;
 
-  // Resume a kept position at the end of a cell in the cell the writer has linked to it. A crossing
-  // in R_READ would put the first read of a frame still being written one or two cycles behind the
-  // writer.
-  assign kept_linked = (end_off == off_t'(WORDS_PER_CELL)) && hold_valid && (hold_from == end_cell);
-  assign idle_cell = resume_fresh ? fresh_cell : (kept_linked ? hold_to : end_cell);
+  // Look up the next cell of the cell a read ended in, one cycle after the read end and before the
+  // queue can be asked for again. The link may be made after the lookup, so every later link from
+  // that cell seen in the writer's hold replaces the looked-up value. The value is used only once
+  // the link is known to exist.
+  logic               probe;
+  logic               probe_s1;
+  logic               probe_s2;
+  logic               probe_hold;
+  cell_t              probe_target;
+  logic               next_valid;
+  logic               next_seen;
+  cell_t              next_from;
+  cell_t              next_cell;
+
+  assign probe_target = probe ? end_cell : next_from;
+  assign probe_hold = hold_valid && (hold_from == probe_target);
+
+  // Resume a kept position at the end of a cell in the cell linked to it. A crossing in R_READ would
+  // cost a lookup, and for a frame still being written it would put the first read one or two
+  // cycles behind the writer. While the writer still sits at the end of the kept cell, the next
+  // cell is not linked yet, and the read waits for the link in R_READ.
+  assign kept_hold = hold_valid && (hold_from == end_cell);
+  assign kept_waits = pub_active && (pub_cell == end_cell) && (pub_off == off_t'(WORDS_PER_CELL)) && !kept_hold;
+  assign kept_linked = (end_off == off_t'(WORDS_PER_CELL))
+      && (kept_hold || (next_valid && (next_from == end_cell) && !kept_waits));
+  assign kept_next = kept_hold ? hold_to : next_cell;
+  assign idle_cell = resume_fresh ? fresh_cell : (kept_linked ? kept_next : end_cell);
   assign idle_off = resume_fresh ? fresh_off : (kept_linked ? '0 : end_off);
   assign read_cell = (state == R_IDLE) ? idle_cell : cell_ptr;
   assign read_off = (state == R_IDLE) ? idle_off : off;
@@ -235,12 +260,21 @@ module gep_dsq_reader
 
   assign bank_re = issue;
   assign bank_addr = {read_cell, read_off[WORD_AW-1:1]};
-  // Follow the writer's own link without a RAM read
-  logic cross_held;
 
-  assign cross_held = (cross_ok && hold_valid && (hold_from == cell_ptr)) || cross_follow;
-  assign xr_req = cross_ok && !cross_held;
-  assign xr_cell = cell_ptr;
+  // Follow the writer's own link or the looked-up one without a RAM read
+  logic  cross_hold;
+  logic  cross_known;
+  logic  cross_held;
+  logic  cross_lookup;
+  cell_t cross_next;
+
+  assign cross_hold = hold_valid && (hold_from == cell_ptr);
+  assign cross_known = cross_hold || (next_valid && (next_from == cell_ptr));
+  assign cross_held = (cross_ok && cross_known) || cross_follow;
+  assign cross_next = cross_hold ? hold_to : next_cell;
+  assign cross_lookup = cross_ok && !cross_held;
+  assign xr_req = cross_lookup || probe;
+  assign xr_cell = probe ? end_cell : cell_ptr;
 
   // Start the next frame of the queue just read from the kept position, a queue that has just
   // gone non-empty from its fresh head, and send any other request to the queue pipeline
@@ -291,6 +325,13 @@ module gep_dsq_reader
       fresh_cell   <= '0;
       fresh_off    <= '0;
       fresh_follow <= 1'b0;
+      probe        <= 1'b0;
+      probe_s1     <= 1'b0;
+      probe_s2     <= 1'b0;
+      next_valid   <= 1'b0;
+      next_seen    <= 1'b0;
+      next_from    <= '0;
+      next_cell    <= '0;
     end else begin
       free_valid <= 1'b0;
       if (reading_at_writer) met_writer <= 1'b1;
@@ -351,7 +392,7 @@ module gep_dsq_reader
             free_valid  <= 1'b1;
             free_cell   <= cell_ptr;
             cells_freed <= cells_freed + 1'b1;
-            cell_ptr    <= hold_to;
+            cell_ptr    <= cross_next;
             off         <= '0;
           end else if (cross_early) begin
             free_valid  <= 1'b1;
@@ -365,7 +406,7 @@ module gep_dsq_reader
         end
 
         R_XWAIT: begin
-          if (xr_valid) begin
+          if (xr_valid && !probe_s2) begin
             free_valid  <= 1'b1;
             free_cell   <= cell_ptr;
             cells_freed <= cells_freed + 1'b1;
@@ -392,6 +433,24 @@ module gep_dsq_reader
         armed <= 1'b0;
       end
       if (armed && !pub_active) armed_follow <= 1'b0;
+
+      // Take the next cell of the cell a read ended in
+      probe    <= end_now;
+      probe_s1 <= probe;
+      probe_s2 <= probe_s1;
+      if (probe) begin
+        next_valid <= 1'b0;
+        next_seen  <= 1'b0;
+        next_from  <= end_cell;
+      end
+      if (probe_hold) begin
+        next_valid <= 1'b1;
+        next_seen  <= 1'b1;
+        next_cell  <= hold_to;
+      end else if (probe_s2 && xr_valid && !next_seen) begin
+        next_valid <= 1'b1;
+        next_cell  <= xr_next;
+      end
 
       // Keep the head of the newest queue to go non-empty until the reader or a close meets it.
       // It is taken one cycle after nonempty, with the writer's position, so that a read started
@@ -509,9 +568,17 @@ module gep_dsq_reader
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rd_req_valid && !rd_req_ready && core_ready |=> rd_req_valid);
 
   // Check that a crossing has every read back
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) xr_req |-> !read_s1.valid && !read_s2.valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cross_lookup |-> !read_s1.valid && !read_s2.valid);
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cross_follow |-> !(ret_valid && ret_last));
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) xr_valid |-> state == R_XWAIT);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) xr_valid && !probe_s2 |-> state == R_XWAIT);
+
+  // Check that a link lookup after a read end meets no crossing and no other lookup
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) probe |-> !cross_lookup && !probe_s1 && !probe_s2);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) probe_s2 |-> xr_valid);
+
+  // Check that a kept position at a used-up cell knows its next cell once the writer has linked it
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) armed && (end_off == off_t'(WORDS_PER_CELL))
+      && !kept_waits |-> kept_linked);
 
   // Check that the output gate sees the issue position while reading
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) state == R_READ |-> reading_at_writer == at_writer);
