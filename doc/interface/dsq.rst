@@ -399,15 +399,17 @@ subset at 512 LLIDs, before the kept position was added. The version with
 the kept position was run in the simulator and in Verilator with seeds 1,
 2, 3 and 7 at 64 LLIDs. The version with the head of a queue gone
 non-empty was run in the simulator and in Verilator with seed 7 at 64
-LLIDs, and every test passed. The present version, which resumes a kept
-position at the end of a cell in the linked cell, was run in the simulator
-and in Verilator with seed 7 at 64 LLIDs, and every test passed. It was not
-run at other seeds. The two tests of a read resumed at a used-up cell were
-then added and run with the whole module at seed 7, and alone at seeds 1, 2
-and 3, in the simulator and in Verilator. test_dsq_resume_unlinked passed
-every run. test_dsq_resume_linked failed every run on its first-beat bound
-alone, with 7 or 8 cycles for a next frame longer than 32 words (known
-issues). Every other test passed at seed 7.
+LLIDs, and every test passed. The version that first resumed a kept
+position at the end of a cell in the linked cell was run in the simulator
+and in Verilator with seed 7 at 64 LLIDs, and every test passed. The two
+tests of a read resumed at a used-up cell were then added.
+test_dsq_resume_linked failed every run on its first-beat bound alone,
+with 7 or 8 cycles for a next frame longer than 32 words, because the
+writer had linked past the linked cell and the read crossed through a
+lookup. The present version, which looks up the next cell after every read
+end, was run with the whole module in the simulator and in Verilator with
+seeds 1, 2, 3 and 7 at 64 LLIDs, and every test passed. It was not run at
+512 LLIDs.
 
 =====================================================  ==================
 measurement                                            result
@@ -416,4 +418,7 @@ first beat in to first beat out, empty queue            12 cycles
 60-byte frames, cycles a frame in and out               20.0 and 20.0
 2,000-byte frames, cycles a frame in and out            505.7 and 505.8
 underrun cycles with a steady host                      0
+read resumed at a used-up cell, next frame whole,       3 or 4 cycles
+request to first beat (test_dsq_resume_linked)
 =====================================================  ==================
+
