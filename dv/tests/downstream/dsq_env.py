@@ -22,6 +22,11 @@ REG_BCAST_STATE = 4
 TBL_QUEUE = 0
 TBL_THRESH = 1
 
+# First-beat bounds of the buffer page, in cycles after the request
+KEPT_BOUND = 4
+NEAR_END_WORDS = 6
+NEAR_END_EXTRA = 4
+
 INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write",
           "cfg_wdata", "s_axis_tdata", "s_axis_tkeep", "s_axis_tlast", "s_axis_tuser",
           "s_axis_tvalid", "qctl_valid", "qctl_llid", "qctl_open", "rd_req_llid",
@@ -60,6 +65,12 @@ class QueueModel:
         self.frames -= 1
         if self.frames == 0:
             self.cells = 0
+
+
+def first_beat_bound(base, words_left):
+    """Cycles from a request to the first beat of a frame whose words are all in the RAM and whose
+    first word lies words_left words before the end of its cell."""
+    return base + (NEAR_END_EXTRA if words_left < NEAR_END_WORDS else 0)
 
 
 class Frame:

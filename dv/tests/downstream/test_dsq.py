@@ -5,8 +5,9 @@ from itertools import product
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from dsq_env import (BCAST, CELLS, CNT_DSQ_DROP, CNT_DSQ_FLUSH, CNT_DSQ_RESET_DISCARD,
-                     MAX_FRAME, REG_BCAST_STATE, TBL_QUEUE, QueueModel, DsqBench, val)
+from dsq_env import (BCAST, CELL_WORDS, CELLS, CNT_DSQ_DROP, CNT_DSQ_FLUSH,
+                     CNT_DSQ_RESET_DISCARD, KEPT_BOUND, MAX_FRAME, REG_BCAST_STATE, TBL_QUEUE,
+                     QueueModel, DsqBench, first_beat_bound, val)
 from env.cover import cover
 
 
@@ -777,7 +778,7 @@ async def align(bench, phase):
 
 
 async def cell_end_read(bench, llid, lead, a_words, follow, next_bytes, delay, hold, trim=None):
-    """Read frame A, which ends on the last word of a cell, up to its rd_done.
+    """Read frame A up to its rd_done.
 
     A frame of `lead` words queued ahead places A's start. With `follow` A is read right behind
     the writer, otherwise from the RAM. The next frame B is offered `delay` cycles after A's last
@@ -973,6 +974,102 @@ async def test_dsq_resume_unlinked(dut):
             bench.check({3, 4, 5} <= set(seen), f"LLID {llid:#x}, follow {follow}: reads resumed "
                                                 f"{seen} cycles after B's first beat, 3 to 5 "
                                                 f"expected")
+    bench.score()
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
+    bench.finish()
+
+
+def lengths_by_class(words_left, rng):
+    """Word counts of a frame that starts words_left words before a cell end: per class (up to 32
+    words, 33 to 64, longer), one that ends on the last word of a cell, one that ends a word
+    before it and one drawn at random."""
+    picks = []
+    for low, high in ((1, CELL_WORDS), (CELL_WORDS + 1, 2 * CELL_WORDS),
+                      (2 * CELL_WORDS + 1, MAX_FRAME // 8)):
+        span = range(low, high + 1)
+        at_end = next(n for n in span if (n - words_left) % CELL_WORDS == 0)
+        before_end = next(n for n in span if (n - words_left) % CELL_WORDS == CELL_WORDS - 1)
+        picks += [(low, high, at_end), (low, high, before_end), (low, high, rng.choice(span))]
+    return picks
+
+
+@cocotb.test()
+async def test_dsq_resume_cell_end(dut):
+    """A read resumed from a kept position a few words before a cell end, with the next frame
+    wholly written, starts within the page's bound for every length of that frame."""
+    bench = await bench_up(dut, [5], watchdog=300000)
+    bench.auto_sched = False
+    rng = bench.rng
+
+    # Plan the trials, with A in one cell or across two
+    starts = (1, 5, 6)
+    trials = []
+    for words_left in starts:
+        for index, (low, high, words) in enumerate(lengths_by_class(words_left, rng)):
+            shape = (0, CELL_WORDS - words_left) if index % 2 else (13, 51 - words_left)
+            for llid, follow, phase in product((5, BCAST), (False, True), (0, 1)):
+                trials.append((words_left, (low, high), shape, words, llid, follow, phase))
+    bench.log.info(f"{len(trials)} reads resumed {starts} words before a cell end")
+    worst = {}
+    reached = 0
+    for words_left, group, (lead, a_words), words, llid, follow, phase in trials:
+        next_bytes = 8 * words - rng.randint(0, 7)
+        run = await cell_end_read(bench, llid, lead, a_words, follow, next_bytes, None, hold=True)
+        model, frame = run["model"], run["next"]
+        assert model.head_off == CELL_WORDS - words_left, "B does not start where planned"
+        case = (f"LLID {llid:#x}, B {len(frame.payload)} bytes from {words_left} words before a "
+                f"cell end, A {a_words} words from word {lead}, "
+                f"{'cut-through' if follow else 'buffered'}, phase {phase}")
+        if run["a_done"][3]:
+            bench.check(False, f"{case}: A's rd_done set empty with B admitted")
+            await finish_read(bench, run, llid)
+            await bench.drain()
+            continue
+
+        # Let B reach the RAM, then compare the queue state with the model
+        await bench.wait_for(lambda: frame.sent_at is not None, 2000, "frame B")
+        await bench.clocks(24)
+        if llid == BCAST:
+            state, _, _ = await bench.cfg(REG_BCAST_STATE)
+            seen = {"frames": state & 0xFFFF, "cells": (state >> 16) & 0x7FF}
+            matched = seen == {"frames": 1, "cells": model.cells}
+        else:
+            entry, _, _ = await bench.cfg(llid, table=TBL_QUEUE)
+            seen = entry_fields(entry)
+            matched = (seen["head_off"] == model.head_off and seen["frames"] == 1
+                       and seen["cells"] == model.cells and seen["tail_off"] == model.tail_off
+                       and seen["bytes"] == len(frame.payload) and seen["has_cell"]
+                       and not seen["writing"])
+        bench.check(matched, f"{case}: queue state {seen}, the model has {model.cells} cells, "
+                             f"head_off {model.head_off}, tail_off {model.tail_off}, one frame")
+
+        # Resume the read in the chosen bank phase
+        await bench.clocks(8)
+        await align(bench, phase)
+        asked = bench.cycle + 1
+        run["scheduler"].ask(bench)
+        await finish_read(bench, run, llid)
+        bound = first_beat_bound(KEPT_BOUND, words_left)
+        sof = arrival(bench, frame)
+        if sof:
+            took = sof[0] - asked
+            key = (words_left, group)
+            worst[key] = max(worst.get(key, 0), took)
+            bench.log.info(f"{case}: first beat {took} cycles after the request, bound {bound}")
+            bench.check(took <= bound, f"{case}: first beat {took} cycles after the request, "
+                                       f"bound {bound}")
+        if matched:
+            reached += 1
+            cover("dsq_resume_near_cell_end")
+        await bench.drain()
+
+    for (words_left, (low, high)), took in sorted(worst.items()):
+        bench.log.info(f"B from {words_left} words before a cell end, {low} to {high} words: "
+                       f"first beat at most {took} cycles after the request, bound "
+                       f"{first_beat_bound(KEPT_BOUND, words_left)}")
+    bench.log.info(f"{reached} of {len(trials)} reads resumed with the queue state of the model")
+    bench.check(reached == len(trials), f"only {reached} of {len(trials)} trials reached the case")
     bench.score()
     free = await bench.free_cells()
     bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
