@@ -4,7 +4,9 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. ``test_dsq.test_dsq_resume_linked`` fails at every seed.
+failing the run. ``test_dsq.test_dsq_resume_linked`` fails at every seed,
+and ``test_dsq.test_dsq_resume_cell_end`` at seed 7, the only seed it has
+run at so far.
 ``test_crypt_olt.test_cancel_announcement`` fails at seed 3 only, so at the
 seed of CI the runner reports it as passing.
 
@@ -141,12 +143,15 @@ seed of CI the runner reports it as passing.
        nor of one resumed after the link while the frame is still being
        written. The buffer page bounds a read only when the frame's words are
        in the RAM, and the latency table covers an empty queue only.
-   * - First beat one word before a cell end
-     - A probe outside the suite resumed a read kept one word before the end
-       of a cell, with a wholly written next frame of 300 to 2,000 bytes,
-       and saw its first beat 9 or 10 cycles after the request, where the
-       buffer page allows 8 (4 and the crossing's 4). Frames of up to 264
-       bytes came in 7 or 8. No test of the suite checks this case.
+   * - ``test_dsq.test_dsq_resume_cell_end``
+     - A read resumed from a position kept one word before the end of a
+       cell, with a wholly written next frame of 34 words or more, offers
+       its first beat 9 or 10 cycles after the request (by bank phase),
+       where the buffer page allows 8 (4 and the crossing's 4). Frames of
+       up to 33 words start in 7 or 8 cycles, and frames kept 5 or 6 words
+       before a cell end start within their bounds. This happens for an
+       LLID and for broadcast, with the frame before it read from the RAM
+       or right behind the writer.
    * - Sweep visits under configuration load
      - Reasoning on ``gep_crypt`` finds that while the configuration bus
        keeps its table pipeline busy, the key-state sweep's visits can be

@@ -396,6 +396,9 @@ cover point                          test                              condition
                                                                        clocks after the next frame's first
                                                                        beat, before its first word can be
                                                                        written
+``dsq_resume_near_cell_end``         test_dsq_resume_cell_end          read resumed 1, 5 or 6 words before a
+                                                                       cell end, queue state as the model has
+                                                                       it
 ``olt_reset_access_in_reset``        test_core_reset_mid_traffic       unit access during the core reset
                                                                        ended with PSLVERR
 ``olt_reset_access_first_cycle``     test_core_reset_mid_traffic       unit access in the first cycle after

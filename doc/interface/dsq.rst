@@ -372,6 +372,15 @@ test_dsq_resume_unlinked              the same with the next frame offered from 
                                       whole and in order, no underrun. The first beat
                                       is not checked, because this page gives no bound
                                       for that case
+test_dsq_resume_cell_end              a read resumed from a position kept 1, 5 or 6 words
+                                      before a cell end, with the next frame wholly
+                                      written and from every length class (up to 32 words,
+                                      33 to 64, longer, ending on the last word of a cell,
+                                      a word before it or elsewhere), for an LLID and
+                                      broadcast, with the frame before it read from the
+                                      RAM or right behind the writer, in both bank phases:
+                                      queue state against the model, first beat within the
+                                      bound of a kept position
 ====================================  ====================================================
 
 The tests were run in the simulator at 64 LLIDs with seeds 1 and 2, in
