@@ -4,9 +4,8 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. ``test_dsq.test_dsq_resume_linked`` fails at every seed,
-and ``test_dsq.test_dsq_resume_cell_end`` at seed 7, the only seed it has
-run at so far.
+failing the run. ``test_dsq.test_dsq_resume_linked`` and
+``test_dsq.test_dsq_resume_cell_end`` fail at seeds 1, 2, 3 and 7.
 ``test_crypt_olt.test_cancel_announcement`` fails at seed 3 only, so at the
 seed of CI the runner reports it as passing.
 

@@ -399,6 +399,14 @@ every run. test_dsq_resume_linked failed every run on its first-beat bound
 alone, with 7 or 8 cycles for a next frame longer than 32 words (known
 issues). Every other test passed at seed 7.
 
+test_dsq_resume_cell_end was added next and run with the whole module in the
+simulator at seeds 1, 2, 3 and 7 and in Verilator at seed 7. It failed every
+run on its first-beat bound alone, with 9 or 10 cycles (by bank phase) for a
+next frame of 34 words or more kept one word before a cell end, where 8 are
+allowed (known issues). Frames kept 5 or 6 words before a cell end started
+in at most 7 and 4 cycles. test_dsq_resume_linked failed as before, and
+every other test passed.
+
 =====================================================  ==================
 measurement                                            result
 =====================================================  ==================
