@@ -26,6 +26,11 @@ TBL_THRESH = 1
 KEPT_BOUND = 4
 NEAR_END_WORDS = 6
 NEAR_END_EXTRA = 4
+WRITER_BOUND = 5
+
+# The write enable of a bank is no port, so the bench takes the latest cycle that the latency
+# table allows for a frame's first word: 8 cycles after the first beat meets an idle ingress.
+FIRST_WORD_WRITTEN = 8
 
 INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write",
           "cfg_wdata", "s_axis_tdata", "s_axis_tkeep", "s_axis_tlast", "s_axis_tuser",

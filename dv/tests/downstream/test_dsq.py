@@ -6,8 +6,9 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from dsq_env import (BCAST, CELL_WORDS, CELLS, CNT_DSQ_DROP, CNT_DSQ_FLUSH,
-                     CNT_DSQ_RESET_DISCARD, KEPT_BOUND, MAX_FRAME, REG_BCAST_STATE, TBL_QUEUE,
-                     QueueModel, DsqBench, first_beat_bound, val)
+                     CNT_DSQ_RESET_DISCARD, FIRST_WORD_WRITTEN, KEPT_BOUND, MAX_FRAME,
+                     REG_BCAST_STATE, TBL_QUEUE, WRITER_BOUND, QueueModel, DsqBench,
+                     first_beat_bound, val)
 from env.cover import cover
 
 
@@ -922,10 +923,12 @@ async def test_dsq_resume_linked(dut):
 @cocotb.test()
 async def test_dsq_resume_unlinked(dut):
     """A read resumed at a used-up cell before the writer can have linked the next cell leaves
-    the next frame whole, in order and without an underrun."""
+    the next frame whole, in order, without an underrun and within its first-beat bound."""
     bench = await bench_up(dut, [5], watchdog=300000)
     bench.auto_sched = False
     reached = {}
+    slack = {}
+    deciders = {}
     for llid in (5, BCAST):
         for lead, a_words in ((0, 32), (13, 19)):
             for follow in (False, True):
@@ -965,6 +968,26 @@ async def test_dsq_resume_unlinked(dut):
                     if resumed and asked - entered <= 5 and len(got) == len(run["frames"]) + 1:
                         reached.setdefault((llid, follow), set()).add(asked - entered)
                         cover("dsq_resume_cell_end_unlinked")
+
+                    # Check B's first beat against the later of the writer's and the request's bound
+                    request = run["scheduler"].asked[len(run["frames"]):][:1]
+                    if sof and request and len(got) == len(run["frames"]) + 1:
+                        in_ram = done_cycle if follow else run["reference"]
+                        written = max(entered, in_ram) + FIRST_WORD_WRITTEN
+                        limits = {"writer": written + WRITER_BOUND,
+                                  "request": request[0] + first_beat_bound(KEPT_BOUND, CELL_WORDS),
+                                  "frame ahead": got[-2][4] + 1}
+                        bound = max(limits.values())
+                        kind = "resumed" if resumed else "fresh head"
+                        key = (llid, follow, kind)
+                        slack[key] = min(slack.get(key, bound), bound - sof[0])
+                        decider = max(limits, key=limits.get)
+                        deciders.setdefault(key, {}).setdefault(decider, 0)
+                        deciders[key][decider] += 1
+                        bench.check(sof[0] <= bound,
+                                    f"LLID {llid:#x}, {'cut-through' if follow else 'buffered'}, "
+                                    f"{kind}, B in at {entered - done_cycle:+d} from A's rd_done: "
+                                    f"first beat {sof[0] - bound} cycles past its bound")
                     await bench.drain()
     for llid in (5, BCAST):
         for follow in (False, True):
@@ -974,6 +997,12 @@ async def test_dsq_resume_unlinked(dut):
             bench.check({3, 4, 5} <= set(seen), f"LLID {llid:#x}, follow {follow}: reads resumed "
                                                 f"{seen} cycles after B's first beat, 3 to 5 "
                                                 f"expected")
+    for (llid, follow, kind), cycles in sorted(slack.items()):
+        bench.log.info(f"LLID {llid:#x}, {'cut-through' if follow else 'buffered'}, {kind}: first "
+                       f"beat at least {cycles} cycles inside its bound, set by "
+                       f"{deciders[(llid, follow, kind)]}")
+    bench.check(len(slack) == 8, f"first beats checked for {sorted(slack)}, every LLID, read "
+                                 f"and kind expected")
     bench.score()
     free = await bench.free_cells()
     bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
