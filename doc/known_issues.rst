@@ -4,8 +4,7 @@ Known issues
 Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
-failing the run. ``test_dsq.test_dsq_resume_linked`` and
-``test_dsq.test_dsq_resume_cell_end`` fail at seeds 1, 2, 3 and 7.
+failing the run.
 ``test_crypt_olt.test_cancel_announcement`` fails at seed 3 only, so at the
 seed of CI the runner reports it as passing.
 
@@ -126,31 +125,19 @@ seed of CI the runner reports it as passing.
        that would take an announcement held for its TQ, because the page does
        not say whether that TQ is then used. No test sends a data frame
        without an announcement, which fails an assertion by design.
-   * - ``test_dsq.test_dsq_resume_linked``
-     - A read resumed from a kept position at a used-up cell, with the next
-       frame wholly written in the linked cell, offers its first beat 7 or 8
-       cycles after the request (by bank phase) when that frame is longer
-       than 32 words. The buffer page bounds it at 4 cycles, because the
-       frame starts on the first word of the linked cell and the crossing
-       costs no cycle. Frames of up to 32 words start within 4 cycles. This
-       happens for an LLID and for broadcast, with the frame before it read
-       from the RAM or right behind the writer.
-   * - First beat of a read resumed before the link
-     - ``test_dsq_resume_unlinked`` checks the frames, their order
-       and the absence of underruns but not the first-beat cycle of a read
-       resumed at a used-up cell before the writer has linked the next cell,
-       nor of one resumed after the link while the frame is still being
-       written. The buffer page bounds a read only when the frame's words are
-       in the RAM, and the latency table covers an empty queue only.
-   * - ``test_dsq.test_dsq_resume_cell_end``
-     - A read resumed from a position kept one word before the end of a
-       cell, with a wholly written next frame of 34 words or more, offers
-       its first beat 9 or 10 cycles after the request (by bank phase),
-       where the buffer page allows 8 (4 and the crossing's 4). Frames of
-       up to 33 words start in 7 or 8 cycles, and frames kept 5 or 6 words
-       before a cell end start within their bounds. This happens for an
-       LLID and for broadcast, with the frame before it read from the RAM
-       or right behind the writer.
+   * - First beat of a read that waits for the writer
+     - The buffer page bounds this first beat from the cycle in which the
+       writer writes the frame's first word, which is no port of the unit.
+       ``test_dsq_resume_unlinked`` takes the latest cycle that the latency
+       table allows, 8 cycles after the frame's first beat or after the
+       frame ahead is known to be in the RAM. For a frame ahead read behind
+       the writer that is its ``rd_done``, which can come a few cycles after
+       its last word was written, so the check of a read resumed behind the
+       writer is looser than the page by up to that delay. In the runs at
+       seeds 1, 2, 3 and 7 these reads started at least 3 cycles inside the
+       checked bound, and the other reads of the test 0 or 1 cycle inside
+       it. The bound of 4 cycles after the request never decided a read of
+       this test, because the estimated write always came later.
    * - Sweep visits under configuration load
      - Reasoning on ``gep_crypt`` finds that while the configuration bus
        keeps its table pipeline busy, the key-state sweep's visits can be

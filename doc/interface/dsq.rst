@@ -389,8 +389,12 @@ test_dsq_resume_unlinked              the same with the next frame offered from 
                                       cycles before to 1 cycle after the ``rd_done``,
                                       which resumes some reads before the writer can
                                       have written the frame's first word: frames
-                                      whole and in order, no underrun. The first beat
-                                      is not checked
+                                      whole and in order, no underrun, and the first
+                                      beat within the bounds above, with the cycle of
+                                      the writer's first word taken as 8 cycles after
+                                      the frame's first beat or after the frame ahead
+                                      is known to be in the RAM (its request, or its
+                                      ``rd_done`` when it was read behind the writer)
 test_dsq_resume_cell_end              a read resumed from a position kept 1, 5 or 6 words
                                       before a cell end, with the next frame wholly
                                       written and from every length class (up to 32 words,
@@ -425,6 +429,11 @@ next frame of 34 words or more kept one word before a cell end, where 8 are
 allowed (known issues). Frames kept 5 or 6 words before a cell end started
 in at most 7 and 4 cycles. test_dsq_resume_linked failed as before, and
 every other test passed.
+
+The present version, in which the reader looks up the next cell after every
+read end, was run with the whole module in the simulator at seeds 1, 2, 3
+and 7 and in Verilator at seed 7, with the first-beat check of
+test_dsq_resume_unlinked added, and every test passed.
 
 =====================================================  ==================
 measurement                                            result

@@ -22,7 +22,7 @@ REG_BCAST_STATE = 4
 TBL_QUEUE = 0
 TBL_THRESH = 1
 
-# First-beat bounds of the buffer page, in cycles after the request
+# First-beat bounds of the buffer page, in cycles
 KEPT_BOUND = 4
 NEAR_END_WORDS = 6
 NEAR_END_EXTRA = 4
