@@ -424,18 +424,15 @@ end, was run with the whole module in the simulator and in Verilator with
 seeds 1, 2, 3 and 7 at 64 LLIDs, and every test passed. It was not run at
 512 LLIDs.
 
-test_dsq_resume_cell_end was added next and run with the whole module in the
-simulator at seeds 1, 2, 3 and 7 and in Verilator at seed 7. It failed every
-run on its first-beat bound alone, with 9 or 10 cycles (by bank phase) for a
-next frame of 34 words or more kept one word before a cell end, where 8 are
-allowed (known issues). Frames kept 5 or 6 words before a cell end started
-in at most 7 and 4 cycles. test_dsq_resume_linked failed as before, and
-every other test passed.
-
-The present version, in which the reader looks up the next cell after every
-read end, was run with the whole module in the simulator at seeds 1, 2, 3
-and 7 and in Verilator at seed 7, with the first-beat check of
-test_dsq_resume_unlinked added, and every test passed.
+test_dsq_resume_cell_end and the first-beat check of
+test_dsq_resume_unlinked were added after that. On the version before the
+next-cell lookup, test_dsq_resume_cell_end failed in the simulator at seeds
+1, 2, 3 and 7 and in Verilator at seed 7 on its first-beat bound alone,
+with 9 or 10 cycles (by bank phase) for a next frame of 34 words or more
+kept one word before a cell end, where 8 are allowed. With the present
+version the whole module, both additions included, was run in the
+simulator at seeds 1, 2, 3 and 7 and in Verilator at seed 7 at 64 LLIDs,
+and every test passed.
 
 =====================================================  ==================
 measurement                                            result
@@ -446,5 +443,8 @@ first beat in to first beat out, empty queue            12 cycles
 underrun cycles with a steady host                      0
 read resumed at a used-up cell, next frame whole,       3 or 4 cycles
 request to first beat (test_dsq_resume_linked)
+read kept 1 word before a cell end, next frame whole,   3 to 8 cycles
+request to first beat (test_dsq_resume_cell_end)
+read kept 5 words before a cell end, the same           3 to 7 cycles
+read kept 6 words before a cell end, the same           3 or 4 cycles
 =====================================================  ==================
-
