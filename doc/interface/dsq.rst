@@ -389,8 +389,21 @@ test_dsq_resume_unlinked              the same with the next frame offered from 
                                       cycles before to 1 cycle after the ``rd_done``,
                                       which resumes some reads before the writer can
                                       have written the frame's first word: frames
-                                      whole and in order, no underrun. The first beat
-                                      is not checked
+                                      whole and in order, no underrun, and the first
+                                      beat within the bounds above, with the cycle of
+                                      the writer's first word taken as 8 cycles after
+                                      the frame's first beat or after the frame ahead
+                                      is known to be in the RAM (its request, or its
+                                      ``rd_done`` when it was read behind the writer)
+test_dsq_resume_cell_end              a read resumed from a position kept 1, 5 or 6 words
+                                      before a cell end, with the next frame wholly
+                                      written and from every length class (up to 32 words,
+                                      33 to 64, longer, ending on the last word of a cell,
+                                      a word before it or elsewhere), for an LLID and
+                                      broadcast, with the frame before it read from the
+                                      RAM or right behind the writer, in both bank phases:
+                                      queue state against the model, first beat within the
+                                      bound of a kept position
 ====================================  ====================================================
 
 The tests were run in the simulator at 64 LLIDs with seeds 1 and 2, in
@@ -411,6 +424,16 @@ end, was run with the whole module in the simulator and in Verilator with
 seeds 1, 2, 3 and 7 at 64 LLIDs, and every test passed. It was not run at
 512 LLIDs.
 
+test_dsq_resume_cell_end and the first-beat check of
+test_dsq_resume_unlinked were added after that. On the version before the
+next-cell lookup, test_dsq_resume_cell_end failed in the simulator at seeds
+1, 2, 3 and 7 and in Verilator at seed 7 on its first-beat bound alone,
+with 9 or 10 cycles (by bank phase) for a next frame of 34 words or more
+kept one word before a cell end, where 8 are allowed. With the present
+version the whole module, both additions included, was run in the
+simulator at seeds 1, 2, 3 and 7 and in Verilator at seed 7 at 64 LLIDs,
+and every test passed.
+
 =====================================================  ==================
 measurement                                            result
 =====================================================  ==================
@@ -420,5 +443,8 @@ first beat in to first beat out, empty queue            12 cycles
 underrun cycles with a steady host                      0
 read resumed at a used-up cell, next frame whole,       3 or 4 cycles
 request to first beat (test_dsq_resume_linked)
+read kept 1 word before a cell end, next frame whole,   3 to 8 cycles
+request to first beat (test_dsq_resume_cell_end)
+read kept 5 words before a cell end, the same           3 to 7 cycles
+read kept 6 words before a cell end, the same           3 or 4 cycles
 =====================================================  ==================
-
