@@ -107,6 +107,14 @@ or has been taken. A cancelled announcement opens no frame, its keystream
 blocks are dropped, and its IV time is never used. An ``rd_done`` with a
 nonzero byte count has no effect.
 
+A held announcement is taken in the clock after phase 0 of the next TQ, as
+if gep_dss had made it in that phase 0 clock. If its cancelling ``rd_done``
+comes in the phase 4 clock just before, the cancellation takes effect in the
+clock of the take and wins. The announcement is then not taken and uses no
+TQ, so the next announcement can still be taken in that TQ. A cancellation
+that takes effect after the take leaves the TQ used, and the next
+announcement waits for the following TQ.
+
 gep_crypt registers ``ann``, ``rd_done`` and ``now`` at its input, so its
 tables take every announcement one clock after gep_dss makes it, with the
 local time of the clock in which it was made. The keystream schedule below
@@ -144,6 +152,11 @@ an Error (an underrun) or a new Start. gep_mac's timestamps include these 7
 clocks (gep_mac page), so MPCPDU timestamps stay exact. gep_mac marks every
 data frame in the sideband that comes with its Start word (``tx_meta.data``),
 and every such frame must match the head of the announcement FIFO.
+
+gep_crypt never changes the preamble words on ``tx_out``, so lane 3 of the
+Start word and lane 0 of the next word leave as gep_mac sent them. Bytes 4
+and 5 leave in ``tx_out_meta.pre45`` with the Start word, and gep_rs writes
+them into those lanes.
 
 The keystream is computed by three interleaved AES-128 engines of one round a
 clock, each expanding its key beside its rounds. The first key addition is
@@ -256,7 +269,8 @@ CRYPT_LIFETIME, which is at most 2^31 TQ. Expiry is found in two places:
 On finding an enabled queue's active key expired, gep_crypt sets its expired
 flag, pushes the queue index into the expiry FIFO (8 entries) and raises the
 CRYPT interrupt. A full FIFO drops the event and counts it in
-CRYPT_EXP_LOST. The flag stays set until the queue is enabled again or
+CRYPT_EXP_LOST, and the interrupt is raised for a lost event as well, so
+every event gives exactly one interrupt. The flag stays set until the queue is enabled again or
 switched to a loaded key, or the queue is retired.
 
 The sweep raises the interrupt at the end of its visit. A find at an
@@ -297,11 +311,15 @@ You install and switch keys as follows:
    old slot can then be rewritten.
 
 Every command and key write is executed by gep_crypt's own pipeline, in order
-with the announcements. A frame announced two or more clocks before the
-access is answered uses the old state, and a frame announced in the clock of
-the answer or later uses the new state. A frame announced in the clock
-before the answer can use either, because gep_crypt takes an announcement a
-clock after it is made. Frames
+with the announcements. A frame uses the key state and key that are in the
+tables when gep_crypt takes its announcement. An access that is answered in
+clock N has written the tables in clock N - 1, so a frame announced in clock
+N - 1 or later uses the new state, and a frame announced in clock N - 3 or
+earlier uses the old state. No announcement made in clock N - 2 is taken
+directly, because a take holds off the write. A held announcement counts as
+made in the phase 0 clock of the TQ in which it is taken (Announcements and
+IV time). One that waits for a free context counts as made in the clock
+before it is taken. Frames
 leave in announcement order, so once an ONU has seen a frame under the new
 index, no frame under the old one follows. The time base is never loaded
 while any queue is enabled (see Errors), and after a core reset the time
@@ -462,8 +480,10 @@ ONU registers
 
 Offsets are byte offsets in unit window 12 (0xC000). A key register k of a
 key holds bytes 4k to 4k + 3, byte 4k in bits 31:24. Key registers are write
-only and read zero. A frame is decrypted with the keys and enables as they
-are when its Start word reaches gep_crypt.
+only and read zero. A frame is decrypted or discarded with the keys and
+enables as they are when its Start word reaches gep_crypt. A write answered
+in clock N applies to every frame whose Start word enters gep_crypt in clock
+N - 1 or later, and not to a frame whose Start word entered earlier.
 
 ==============  ================  ====  =====  ==============================================
 offset          name              type  reset  fields
