@@ -40,7 +40,7 @@ module gep_crypt
     input  logic       registered
 );
 
-  localparam int unsigned ANSWER_BOUND = 24;
+  localparam int unsigned ANSWER_BOUND = 57;
   localparam int unsigned DEPARTURE_BOUND = 2048;
   localparam int unsigned ANNOUNCE_LEAD = 7;
 
@@ -406,7 +406,7 @@ module gep_crypt
   );
 
   // Count the clocks of a configuration access up to its answer
-  logic [4:0] answer_age;
+  logic [5:0] answer_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) answer_age <= '0;
@@ -415,7 +415,7 @@ module gep_crypt
   end
 
   a_config_answer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) answer_age < 5'(ANSWER_BOUND));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) answer_age < 6'(ANSWER_BOUND));
 `endif
 
 endmodule

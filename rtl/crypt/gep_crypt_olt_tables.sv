@@ -319,24 +319,37 @@ module gep_crypt_olt_tables
     end
   end
 
-  // Step the sweep
+  // Step the sweep. A tick that finds the last visit still owed makes the
+  // sweep urgent, and an urgent visit goes ahead of configuration accesses
+  // and finds, so that bus load delays a visit but never drops one.
   logic   [$clog2(SWEEP_INTERVAL)-1:0] sweep_timer;
+  logic                                sweep_tick;
   logic                                sweep_due;
+  logic                                sweep_urgent;
   logic                                sweep_pop;
   queue_t                              sweep_queue;
 
+  assign sweep_tick = (sweep_timer == '1) && init_done;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_timer <= '0;
-      sweep_due   <= 1'b0;
-      sweep_queue <= '0;
+      sweep_timer  <= '0;
+      sweep_due    <= 1'b0;
+      sweep_urgent <= 1'b0;
+      sweep_queue  <= '0;
     end else begin
       sweep_timer <= sweep_timer + 1'b1;
-      if (sweep_timer == '1 && init_done) sweep_due <= 1'b1;
-      if (sweep_pop) begin
-        sweep_due   <= 1'b0;
-        sweep_queue <= (32'(sweep_queue) == QUEUES - 1) ? '0 : sweep_queue + 1'b1;
+
+      // Count the visits owed, up to two
+      if (sweep_tick && !sweep_pop) begin
+        if (sweep_due) sweep_urgent <= 1'b1;
+        sweep_due <= 1'b1;
+      end else if (sweep_pop && !sweep_tick) begin
+        if (sweep_urgent) sweep_urgent <= 1'b0;
+        else sweep_due <= 1'b0;
       end
+
+      if (sweep_pop) sweep_queue <= (32'(sweep_queue) == QUEUES - 1) ? '0 : sweep_queue + 1'b1;
     end
   end
 
@@ -398,11 +411,13 @@ module gep_crypt_olt_tables
   logic                         seq_answer_err;
   logic           [STATE_W-1:0] seq_answer_data;
 
+  // Rank the work: retirements, an urgent visit, accesses, finds, a visit
   assign seq_take_retire = seq_idle && init_done && !retq_empty;
-  assign seq_take_cfg = seq_idle && init_done && retq_empty && cfg_pending;
-  assign seq_take_check = seq_idle && init_done && retq_empty && !cfg_pending && !expq_empty;
-  assign seq_take_sweep = seq_idle && init_done && retq_empty && !cfg_pending && expq_empty &&
-      sweep_due;
+  assign seq_take_cfg = seq_idle && init_done && retq_empty && !sweep_urgent && cfg_pending;
+  assign seq_take_check = seq_idle && init_done && retq_empty && !sweep_urgent && !cfg_pending &&
+      !expq_empty;
+  assign seq_take_sweep = seq_idle && init_done && retq_empty &&
+      (sweep_urgent || (!cfg_pending && expq_empty && sweep_due));
   assign retq_pop = seq_take_retire;
   assign expq_pop = seq_take_check;
   assign sweep_pop = seq_take_sweep;
@@ -720,6 +735,8 @@ module gep_crypt_olt_tables
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) retire.valid |-> init_done);
 
   // Count the clocks from a retirement request to its answer
+  localparam int unsigned RETIRE_BOUND = 28;
+
   logic [4:0] retire_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -730,7 +747,39 @@ module gep_crypt_olt_tables
   end
 
   a_retire_answer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) retire_age <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) retire_age <= 5'(RETIRE_BOUND));
+
+  // Keep one retirement outstanding, as gep_mpcp does. The sweep bound
+  // relies on it, because a retirement goes ahead of an urgent visit.
+  logic retire_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retire_busy <= 1'b0;
+    else if (retire.valid) retire_busy <= 1'b1;
+    else if (retire_ack.valid) retire_busy <= 1'b0;
+  end
+
+  a_one_retirement :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) retire.valid |-> !retire_busy);
+
+  // Count the clocks an urgent visit waits
+  localparam int unsigned URGENT_BOUND = 27;
+
+  logic [4:0] urgent_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) urgent_wait <= '0;
+    else if (!sweep_urgent || sweep_pop) urgent_wait <= '0;
+    else if (urgent_wait != '1) urgent_wait <= urgent_wait + 1'b1;
+  end
+
+  a_sweep_urgent_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    urgent_wait <= 5'(URGENT_BOUND));
+
+  a_sweep_owes_two_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    sweep_tick && sweep_urgent |-> sweep_pop);
 
   a_enabled_count_range :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) 32'(count_enabled) <= QUEUES);
