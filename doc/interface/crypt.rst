@@ -262,26 +262,25 @@ frame's IV time. The key expires once its age reaches
 CRYPT_LIFETIME, which is at most 2^31 TQ. Expiry is found in two places:
 
 * when a frame of the queue is announced;
-* by the key-state sweep, which visits one queue every 64 clocks and so
-  every queue within (LLID count + 1) x 64 clocks (32,832 clocks, 6,567 TQ,
-  at 512 LLIDs), well within 2^16 TQ.
+* by the key-state sweep (Table pipeline), which raises the interrupt of an
+  expired key at most (LLID count + 1) x 64 + 96 clocks after its age
+  reaches CRYPT_LIFETIME (32,928 clocks, 6,586 TQ, at 512 LLIDs), well
+  within 2^16 TQ.
 
 On finding an enabled queue's active key expired, gep_crypt sets its expired
 flag, pushes the queue index into the expiry FIFO (8 entries) and raises the
 CRYPT interrupt. A full FIFO drops the event and counts it in
 CRYPT_EXP_LOST, and the interrupt is raised for a lost event as well, so
-every event gives exactly one interrupt. The flag stays set until the queue is enabled again or
-switched to a loaded key, or the queue is retired.
+every event gives exactly one interrupt. The flag stays set until the queue
+is enabled again or switched to a loaded key, or the queue is retired.
 
-The sweep raises the interrupt at the end of its visit. A find at an
-announcement blanks the frame at once, but the flag, the event and the
-interrupt are left to gep_crypt's table pipeline, which serves retirements,
-configuration accesses and earlier finds first. A step of that pipeline takes
-at most 10 clocks, and a find waits for at most ten steps (the step in
-progress, two retirements, three earlier finds and a configuration access
-ahead of each find), so its interrupt is raised within FIND_IRQ_TQ = 25 TQ of
-the announcement's IV time. A switch,
-disable or retirement of the queue that is executed before the find is
+A find at an announcement blanks the frame at once, but the flag, the event
+and the interrupt are left to the table pipeline. There a find waits for the
+step in progress, three earlier finds, a configuration access ahead of each
+find, up to two urgent sweep visits and the retirements that arrive
+meanwhile. While no more than two retirements arrive, its interrupt is
+therefore raised within FIND_IRQ_TQ = 30 TQ of the announcement's IV time. A
+switch, disable or retirement of the queue that is executed before the find is
 recorded pushes the event itself, and the find then has no further effect.
 So every find raises exactly one interrupt, and the flag ends as the command
 leaves it (set after a disable, clear after a switch or a retirement).
@@ -331,10 +330,67 @@ Retirement
 
 gep_crypt is one step of LLID retirement. gep_mpcp sends ``retire`` with the
 LLID, and gep_crypt disables the queue, zeroes both keys, clears both loaded
-bits and the expired flag, and answers with ``retire_ack``, at most 16 clocks
-after the request. gep_mpcp frees the LLID only after this answer and those
+bits and the expired flag, and answers with ``retire_ack``, at most 28 clocks
+after the request (Table pipeline). gep_mpcp must keep at most one
+retirement outstanding, which gep_crypt asserts (a_one_retirement). gep_mpcp frees the LLID only after this answer and those
 of the other units, so a reused LLID starts in clear and never inherits the
 previous owner's key.
+
+Table pipeline
+~~~~~~~~~~~~~~
+
+Key writes, table reads, commands, retirements, the checks of finds and the
+visits of the key-state sweep are executed one at a time by gep_crypt's
+table pipeline. Each of these steps reads the queue's rows, decides and
+writes them back, and an announcement takes the tables' port ahead of it. A
+step lasts at most 7 clocks. A switch, a disable or a retirement of an
+enabled queue whose key has not expired lasts at most 14 clocks, because it
+also waits until the announcements that read the old row have been checked
+for expiry. A step reaches these lengths only when announcements are taken
+in the clocks around its read and its write.
+
+A tick every 64 clocks owes the sweep one visit, and the visits take the
+queues in turn, queue 0 first and broadcast last. A visit measures the age of
+the queue's active key with the local time of a clock inside the visit. If
+the key has expired, the visit raises the interrupt at its end, at most 7
+clocks after it starts.
+
+Whenever the pipeline is free, it starts the first of these that is waiting:
+
+#. a retirement;
+#. an urgent sweep visit;
+#. a configuration access;
+#. the check of the oldest find;
+#. a sweep visit.
+
+A visit becomes urgent when the next tick comes while it is still owed. An
+urgent visit starts within 27 clocks, because it waits at most for a step
+that started just before it and for one retirement. The load on the
+configuration bus can therefore delay a visit by one tick interval but can
+never drop it.
+
+A configuration access that meets an urgent visit waits for it and is
+answered after it. The answer is the same as without the visit, and the
+access is never refused because of it. The worst wait of an access is a
+step of 7 clocks in progress, a retirement, an urgent visit, a second
+retirement that arrives during the visit, and the access itself. Before the
+sweep could win, this page gave 24 clocks for an access and 16 for a
+retirement, which did not allow for steps of 14 clocks.
+
+========================================================  ==================================
+quantity                                                  bound
+========================================================  ==================================
+start of a sweep visit after its tick                     92 clocks
+sweep interrupt after the start of its visit              7 clocks
+sweep interrupt after a key's age reaches the lifetime    (LLID count + 1) x 64 + 96 clocks
+configuration access, request to answer                   56 clocks
+retirement, ``retire`` to ``retire_ack``                  28 clocks
+========================================================  ==================================
+
+The access and retirement bounds are asserted (a_config_answer_bound and
+a_retire_answer_bound), and so are the wait of an urgent visit
+(a_sweep_urgent_bound) and the rule that no tick comes while two visits are
+owed (a_sweep_owes_two_at_most).
 
 Errors
 ~~~~~~
@@ -416,7 +472,7 @@ table  name           index           entry
 The key table holds both keys of a queue in one 256-bit row of a one-port
 macro, and the key-state table one row per queue in another. Announcement
 reads take priority, and every register or table access is answered within
-24 clocks of its request.
+56 clocks of its request (Table pipeline).
 
 ONU operation
 -------------
