@@ -276,11 +276,13 @@ is enabled again or switched to a loaded key, or the queue is retired.
 
 A find at an announcement blanks the frame at once, but the flag, the event
 and the interrupt are left to the table pipeline. There a find waits for the
-step in progress, three earlier finds, a configuration access ahead of each
-find, up to two urgent sweep visits and the retirements that arrive
-meanwhile. While no more than two retirements arrive, its interrupt is
-therefore raised within FIND_IRQ_TQ = 30 TQ of the announcement's IV time. A
-switch, disable or retirement of the queue that is executed before the find is
+step in progress, three earlier finds, and the retirements, urgent sweep
+visits and configuration accesses that are started before its own check. An
+access can be started ahead of every check, and each retirement or urgent
+visit lets one more access in. While no more than two retirements arrive, a
+find therefore waits for at most two retirements, four urgent visits and ten
+accesses, and its interrupt is raised within FIND_IRQ_TQ = 50 TQ of the
+announcement's IV time. A switch, disable or retirement of the queue that is executed before the find is
 recorded pushes the event itself, and the find then has no further effect.
 So every find raises exactly one interrupt, and the flag ends as the command
 leaves it (set after a disable, clear after a switch or a retirement).
