@@ -282,10 +282,11 @@ access can be started ahead of every check, and each retirement or urgent
 visit lets one more access in. While no more than two retirements arrive, a
 find therefore waits for at most two retirements, four urgent visits and ten
 accesses, and its interrupt is raised within FIND_IRQ_TQ = 50 TQ of the
-announcement's IV time. A switch, disable or retirement of the queue that is executed before the find is
-recorded pushes the event itself, and the find then has no further effect.
-So every find raises exactly one interrupt, and the flag ends as the command
-leaves it (set after a disable, clear after a switch or a retirement).
+announcement's IV time. A switch, disable or retirement of the queue that is
+executed before the find is recorded pushes the event itself, and the find
+then has no further effect. So every find raises exactly one interrupt, and
+the flag ends as the command leaves it (set after a disable, clear after a
+switch or a retirement).
 
 A frame whose key has expired is sent with its encrypted span replaced by
 zeros and its Terminate replaced by an Error character (0xFE), with 0x55 in
@@ -334,9 +335,10 @@ gep_crypt is one step of LLID retirement. gep_mpcp sends ``retire`` with the
 LLID, and gep_crypt disables the queue, zeroes both keys, clears both loaded
 bits and the expired flag, and answers with ``retire_ack``, at most 28 clocks
 after the request (Table pipeline). gep_mpcp must keep at most one
-retirement outstanding, which gep_crypt asserts (a_one_retirement). gep_mpcp frees the LLID only after this answer and those
-of the other units, so a reused LLID starts in clear and never inherits the
-previous owner's key.
+retirement outstanding, which gep_crypt asserts (a_one_retirement).
+gep_mpcp frees the LLID only after this answer and those of the other
+units, so a reused LLID starts in clear and never inherits the previous
+owner's key.
 
 Table pipeline
 ~~~~~~~~~~~~~~
