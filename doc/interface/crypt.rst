@@ -107,6 +107,14 @@ or has been taken. A cancelled announcement opens no frame, its keystream
 blocks are dropped, and its IV time is never used. An ``rd_done`` with a
 nonzero byte count has no effect.
 
+A held announcement is taken in the clock after phase 0 of the next TQ, as
+if gep_dss had made it in that phase 0 clock. If its cancelling ``rd_done``
+comes in the phase 4 clock just before, the cancellation takes effect in the
+clock of the take and wins. The announcement is then not taken and uses no
+TQ, so the next announcement can still be taken in that TQ. A cancellation
+that takes effect after the take leaves the TQ used, and the next
+announcement waits for the following TQ.
+
 gep_crypt registers ``ann``, ``rd_done`` and ``now`` at its input, so its
 tables take every announcement one clock after gep_dss makes it, with the
 local time of the clock in which it was made. The keystream schedule below
@@ -144,6 +152,11 @@ an Error (an underrun) or a new Start. gep_mac's timestamps include these 7
 clocks (gep_mac page), so MPCPDU timestamps stay exact. gep_mac marks every
 data frame in the sideband that comes with its Start word (``tx_meta.data``),
 and every such frame must match the head of the announcement FIFO.
+
+gep_crypt never changes the preamble words on ``tx_out``, so lane 3 of the
+Start word and lane 0 of the next word leave as gep_mac sent them. Bytes 4
+and 5 leave in ``tx_out_meta.pre45`` with the Start word, and gep_rs writes
+them into those lanes.
 
 The keystream is computed by three interleaved AES-128 engines of one round a
 clock, each expanding its key beside its rounds. The first key addition is
@@ -249,28 +262,31 @@ frame's IV time. The key expires once its age reaches
 CRYPT_LIFETIME, which is at most 2^31 TQ. Expiry is found in two places:
 
 * when a frame of the queue is announced;
-* by the key-state sweep, which visits one queue every 64 clocks and so
-  every queue within (LLID count + 1) x 64 clocks (32,832 clocks, 6,567 TQ,
-  at 512 LLIDs), well within 2^16 TQ.
+* by the key-state sweep (Table pipeline), which raises the interrupt of an
+  expired key at most (LLID count + 1) x 64 + 96 clocks after its age
+  reaches CRYPT_LIFETIME (32,928 clocks, 6,586 TQ, at 512 LLIDs), well
+  within 2^16 TQ.
 
 On finding an enabled queue's active key expired, gep_crypt sets its expired
 flag, pushes the queue index into the expiry FIFO (8 entries) and raises the
 CRYPT interrupt. A full FIFO drops the event and counts it in
-CRYPT_EXP_LOST. The flag stays set until the queue is enabled again or
-switched to a loaded key, or the queue is retired.
+CRYPT_EXP_LOST, and the interrupt is raised for a lost event as well, so
+every event gives exactly one interrupt. The flag stays set until the queue
+is enabled again or switched to a loaded key, or the queue is retired.
 
-The sweep raises the interrupt at the end of its visit. A find at an
-announcement blanks the frame at once, but the flag, the event and the
-interrupt are left to gep_crypt's table pipeline, which serves retirements,
-configuration accesses and earlier finds first. A step of that pipeline takes
-at most 10 clocks, and a find waits for at most ten steps (the step in
-progress, two retirements, three earlier finds and a configuration access
-ahead of each find), so its interrupt is raised within FIND_IRQ_TQ = 25 TQ of
-the announcement's IV time. A switch,
-disable or retirement of the queue that is executed before the find is
-recorded pushes the event itself, and the find then has no further effect.
-So every find raises exactly one interrupt, and the flag ends as the command
-leaves it (set after a disable, clear after a switch or a retirement).
+A find at an announcement blanks the frame at once, but the flag, the event
+and the interrupt are left to the table pipeline. There a find waits for the
+step in progress, three earlier finds, and the retirements, urgent sweep
+visits and configuration accesses that are started before its own check. An
+access can be started ahead of every check, and each retirement or urgent
+visit lets one more access in. While no more than two retirements arrive, a
+find therefore waits for at most two retirements, four urgent visits and ten
+accesses, and its interrupt is raised within FIND_IRQ_TQ = 50 TQ of the
+announcement's IV time. A switch, disable or retirement of the queue that is
+executed before the find is recorded pushes the event itself, and the find
+then has no further effect. So every find raises exactly one interrupt, and
+the flag ends as the command leaves it (set after a disable, clear after a
+switch or a retirement).
 
 A frame whose key has expired is sent with its encrypted span replaced by
 zeros and its Terminate replaced by an Error character (0xFE), with 0x55 in
@@ -297,11 +313,15 @@ You install and switch keys as follows:
    old slot can then be rewritten.
 
 Every command and key write is executed by gep_crypt's own pipeline, in order
-with the announcements. A frame announced two or more clocks before the
-access is answered uses the old state, and a frame announced in the clock of
-the answer or later uses the new state. A frame announced in the clock
-before the answer can use either, because gep_crypt takes an announcement a
-clock after it is made. Frames
+with the announcements. A frame uses the key state and key that are in the
+tables when gep_crypt takes its announcement. An access that is answered in
+clock N has written the tables in clock N - 1, so a frame announced in clock
+N - 1 or later uses the new state, and a frame announced in clock N - 3 or
+earlier uses the old state. No announcement made in clock N - 2 is taken
+directly, because a take holds off the write. A held announcement counts as
+made in the phase 0 clock of the TQ in which it is taken (Announcements and
+IV time). One that waits for a free context counts as made in the clock
+before it is taken. Frames
 leave in announcement order, so once an ONU has seen a frame under the new
 index, no frame under the old one follows. The time base is never loaded
 while any queue is enabled (see Errors), and after a core reset the time
@@ -313,10 +333,68 @@ Retirement
 
 gep_crypt is one step of LLID retirement. gep_mpcp sends ``retire`` with the
 LLID, and gep_crypt disables the queue, zeroes both keys, clears both loaded
-bits and the expired flag, and answers with ``retire_ack``, at most 16 clocks
-after the request. gep_mpcp frees the LLID only after this answer and those
-of the other units, so a reused LLID starts in clear and never inherits the
-previous owner's key.
+bits and the expired flag, and answers with ``retire_ack``, at most 28 clocks
+after the request (Table pipeline). gep_mpcp must keep at most one
+retirement outstanding, which gep_crypt asserts (a_one_retirement).
+gep_mpcp frees the LLID only after this answer and those of the other
+units, so a reused LLID starts in clear and never inherits the previous
+owner's key.
+
+Table pipeline
+~~~~~~~~~~~~~~
+
+Key writes, table reads, commands, retirements, the checks of finds and the
+visits of the key-state sweep are executed one at a time by gep_crypt's
+table pipeline. Each of these steps reads the queue's rows, decides and
+writes them back, and an announcement takes the tables' port ahead of it. A
+step lasts at most 7 clocks. A switch, a disable or a retirement of an
+enabled queue whose key has not expired lasts at most 14 clocks, because it
+also waits until the announcements that read the old row have been checked
+for expiry. A step reaches these lengths only when announcements are taken
+in the clocks around its read and its write.
+
+A tick every 64 clocks owes the sweep one visit, and the visits take the
+queues in turn, queue 0 first and broadcast last. A visit measures the age of
+the queue's active key with the local time of a clock inside the visit. If
+the key has expired, the visit raises the interrupt at its end, at most 7
+clocks after it starts.
+
+Whenever the pipeline is free, it starts the first of these that is waiting:
+
+#. a retirement;
+#. an urgent sweep visit;
+#. a configuration access;
+#. the check of the oldest find;
+#. a sweep visit.
+
+A visit becomes urgent when the next tick comes while it is still owed. An
+urgent visit starts within 27 clocks, because it waits at most for a step
+that started just before it and for one retirement. The load on the
+configuration bus can therefore delay a visit by one tick interval but can
+never drop it.
+
+A configuration access that meets an urgent visit waits for it and is
+answered after it. The answer is the same as without the visit, and the
+access is never refused because of it. The worst wait of an access is a
+step of 7 clocks in progress, a retirement, an urgent visit, a second
+retirement that arrives during the visit, and the access itself. Before the
+sweep could win, this page gave 24 clocks for an access and 16 for a
+retirement, which did not allow for steps of 14 clocks.
+
+========================================================  ==================================
+quantity                                                  bound
+========================================================  ==================================
+start of a sweep visit after its tick                     92 clocks
+sweep interrupt after the start of its visit              7 clocks
+sweep interrupt after a key's age reaches the lifetime    (LLID count + 1) x 64 + 96 clocks
+configuration access, request to answer                   56 clocks
+retirement, ``retire`` to ``retire_ack``                  28 clocks
+========================================================  ==================================
+
+The access and retirement bounds are asserted (a_config_answer_bound and
+a_retire_answer_bound), and so are the wait of an urgent visit
+(a_sweep_urgent_bound) and the rule that no tick comes while two visits are
+owed (a_sweep_owes_two_at_most).
 
 Errors
 ~~~~~~
@@ -398,7 +476,7 @@ table  name           index           entry
 The key table holds both keys of a queue in one 256-bit row of a one-port
 macro, and the key-state table one row per queue in another. Announcement
 reads take priority, and every register or table access is answered within
-24 clocks of its request.
+56 clocks of its request (Table pipeline).
 
 ONU operation
 -------------
@@ -462,8 +540,10 @@ ONU registers
 
 Offsets are byte offsets in unit window 12 (0xC000). A key register k of a
 key holds bytes 4k to 4k + 3, byte 4k in bits 31:24. Key registers are write
-only and read zero. A frame is decrypted with the keys and enables as they
-are when its Start word reaches gep_crypt.
+only and read zero. A frame is decrypted or discarded with the keys and
+enables as they are when its Start word reaches gep_crypt. A write answered
+in clock N applies to every frame whose Start word enters gep_crypt in clock
+N - 1 or later, and not to a frame whose Start word entered earlier.
 
 ==============  ================  ====  =====  ==============================================
 offset          name              type  reset  fields
