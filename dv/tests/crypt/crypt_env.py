@@ -355,8 +355,14 @@ class OltBench(CryptBench):
             self.rd_dones[cycle] = (llid, length, self.rng.randrange(2))
 
     async def drain(self, extra=12):
-        await self.wait_for(lambda: not self.plan and self.cycle > self.next_free + extra,
-                            400000, "the transmit plan to drain")
+        def drained():
+            pending = self.plan or self.anns or self.rd_dones
+            held = self.deferred is not None and self.deferred[:2] != (None, None)
+            planned = max(self.next_free, self.last_ann, self.ann_floor)
+            return not pending and not held and self.cycle > planned + extra
+
+        # Wait for planned announcements and read ends as well as words, because a cancel may come last
+        await self.wait_for(drained, 400000, "the transmit plan to drain")
 
     async def retire(self, llid):
         self.retires.append(llid)
