@@ -296,3 +296,94 @@ async def test_onu_dereg_clears_unicast(dut):
         await onu.check_counters(*before)
 
     await run_onu(dut, body, watchdog_cycles=200000)
+
+
+async def line_rate_burst(bench, olt, onu, plan, key=None):
+    """Inject the plan back to back at the receive pins, under key 0 or in clear.
+
+    Returns the Start clock of every frame and the clocks of its first and last egress beat."""
+    lines = []
+    expected = []
+    base = olt.now()
+    for index, size in enumerate(plan):
+        onu.sequence += 1
+        body = frames.data_frame(size, bench.rng, LLID, onu.sequence)
+        expected.append(frames.wire_frame(body)[:-4])
+        if key is None:
+            lines.append(onu_line(body, 0, LLID))
+        else:
+            iv = (base - 300 + index) % model.TIME_MOD
+            line = onu_line(body, 0, LLID, model.CODE_KEY0, iv, key)
+            onu.model.receive(line[8:], line[4] << 8 | line[3], 0, LLID, base)
+            lines.append(line)
+
+    # Inject without waiting between frames
+    rx_mark = len(bench.rx_starts)
+    egress_mark = len(bench.egress_beats)
+    for line in lines:
+        await bench.inject(line, wait=False)
+    await bench.xgmii_rx.wait()
+    await bench.clocks(400)
+
+    # Match every Start at the pins with its egress frame
+    starts = bench.rx_starts[rx_mark:]
+    seen = bench.egress_frames(egress_mark)
+    if not bench.check(len(starts) == len(plan) and len(seen) == len(plan),
+                       f"{len(starts)} Starts at the receive pins and {len(seen)} egress frames "
+                       f"for {len(plan)} frames injected"):
+        return None
+    bad = [index for index, ((data, user, _), want) in enumerate(zip(seen, expected))
+           if data != want or user & EGRESS_ERROR or user & 0x7FFF != LLID]
+    bench.check(not bad, f"{len(bad)} egress frames differ from the frames sent, first "
+                         f"{bad[:4]}")
+    return [(start, beats[0].cycle, beats[-1].cycle) for start, (_, _, beats) in zip(starts, seen)]
+
+
+@cocotb.test()
+async def test_onu_decrypt_line_rate(dut):
+    """Frames at line rate reach the egress with the same spacing with decryption on and off."""
+
+    async def body(bench):
+        olt, onu = await setup(bench)
+        key = await onu.key("unicast", 0)
+        plan = [60] * 40 + [1514] * 8 + [61, 62, 63, 64, 75, 1514] * 3 + [60, 1514] * 6
+
+        # Send clear frames with decryption off, then encrypted ones with it on
+        bench.say(f"injecting {len(plan)} clear frames back to back with decryption off")
+        clear = await line_rate_burst(bench, olt, onu, plan)
+        await onu.control(CTRL_DECRYPT | CTRL_UNICAST[0])
+        bench.say(f"injecting the same {len(plan)} frame sizes encrypted with decryption on")
+        decrypted = await line_rate_burst(bench, olt, onu, plan, key)
+        if clear is None or decrypted is None:
+            return
+
+        # Check the input spacing, then the egress spacing against it
+        def gaps(timing, column):
+            return [later[column] - earlier[column] for earlier, later in zip(timing, timing[1:])]
+
+        bench.check(gaps(clear, 0) == gaps(decrypted, 0),
+                    "the two bursts were injected with different spacing, so they cannot be "
+                    "compared")
+        for name, timing in (("decryption off", clear), ("decryption on", decrypted)):
+            moved = [index + 1 for index, (line, egress) in
+                     enumerate(zip(gaps(timing, 0), gaps(timing, 1))) if line != egress]
+            bench.check(not moved, f"{name}: {len(moved)} frames reach the egress with other "
+                                   f"spacing than at the pins, first frame {moved[:1]}")
+
+        # Check every frame's delay from its Start to its first and last egress beat
+        delays_off = [(first - start, last - start) for start, first, last in clear]
+        delays_on = [(first - start, last - start) for start, first, last in decrypted]
+        differ = [index for index, pair in enumerate(zip(delays_on, delays_off))
+                  if pair[0] != pair[1]]
+        if differ:
+            first = differ[0]
+            bench.check(False, f"{len(differ)} decrypted frames leave with other delays than "
+                               f"clear ones, first frame {first} ({plan[first]} bytes): first "
+                               f"and last beat {delays_on[first]} clocks after the Start, "
+                               f"{delays_off[first]} with decryption off")
+        bench.say(f"first-beat delays {sorted({d[0] for d in delays_on})} clocks with decryption "
+                  f"on, {sorted({d[0] for d in delays_off})} off, "
+                  f"{len(plan) - len(differ)} of {len(plan)} frames alike")
+        await onu.check_last("after the encrypted burst")
+
+    await run_onu(dut, body, watchdog_cycles=200000)

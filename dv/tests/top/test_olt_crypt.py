@@ -20,6 +20,7 @@ SWEEP_CLOCKS = 64
 QUICK_ERROR_WAITS = 4
 LINK_STATE_QUARANTINE = 4
 LINK_STATE_FREE = 0
+MIN_GAP_WORDS = 3
 
 
 async def quiet_upstream(bench):
@@ -278,30 +279,72 @@ async def test_latency_encrypted(dut):
     await run(dut, body, watchdog_cycles=200000)
 
 
+def spacing(lines):
+    """Clocks from each Start word to its end word, and idle words before every later Start."""
+    return [(line.end_cycle - line.start_cycle, line.idle_before if index else None)
+            for index, line in enumerate(lines)]
+
+
+async def line_rate_run(bench, board, plan):
+    """Offer the plan back to back to the broadcast queue; returns its line frames and records."""
+    mark = len(bench.xgmii_tx.frames)
+    for size in plan:
+        body = board.frame(BROADCAST_LLID, size)
+        bench.need_ingress().send_nowait(AxiStreamFrame(body, tuser=BROADCAST_LLID))
+    await drain(bench, limit=300000)
+    lines = bench.xgmii_tx.frames[mark:]
+    records = board.check()
+    bench.check(board.outstanding() == 0, f"{board.outstanding()} frames never left")
+    bench.check(len(lines) == len(plan) and len(records) == len(plan),
+                f"{len(lines)} line frames and {len(records)} data frames for the {len(plan)} "
+                "sent, so the spacing cannot be compared")
+    busy = lines[-1].end_cycle - lines[0].start_cycle + 1 if lines else 0
+    return lines, records, busy
+
+
 @cocotb.test()
 async def test_line_rate_encrypted(dut):
-    """Back-to-back minimum and mixed frames of an encrypted queue all decrypt at line rate."""
+    """Back-to-back frames leave an encrypted queue with exactly the spacing they have in clear."""
 
     async def body(bench):
         _, _, _, keys, board = await prepare(bench)
+        plan = [60] * 60 + [1514] * 10 + [61, 62, 63, 64, 75, 76, 77, 1514] * 5 + [60, 1514] * 10
+
+        # Send the traffic in clear
+        bench.say(f"offering {len(plan)} frames back to back to the broadcast queue in clear")
+        clear_lines, clear, clear_busy = await line_rate_run(bench, board, plan)
+        wrong = [(r.sequence, r.action) for r in clear if r.action != "clear"]
+        bench.check(not wrong, f"{len(wrong)} frames not clear before the enable, "
+                               f"first {wrong[:4]}")
+        bench.say(f"{len(clear)} clear frames in {clear_busy} clocks")
+
+        # Send the same sizes encrypted
         await keys.install(BROADCAST_LLID, 0)
-        plan = [60] * 60 + [61, 62, 63, 64, 75, 76, 77, 1514] * 5 + [60, 1514] * 10
-        bench.say(f"offering {len(plan)} frames back to back to the encrypted broadcast queue")
-        for size in plan:
-            body = board.frame(BROADCAST_LLID, size)
-            bench.need_ingress().send_nowait(AxiStreamFrame(body, tuser=BROADCAST_LLID))
-        await drain(bench, limit=300000)
-        records = board.check()
-        bench.check(board.outstanding() == 0, f"{board.outstanding()} frames never left")
+        bench.say(f"offering the same {len(plan)} frame sizes to the encrypted broadcast queue")
+        lines, records, busy = await line_rate_run(bench, board, plan)
         wrong = [(r.sequence, r.action) for r in records if r.action != "encrypt"]
         bench.check(not wrong, f"{len(wrong)} frames not encrypted, first {wrong[:4]}")
-        first = records[0].start_cycle if records else 0
-        lines = [line for line in bench.xgmii_tx.frames if line.start_cycle >= first]
-        busy = lines[-1].end_cycle - lines[0].start_cycle + 1 if lines else 0
-        bench.say(f"{len(records)} frames in {busy} clocks, {len(wrong)} not encrypted")
-        cover("crypt_olt_line_rate", not wrong and len(records) == len(plan))
+        bench.say(f"{len(records)} encrypted frames in {busy} clocks")
 
-    await run(dut, body, watchdog_cycles=150000)
+        # Compare every frame's length and gap with the clear run
+        expected = spacing(clear_lines)
+        seen = spacing(lines)
+        differ = [index for index, pair in enumerate(zip(seen, expected)) if pair[0] != pair[1]]
+        if differ:
+            first = differ[0]
+            bench.check(False, f"{len(differ)} encrypted frames leave with a length or gap other "
+                               f"than in clear, first frame {first} ({plan[first]} bytes): "
+                               f"{seen[first][0]} clocks long after {seen[first][1]} idle words, "
+                               f"{expected[first][0]} and {expected[first][1]} in clear")
+        short = [index for index, (_, gap) in enumerate(seen)
+                 if gap is not None and gap < MIN_GAP_WORDS]
+        bench.check(not short, f"frames {short[:6]} follow fewer than {MIN_GAP_WORDS} idle words")
+        minimum = sum(1 for _, gap in seen if gap == MIN_GAP_WORDS)
+        bench.say(f"{len(seen) - len(differ)} of {len(seen)} frames spaced as in clear, {minimum} "
+                  f"gaps at {MIN_GAP_WORDS} idle words, busy {busy} clocks against {clear_busy}")
+        cover("crypt_olt_line_rate", not wrong and not differ and len(records) == len(plan))
+
+    await run(dut, body, watchdog_cycles=200000)
 
 
 @cocotb.test()
