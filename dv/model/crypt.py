@@ -143,7 +143,8 @@ class TxDecision:
     either: bool = False  # expiry falls inside the activation window, either outcome stands
     offered: int = 0      # earliest TQ at which the announcement could be taken
     prior: object = None  # TQ of the announcement taken before it
-    taken: object = None  # a cancelled announcement had been taken, None where left open
+    taken: object = None  # a cancelled announcement had been taken
+    met_take: bool = False  # its cancel acted in the clock of its take
 
     @property
     def pre45(self):
@@ -190,7 +191,8 @@ class OltCrypt:
         self.last_taken = tq
         return tq
 
-    def announce(self, llid, tq, phase=None):
+    def announce(self, llid, tq, phase=None, decide=True):
+        """Take an announcement made at TQ tq and phase; decide its frame now or through decide()."""
         offered = tq
         if phase is not None and self.cancel_clock == (tq, phase):
             # An announcement in the clock of a cancelling rd_done is taken a clock later at the earliest
@@ -198,12 +200,18 @@ class OltCrypt:
         prior = self.last_taken
         iv_time = self.take_time(offered)
         queue = self.queue_of(llid)
-        state = self.queues[queue]
         decision = TxDecision(queue, llid, iv_time, "clear", offered=offered, prior=prior)
         self.youngest = decision
-        if not state.enabled:
+        if decide:
+            self.decide(decision)
+        return decision
+
+    def decide(self, decision):
+        """Read the key state of a taken announcement, unless it was cancelled first."""
+        state = self.queues[decision.queue]
+        if decision.action == "cancelled" or not state.enabled:
             return decision
-        found = self.check_age(queue, iv_time)
+        found = self.check_age(decision.queue, decision.iv_time)
         decision.key = state.keys[state.active]
         decision.key_index = state.active
         if found is None:
@@ -226,9 +234,9 @@ class OltCrypt:
         if target.iv_time == target.offered:
             target.taken = True
         elif effect == (target.iv_time, 0):
-            # A held announcement is taken in phase 0 of its TQ, and the page leaves open a cancel
-            # that acts in that same clock
-            target.taken = None
+            # A cancel from phase 4 meets the take of the held announcement and wins, freeing its TQ
+            target.taken = False
+            target.met_take = True
         else:
             target.taken = effect[0] == target.iv_time or age(target.iv_time, effect[0]) >= 16
         if target.taken is False:

@@ -21,6 +21,8 @@ CNT_CRYPT_DISCARD = 21
 ANN_LEAD = 10
 UNDERRUN_END = (ERROR, TERM)
 WRITE_SLACK = 2
+CONTEXTS = 4
+CONTEXT_SLACK = 2
 
 OLT_INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write", "cfg_wdata",
               "ann_valid", "ann_llid", "rd_done_valid", "rd_done_llid", "rd_done_bytes",
@@ -278,9 +280,7 @@ class OltBench(CryptBench):
         self.retires = []
         self.retire_current = None
         self.out_frame = None
-        self.alt_lanes_seen = 0
         self.awaiting = []
-        self.optional_irqs = 0
         self.idle_until_start = None
         self.checked_words = 0
         self.lead = ANN_LEAD
@@ -292,6 +292,8 @@ class OltBench(CryptBench):
         self.rd_now = None
         self.cancelled = []
         self.deferred = None
+        self.held = {}
+        self.contexts = []
 
     async def start(self, watchdog_cycles=200000):
         self.model = OltCrypt(int(self.dut.LLIDS.value))
@@ -309,12 +311,20 @@ class OltBench(CryptBench):
         if ann_at is not None:
             first = max(self.next_free, ann_at + lead)
             lead = first - ann_at
+            self.check(self.open_contexts(ann_at) < CONTEXTS,
+                       f"test plan: announcement at cycle {ann_at} finds every context in use")
         elif is_data:
             # Announce in frame order, not before the last rd_done, and off phase 4 unless a test asks
             first = max(first, self.ann_floor + lead)
             lead = max(self.lead, min(lead, first - self.last_ann - 1))
             if not exact and self.phase_at(first - lead) == 4:
                 lead += 1 if lead == self.lead and first - lead > self.ann_floor else -1
+
+            # Hold the frame back while every context may be in use, because the take would wait
+            while self.open_contexts(first - lead) >= CONTEXTS:
+                first += 1
+                if not exact and self.phase_at(first - lead) == 4:
+                    first += 1
         words = pack(frame_lanes(frame, end=end))
         item = TxFrame(bytes(frame), llid, is_data, words, start=first)
         item.end = end
@@ -325,6 +335,8 @@ class OltBench(CryptBench):
             self.check(item.ann_cycle > self.last_ann, f"announcement at cycle {item.ann_cycle} out of order")
             self.anns[item.ann_cycle] = item
             self.last_ann = item.ann_cycle
+            release = first + len(words) - 1 + crypt.CRYPT_TX_LATENCY + CONTEXT_SLACK
+            self.contexts.append((item.ann_cycle, release))
         else:
             item.expected = words
         self.next_free = first + len(words) + gap_words(len(frame), gap_bytes)
@@ -334,20 +346,26 @@ class OltBench(CryptBench):
     def cancel(self, llid, delay, gap=1):
         """Announce an empty read of llid and end it with 0 bytes delay clocks later."""
         at = max(self.last_ann + gap, self.cycle + 3, self.ann_floor)
+
+        # Leave a context for an announcement in the clock of the cancel as well
+        while self.open_contexts(at) >= CONTEXTS - 1:
+            at += 1
         item = TxFrame(b"", llid, True, [])
         item.end = (TERM,)
         item.ann_cycle = at
         item.rd_cycle = at + delay
-
-        # Keep a cancel that may meet a held announcement off phase 4, where the page leaves it open
-        if at - self.last_ann < 10 and self.phase_at(item.rd_cycle) == 4:
-            item.rd_cycle += 1
         self.anns[at] = item
         self.last_ann = at
         self.rd_dones[item.rd_cycle] = (llid, 0, self.rng.randrange(2))
         self.ann_floor = item.rd_cycle
         self.cancelled.append(item)
+        self.contexts.append((at, item.rd_cycle + CONTEXT_SLACK))
         return item
+
+    def open_contexts(self, cycle):
+        """Announcements before cycle whose contexts may still be open in it."""
+        self.contexts = [entry for entry in self.contexts if entry[1] > self.cycle]
+        return sum(1 for announced, release in self.contexts if announced < cycle < release)
 
     def read_done(self, cycle, llid, length):
         """End a read with its byte count, which must leave every announcement standing."""
@@ -424,8 +442,12 @@ class OltBench(CryptBench):
                 answered = None
         self.init_ok = bool(val(self.dut.init_done))
 
-        # Take announcements and read ends a clock after they are made, with
-        # the time of their own clock, as the page says the unit does
+        # Apply an access answered in this clock before the announcement made a clock earlier,
+        # because the tables were written in that clock
+        if answered is not None:
+            self._apply(answered, self.model)
+
+        # Take announcements and read ends a clock after they are made, with their own time
         deferred = self.deferred
         self.deferred = (self.rd_now, self.ann_now, self.tq, self.phase_at(self.cycle))
         if deferred is not None:
@@ -433,9 +455,11 @@ class OltBench(CryptBench):
             if rd_now is not None:
                 self._rd_done(*rd_now[:2], tq=tq, phase=phase)
             if ann is not None:
-                self._announce(ann, answered, tq=tq, phase=phase)
-        if answered is not None:
-            self._apply(answered, self.model)
+                self._announce(ann, tq=tq, phase=phase)
+
+        # Decide a held announcement as if it was made in phase 0 of the TQ that takes it
+        for item in self.held.pop(self.cycle, []):
+            self._decide(item)
         self._sample_retire()
         self._match_irq()
         self._sweep()
@@ -451,8 +475,9 @@ class OltBench(CryptBench):
         self.idle_until_start = self.cycle
         self.init_ok = False
         self.awaiting.clear()
-        self.optional_irqs = 0
         self.deferred = None
+        self.held.clear()
+        self.contexts.clear()
 
     # Model side
 
@@ -464,39 +489,42 @@ class OltBench(CryptBench):
                    f"cycle {self.cycle}: 0-byte rd_done for LLID {llid:#x} finds no announcement of it")
         if target is None:
             return
-        self.check(target.taken is not None,
-                   f"cycle {self.cycle}: cancellation acts in the clock that takes the held "
-                   f"announcement, which the bench must avoid")
         for item in self.cancelled:
             if item.decision is target:
                 item.cancel_seen = self.cycle
         self.log.info(f"cycle {self.cycle}: announcement to LLID {llid:#x} at IV {target.iv_time:#x} "
-                      f"cancelled, {'taken' if target.taken else 'still held'}")
+                      f"cancelled, {'taken' if target.taken else 'still held'}"
+                      f"{' in the clock of its take' if target.met_take else ''}")
 
-    def _announce(self, item, answered, tq, phase):
-        options = []
-        if answered is not None:
-            # An access answered in the clock after the announcement may come before or after it
-            other = copy.deepcopy(self.model)
-            self._apply(copy.copy(answered), other, check=False)
-            options.append(other.announce(item.llid, tq, phase))
+    def _announce(self, item, tq, phase):
+        item.decision = self.model.announce(item.llid, tq, phase, decide=False)
+        held = (item.decision.iv_time - tq) % TIME_MOD
+        if held == 0:
+            self._decide(item)
+            return
+
+        # Decide in the clock after phase 0 of the TQ that takes it
+        due = self.cycle + 5 * held - phase
+        self.held.setdefault(due, []).append(item)
+
+    def _decide(self, item):
         before = len(self.model.pushed), self.model.lost_total
-        item.decision = self.model.announce(item.llid, tq, phase)
-        self._note_expiry(before, tq, crypt.FIND_IRQ_TQ)
-        if item.decision.either:
-            options.append(crypt.TxDecision(item.decision.queue, item.llid, item.decision.iv_time,
-                                            "blank"))
-        item.options = [item.decision] + [o for o in options if o.pre45 != item.decision.pre45]
-        item.expected = expected_words(item.frame, item.decision, item.end)
+        decision = self.model.decide(item.decision)
+        self._note_expiry(before, decision.iv_time, crypt.FIND_IRQ_TQ)
+        item.options = [decision]
+        if decision.either:
+            item.options.append(crypt.TxDecision(decision.queue, item.llid, decision.iv_time,
+                                                 "blank"))
+        item.expected = expected_words(item.frame, decision, item.end)
 
     def _note_expiry(self, before, tq, slack=5):
-        """Await an interrupt for each event the model pushed, and allow one for each it lost."""
+        """Await one interrupt for each event the model pushed or lost."""
         pushed, lost = before
-        for _ in range(len(self.model.pushed) - pushed):
+        events = len(self.model.pushed) - pushed + self.model.lost_total - lost
+        for _ in range(events):
             # A find at an announcement may wait FIND_IRQ_TQ for its interrupt, a sweep visit 5 TQ
             self.awaiting.append((tq + slack) % TIME_MOD)
         self.awaiting.sort(key=lambda due: (due - tq) % TIME_MOD)
-        self.optional_irqs += self.model.lost_total - lost
 
     def _match_irq(self):
         """Pair each CRYPT interrupt with an expiry event of the model."""
@@ -518,12 +546,7 @@ class OltBench(CryptBench):
             before = len(model.pushed), model.lost_total
             model.expire(min(due, key=lambda q: model.queues[q].activated[0]))
             self._note_expiry(before, now)
-            if self.awaiting:
-                self.awaiting.pop(0)
-            else:
-                self.optional_irqs -= 1
-        elif self.optional_irqs > 0:
-            self.optional_irqs -= 1
+            self.awaiting.pop(0)
         else:
             self.check(False, f"cycle {self.cycle}: CRYPT interrupt with no expiry due")
 
@@ -639,18 +662,10 @@ class OltBench(CryptBench):
             return
         if index == 0 and len(item.options) > 1:
             self._choose(item)
-        ok = got == item.expected[index]
-        if not ok and index in (0, 1):
-            # Bytes 4 and 5 may be written into the lanes as well as into the sideband
-            pre45 = item.decision.pre45
-            data, ctrl = item.expected[index]
-            lane, byte = (3, pre45 & 0xFF) if index == 0 else (0, pre45 >> 8)
-            if got == ((data & ~(0xFF << (8 * lane))) | (byte << (8 * lane)), ctrl):
-                ok = True
-                self.alt_lanes_seen += 1
-        self.check(ok, f"cycle {self.cycle}: word {index} of the frame to LLID {item.llid:#x} "
-                       f"({item.decision.action if item.decision else 'clear'}) is {word_str(got)}, "
-                       f"expected {word_str(item.expected[index])}")
+        self.check(got == item.expected[index],
+                   f"cycle {self.cycle}: word {index} of the frame to LLID {item.llid:#x} "
+                   f"({item.decision.action if item.decision else 'clear'}) is {word_str(got)}, "
+                   f"expected {word_str(item.expected[index])}")
         if index == 0:
             self._check_meta(item)
 
@@ -679,8 +694,6 @@ class OltBench(CryptBench):
     def finish(self):
         self._check_counters()
         self._check_irqs()
-        if self.alt_lanes_seen:
-            self.log.info(f"{self.alt_lanes_seen} preamble words carried bytes 4 and 5 in their lanes")
         self.log.info(f"{self.checked_words} output words checked, "
                       f"{sum(1 for f in self.frames if f.decision and f.decision.action == 'encrypt')} "
                       f"frames encrypted, "

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from crypt_env import FIPS_KEY, UNDERRUN_END, Access, OltBench, make_frame, val
+from crypt_env import CONTEXTS, FIPS_KEY, UNDERRUN_END, Access, OltBench, make_frame, val
 from model import crypt
 from model.crypt import (OP_DISABLE, OP_ENABLE, OP_REFUSED, OP_SWITCH, REG_CMD, REG_EXP_LOST,
                          REG_EXPIRED, REG_LIFETIME, REG_STATUS, TBL_KEY, TBL_KEY_STATE)
@@ -594,10 +594,26 @@ async def test_cancel_announcement(dut):
     for _ in range(12):
         frame_after()
         at = max(bench.last_ann + 10, bench.cycle + 3, bench.ann_floor)
+        while bench.open_contexts(at) >= CONTEXTS - 1:
+            at += 1
         delay = rng.randint(1, 10)
         delay += (4 - bench.phase_at(at + delay)) % 5
         cancel = bench.cancel(rng.choice(llids), delay, gap=at - bench.last_ann)
         frame_after(cancel, same_clock=True)
+        await pace()
+
+    # Cancel from phase 4 an announcement held for the next TQ, which frees that TQ
+    bench.log.info("cancel from phase 4 an announcement held behind one of the same TQ")
+    for _ in range(24):
+        at = max(bench.last_ann + 12, bench.cycle + 5, bench.ann_floor + 1)
+        while bench.phase_at(at) != 0 or bench.open_contexts(at) > CONTEXTS - 3:
+            at += 1
+        frame = make_frame(rng, rng.choice([64, rng.randint(65, 200)]))
+        item = bench.send(frame, rng.choice(llids), lead=rng.randint(10, 16), exact=True, ann_at=at)
+        bench.read_done(at + rng.randint(5, 9), item.llid, len(frame))
+        phase = rng.randint(1, 3)
+        cancel = bench.cancel(rng.choice(llids), 4 - phase, gap=phase)
+        frame_after(cancel, same_clock=rng.random() < 0.5)
         await pace()
 
     # Random mix
@@ -616,9 +632,12 @@ async def test_cancel_announcement(dut):
     # Every cancel seen, held and taken ones among them
     seen = [item for item in bench.cancelled if getattr(item, "cancel_seen", None) is not None]
     held = sum(1 for item in seen if item.decision.taken is False)
+    met = sum(1 for item in seen if item.decision.met_take)
     bench.check(len(seen) == len(bench.cancelled),
                 f"{len(bench.cancelled) - len(seen)} of {len(bench.cancelled)} cancels not seen")
     bench.check(held > 0 and held < len(seen), f"{held} of {len(seen)} cancels met a held announcement")
+    bench.check(met >= 20, f"only {met} cancels acted in the clock of their announcement's take")
     frames = sum(1 for f in bench.frames if f.decision is not None)
-    bench.log.info(f"{len(seen)} announcements cancelled, {held} of them held, {frames} frames checked")
+    bench.log.info(f"{len(seen)} announcements cancelled, {held} of them held and {met} of those "
+                   f"in the clock of their take, {frames} frames checked")
     bench.finish()
