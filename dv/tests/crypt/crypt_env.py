@@ -1,6 +1,5 @@
 """Testbench for gep_crypt: XGMII word drivers, configuration bus and the encryption model."""
 
-import copy
 import zlib
 from dataclasses import dataclass, field
 
@@ -20,7 +19,6 @@ CNT_CRYPT_BLANKED = 27
 CNT_CRYPT_DISCARD = 21
 ANN_LEAD = 10
 UNDERRUN_END = (ERROR, TERM)
-WRITE_SLACK = 2
 CONTEXTS = 4
 CONTEXT_SLACK = 2
 
@@ -741,8 +739,7 @@ class OnuBench(CryptBench):
         self.irq_frames = []
         self.checked_words = 0
         self.words = {}
-        self.started = []
-        self.last_write = None
+        self.undecided = {}
 
     async def start(self, watchdog_cycles=200000):
         await super().start(watchdog_cycles)
@@ -802,12 +799,9 @@ class OnuBench(CryptBench):
         # Local TQ in the clock in which the Start word enters
         item.arrival = self.tq
         item.preamble = preamble
-        item.decision = self._decide(item, self.model)
-        item.options = [item.decision]
-        # A register write answered next to the Start word may act on this frame or not
-        if self.last_write is not None and self.cycle - self.last_write[0] <= WRITE_SLACK:
-            self._add_option(item, self.last_write[1])
-        self.started = [i for i in self.started if i.start >= self.cycle - WRITE_SLACK] + [item]
+
+        # Decide after the next clock's access, because a write answered then applies to it
+        self.undecided.setdefault(self.cycle + 1, []).append(item)
 
     def _decide(self, item, model):
         decision = model.receive(item.frame, item.pre45, item.mode, item.llid, item.arrival,
@@ -817,11 +811,6 @@ class OnuBench(CryptBench):
         else:
             decision.words = pack(frame_lanes(decision.frame, item.preamble, item.end))
         return decision
-
-    def _add_option(self, item, model):
-        option = self._decide(item, copy.deepcopy(model))
-        if option.words != item.decision.words:
-            item.options.append(option)
 
     def _settle(self, item, decision):
         """Count the outcome the frame took."""
@@ -844,13 +833,16 @@ class OnuBench(CryptBench):
         if answered is not None:
             answered.done.set()
             self._apply(answered)
+        for cycle in [c for c in self.undecided if c <= self.cycle]:
+            for item in self.undecided.pop(cycle):
+                item.decision = self._decide(item, self.model)
+                item.options = [item.decision]
         self._check_output()
 
     def _apply(self, request):
         model = self.model
         if getattr(request, "after_reset", False):
             return
-        before = copy.deepcopy(model)
         if request.table is not None:
             ok = False
         elif request.write:
@@ -863,11 +855,6 @@ class OnuBench(CryptBench):
                            f"model {rdata:#x}")
         self.check(request.err == int(not ok), f"cycle {self.cycle}: {self.describe(request)} "
                                                f"answered err {request.err}")
-        if request.write:
-            for item in self.started:
-                if item.start >= self.cycle - WRITE_SLACK:
-                    self._add_option(item, model)
-            self.last_write = (self.cycle, copy.deepcopy(before))
 
     def _check_output(self):
         dut = self.dut
