@@ -641,3 +641,54 @@ async def test_cancel_announcement(dut):
     bench.log.info(f"{len(seen)} announcements cancelled, {held} of them held and {met} of those "
                    f"in the clock of their take, {frames} frames checked")
     bench.finish()
+
+
+@cocotb.test()
+async def test_crypt_olt_sweep_under_load(dut):
+    """Back-to-back key writes and line-rate announcements still let the sweep find every expiry."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    lifetime = 300
+    clear = [bench.llids - 2, bench.llids - 1]
+    queues = [queue for queue in range(bench.llids + 1) if queue not in clear]
+    await bench.reg_write(REG_LIFETIME, lifetime, expect_err=False)
+    for queue in queues:
+        await enable(bench, queue, random_key(rng), slot=rng.randrange(2))
+    last = max(bench.model.queues[queue].activated[1] for queue in queues)
+    stop = (last + lifetime + bench.sweep_tq + 10) % crypt.TIME_MOD
+    bench.log.info(f"{len(queues)} queues enabled by TQ {last:#x}, lifetime {lifetime} TQ, "
+                   f"sweep bound {bench.sweep_tq} TQ, load until TQ {stop:#x}")
+
+    def loaded():
+        return 0 < crypt.age(stop, bench.tq) < crypt.MAX_LIFETIME
+
+    # Announce minimum frames of the clear queues back to back, so that reads of the key state compete
+    async def traffic():
+        while loaded():
+            bench.send(make_frame(rng, 64), rng.choice(clear))
+            while len(bench.plan) > 60:
+                await bench.clocks(4)
+
+    feeder = cocotb.start_soon(traffic())
+
+    # Keep key writes to the idle slots back to back until the last key is past its bound
+    writes = 0
+    while loaded():
+        queue = rng.choice(queues)
+        await load_key(bench, queue, 1 - bench.model.queues[queue].active, random_key(rng))
+        writes += 1
+    await feeder
+    await bench.drain()
+    slowest = max(request.cycles for request in bench.answered[-writes:])
+    bench.log.info(f"{writes} key writes back to back, slowest answer {slowest} clocks, "
+                   f"{len(bench.frames)} frames, {len(bench.irqs)} CRYPT interrupts")
+
+    # Read the losses and every key state, but not the FIFO, whose order follows the sweep
+    await bench.reg_read(REG_EXP_LOST, expect_err=False)
+    for queue in queues:
+        await key_state(bench, queue)
+    expired = sum(1 for queue in queues if bench.model.queues[queue].expired)
+    bench.check(expired == len(queues), f"{expired} of {len(queues)} keys expired in the model")
+    bench.check(len(bench.irqs) == len(queues), f"{len(bench.irqs)} CRYPT interrupts for "
+                                                f"{len(queues)} expiries")
+    bench.finish()
