@@ -296,7 +296,8 @@ class OltBench(CryptBench):
     async def start(self, watchdog_cycles=200000):
         self.model = OltCrypt(int(self.dut.LLIDS.value))
         await super().start(watchdog_cycles)
-        self.sweep_tq = ((self.llids + 1) * crypt.SWEEP_CLOCKS + 4) // 5 + 4
+        # Whole TQ after the age reaches the lifetime in phase 0, so floor covers the clock bound
+        self.sweep_tq = ((self.llids + 1) * crypt.SWEEP_CLOCKS + crypt.SWEEP_IRQ_EXTRA) // 5
         self.log.info(f"OLT gep_crypt at {self.llids} LLIDs, sweep bound {self.sweep_tq} TQ")
 
     # Stimulus
@@ -515,12 +516,11 @@ class OltBench(CryptBench):
                                                  "blank"))
         item.expected = expected_words(item.frame, decision, item.end)
 
-    def _note_expiry(self, before, tq, slack=5):
+    def _note_expiry(self, before, tq, slack=0):
         """Await one interrupt for each event the model pushed or lost."""
         pushed, lost = before
         events = len(self.model.pushed) - pushed + self.model.lost_total - lost
         for _ in range(events):
-            # A find at an announcement may wait FIND_IRQ_TQ for its interrupt, a sweep visit 5 TQ
             self.awaiting.append((tq + slack) % TIME_MOD)
         self.awaiting.sort(key=lambda due: (due - tq) % TIME_MOD)
 
@@ -629,10 +629,12 @@ class OltBench(CryptBench):
         model = self.model
         for queue, state in enumerate(model.queues):
             if state.enabled and not state.expired:
-                if crypt.age(now, state.activated[0]) >= model.lifetime + self.sweep_tq:
+                # Count from the latest activation time the command allows
+                if crypt.age(now, state.activated[1]) >= model.lifetime + self.sweep_tq:
                     before = len(model.pushed), model.lost_total
                     model.check_age(queue, now)
-                    self._note_expiry(before, now)
+                    due = (state.activated[1] + model.lifetime + self.sweep_tq) % TIME_MOD
+                    self._note_expiry(before, due)
 
     # Output check
 
