@@ -296,7 +296,7 @@ class OltBench(CryptBench):
     async def start(self, watchdog_cycles=200000):
         self.model = OltCrypt(int(self.dut.LLIDS.value))
         await super().start(watchdog_cycles)
-        # Whole TQ after the age reaches the lifetime in phase 0, so floor covers the clock bound
+        # Round the clock bound down to whole TQ, which still covers it from phase 0
         self.sweep_tq = ((self.llids + 1) * crypt.SWEEP_CLOCKS + crypt.SWEEP_IRQ_EXTRA) // 5
         self.log.info(f"OLT gep_crypt at {self.llids} LLIDs, sweep bound {self.sweep_tq} TQ")
 

@@ -384,6 +384,7 @@ async def test_onu_decrypt_line_rate(dut):
         bench.say(f"first-beat delays {sorted({d[0] for d in delays_on})} clocks with decryption "
                   f"on, {sorted({d[0] for d in delays_off})} off, "
                   f"{len(plan) - len(differ)} of {len(plan)} frames alike")
+        cover("crypt_onu_line_rate", not differ)
         await onu.check_last("after the encrypted burst")
 
     await run_onu(dut, body, watchdog_cycles=200000)
