@@ -34,11 +34,84 @@ computed over the bytes as sent. The model of the ONU decides for each frame
 whether it is passed, decrypted or discarded, whether the CRYPT interrupt
 rises and what CRYPT_ONU_LAST reads.
 
+The line-rate tests send the same frame sizes twice, first in clear and then
+encrypted, and compare the timing of the two runs frame by frame. At the OLT
+the length of every frame on the line and the idle words before it must be
+the same in both runs. At the ONU the test records the clock of every Start
+word at the receive pins and of every frame's first and last egress beat.
+The egress must keep the spacing of the pins, and every delay must be the
+same with decryption on as with it off. gep_crypt delays every word by a
+fixed number of clocks, so a gap or a variable delay that it added would
+show as a difference.
+
 Note that tshark's EPON dissector accepts a preamble only with 0x55 in
 byte 4, which holds IV time bits 7:0 in an encrypted frame. The capture test
 therefore hands tshark the clear frames and the encrypted frames whose IV
 time ends in 0x55, and checks the FCS only of the clear ones. The CRC-8 of
 every frame is also checked by the model.
+
+Outcomes checked by the unit bench
+----------------------------------
+
+The unit bench of gep_crypt (``dv/tests/crypt``) checks exactly one outcome
+for each case that the gep_crypt page used to leave open.
+
+==============================================  ===================================================
+case                                            outcome checked
+==============================================  ===================================================
+access answered in clock N, announcement made   the frame uses the new key state
+in clock N - 1
+held announcement                               decided as if made in phase 0 of the TQ that
+                                                takes it
+0-byte ``rd_done`` in phase 4 whose             the cancellation wins, and the next announcement
+cancellation meets the take of a held           can take that TQ
+announcement
+expiry event lost at a full FIFO                the CRYPT interrupt is raised
+preamble lanes of ``tx_out``                    0x55, as gep_mac sent them
+ONU register write answered in clock N          applies to every frame whose Start word entered
+                                                in clock N - 1 or later
+==============================================  ===================================================
+
+The bench takes its bounds from the table pipeline of the page: 56 clocks for
+an access, 28 for a retirement, FIND_IRQ_TQ = 50 TQ from a find at an
+announcement to its interrupt, and (LLID count + 1) x 64 + 96 clocks from a
+key's lifetime to the sweep's interrupt. The last bound is counted from the
+latest activation time that the command's answer window allows.
+
+Note that the page does not say when an announcement waits for a free
+context, nor when a context is freed, although such a wait moves the frame's
+IV time. The OLT bench therefore holds an announcement back while all four
+contexts may be in use. It counts a frame's context as in use until two
+clocks after its ending word leaves gep_crypt, and the context of a
+cancelled announcement until two clocks after its ``rd_done``. A cancel is
+placed only where a second announcement, in the clock of its ``rd_done``,
+still finds a context.
+
+The bench drains only when every planned word, announcement and ``rd_done``
+has been driven and taken by the model. Before, a test could end while a
+cancelling ``rd_done`` was still planned, which is why
+``test_cancel_announcement`` reported one cancellation as not seen at seed 3.
+
+========================================  ========================================================
+unit test                                 what it checks
+========================================  ========================================================
+test_crypt_olt.                           cancels 1 to 14 clocks after their announcement, as
+test_cancel_announcement                  before, and 24 cancels from phase 4 of an announcement
+                                          held behind another of the same TQ, with the next
+                                          announcement in the same clock or later. At least 20
+                                          cancels must act in the clock of their take.
+test_crypt_olt.                           15 queues with a lifetime of 300 TQ, key writes back to
+test_crypt_olt_sweep_under_load           back on the configuration bus and minimum frames of the
+                                          two clear queues announced at line rate for about 2.4
+                                          sweep periods: every expiry interrupt within the
+                                          sweep bound, 15 interrupts, CRYPT_EXP_LOST and every
+                                          key state as in the model
+test_crypt_olt.                           a command answered up to one clock after the
+test_crypt_olt_command_race               announcement acts on that frame, and one answered
+                                          three or more clocks after it does not
+test_crypt_onu.                           a key enable answered in clock N acts on a frame only
+test_crypt_onu_ctrl_race                  if its Start word entered in clock N - 1 or later
+========================================  ========================================================
 
 Running the tests
 -----------------
@@ -67,8 +140,10 @@ test_key_switch_16_links           order on the line, every frame announced afte
                                    to an activated slot refused
 test_olt_crypt.                    first AXI beat to XGMII Start on empty encrypted broadcast and
 test_latency_encrypted             unicast queues, at most 24 clocks
-test_olt_crypt.                    120 back-to-back minimum, odd-length and maximum frames of
-test_line_rate_encrypted           the encrypted broadcast queue, every one encrypted and exact
+test_olt_crypt.                    130 back-to-back minimum, odd-length and maximum frames sent
+test_line_rate_encrypted           to the broadcast queue in clear, then the same sizes
+                                   encrypted: every frame exact, and every frame's length and
+                                   gap on the line equal to those of the clear run
 test_olt_crypt.                    time loaded 2,500 TQ before the wrap, IV times on both sides
 test_time_wrap_encrypted           of it under one key, no repeat and no expiry
 test_olt_crypt.                    every refused case of the error table, with no effect on the
@@ -93,6 +168,12 @@ test_onu_crypt.                    decryption off with any bytes 4 and 5 before 
 test_onu_decrypt_off               registration: frames delivered unaltered, nothing discarded
 test_onu_crypt.                    deregistration clears both unicast key enables and keeps the
 test_onu_dereg_clears_unicast      broadcast ones
+test_onu_crypt.                    78 back-to-back minimum, odd-length and maximum frames injected
+test_onu_decrypt_line_rate         in clear with decryption off, then encrypted with it on:
+                                   every frame delivered exact, egress spacing equal to the
+                                   spacing at the receive pins, and each frame's first and last
+                                   egress beat as many clocks after its Start as with
+                                   decryption off
 test_e2e_crypt.                    OLT and two ONUs through the fiber, the OLT switches twice
 test_e2e_key_switch                under traffic, the ONU's software reloads the old slot after
                                    CRYPT_ONU_LAST changes, every frame delivered in order
@@ -110,7 +191,7 @@ cover point                         test                             condition
 ``crypt_olt_decrypts``              test_capture_decrypts            an encrypted frame of the capture decrypted
 ``crypt_olt_switch_seen``           test_key_switch_16_links         three key indices seen across the switches
 ``crypt_olt_latency``               test_latency_encrypted           broadcast and unicast latency measured
-``crypt_olt_line_rate``             test_line_rate_encrypted         every back-to-back frame as planned
+``crypt_olt_line_rate``             test_line_rate_encrypted         encrypted frames spaced as in clear
 ``crypt_olt_iv_wrap``               test_time_wrap_encrypted         IV times before and after the 2^32 wrap
 ``crypt_olt_active_write_refused``  test_refused_accesses            write to the active key refused
 ``crypt_olt_time_load_refused``     test_refused_accesses            time load refused while encrypted
@@ -124,6 +205,7 @@ cover point                         test                             condition
 ``crypt_onu_discards``              test_onu_discards                disabled key and reserved code discarded
 ``crypt_onu_decrypt_both_classes``  test_onu_decrypt_and_last_index  unicast and broadcast frames decrypted
 ``crypt_onu_dereg_clears``          test_onu_dereg_clears_unicast    deregistration cleared the unicast keys
+``crypt_onu_line_rate``             test_onu_decrypt_line_rate       decrypted frames spaced as clear ones
 ==================================  ===============================  ===========================================
 
 Cover points not reached
@@ -175,3 +257,53 @@ killed, and row 39 survived as before and was proved equivalent again.
 The longest cases are the end-to-end test (about 100,000 clocks, most of
 them before the first registration) and the tests that register links
 (about 80,000 clocks).
+
+The cancellation failure at seed 3 was in the bench. Its last cancel was
+still planned four clocks ahead when the old drain ended the test, and the
+RTL had not yet seen it. With the drain fixed, the test passed at seed 3 on
+the RTL of that time, before the page fixed its open outcomes.
+
+The runs below were made on the RTL with the guaranteed sweep slot and on
+the page that fixes the open outcomes and gives the table pipeline. You run
+a unit module with ``python3 dv/run_suite.py --variant olt --seed 7 --jobs 2
+--only test_crypt_olt`` (``--variant onu`` and ``test_crypt_onu`` for the ONU),
+adding ``--sim verilator`` for Verilator, and a single top-level case with
+``dv/run_cocotb.py`` as shown under Running the tests, adding ``--testcase``.
+
+==============================================  ==========  =========  ================
+test                                            simulator   seeds      result
+==============================================  ==========  =========  ================
+``test_crypt_olt``, 16 cases                    simulator   1, 2, 3,   16 passed each
+                                                            7
+``test_crypt_olt``, 16 cases                    Verilator   7          16 passed
+``test_crypt_onu``, 10 cases                    simulator   1, 2, 3,   10 passed each
+                                                            7
+``test_crypt_onu``, 10 cases                    Verilator   7          10 passed
+``test_olt_crypt.test_line_rate_encrypted``     simulator   1, 2, 3,   passed each
+                                                            7
+``test_olt_crypt.test_line_rate_encrypted``     Verilator   7          passed
+``test_onu_crypt.test_onu_decrypt_line_rate``   simulator   1, 2, 3,   passed each
+                                                            7
+``test_onu_crypt.test_onu_decrypt_line_rate``   Verilator   7          passed
+==============================================  ==========  =========  ================
+
+At every seed all 130 encrypted frames at the OLT left with the lengths and
+gaps of the clear run, 129 of the gaps at the minimum of three idle words,
+in 11,992 clocks for either run. At the ONU every one of the 78 frames
+reached the egress 30 clocks after its Start word with decryption on and
+off. At seed 7 ``test_cancel_announcement`` cancelled 146 announcements,
+43 of them held for their TQ and 32 of those in the clock of their take,
+among 324 frames. ``test_crypt_olt_sweep_under_load`` made 326 key writes
+back to back with 133 frames announced, and every access was answered within
+10 clocks.
+
+Each new timing check was also shown to fail, in runs outside the suite at
+seed 7. At the OLT, an expected gap one idle word longer for one frame, and
+a pause of the AXI ingress in the encrypted run, both failed the spacing
+check. At the ONU, an expected delay one clock longer for one frame, a first
+egress beat recorded one clock late for one frame, and ``m_axis_tready``
+held low for one clock at three points between frames of the decrypted run
+all failed. In the unit
+bench, a model in which the cancel from phase 4 loses, a model that applies
+an access after the announcement of the clock before, and a sweep bound of
+120 TQ in place of 236 each failed their tests.
