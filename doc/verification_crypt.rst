@@ -56,21 +56,19 @@ Outcomes checked by the unit bench
 The unit bench of gep_crypt (``dv/tests/crypt``) checks exactly one outcome
 for each case that the gep_crypt page used to leave open.
 
-==============================================  ===================================================
-case                                            outcome checked
-==============================================  ===================================================
-access answered in clock N, announcement made   the frame uses the new key state
-in clock N - 1
-held announcement                               decided as if made in phase 0 of the TQ that
-                                                takes it
-0-byte ``rd_done`` in phase 4 whose             the cancellation wins, and the next announcement
-cancellation meets the take of a held           can take that TQ
-announcement
-expiry event lost at a full FIFO                the CRYPT interrupt is raised
-preamble lanes of ``tx_out``                    0x55, as gep_mac sent them
-ONU register write answered in clock N          applies to every frame whose Start word entered
-                                                in clock N - 1 or later
-==============================================  ===================================================
+==========================================================  ==============================================
+case                                                        outcome checked
+==========================================================  ==============================================
+announcement made in the clock before an access's answer    the frame uses the new key state
+held announcement                                           decided as if made in phase 0 of the TQ that
+                                                            takes it
+phase 4 cancel that meets the take of a held announcement   the cancellation wins, and the next
+                                                            announcement can take that TQ
+expiry event lost at a full FIFO                            the CRYPT interrupt is raised
+preamble lanes of ``tx_out``                                0x55, as gep_mac sent them
+ONU register write answered in clock N                      applies to every frame whose Start word
+                                                            entered in clock N - 1 or later
+==========================================================  ==============================================
 
 The bench takes its bounds from the table pipeline of the page: 56 clocks for
 an access, 28 for a retirement, FIND_IRQ_TQ = 50 TQ from a find at an
@@ -92,26 +90,28 @@ has been driven and taken by the model. Before, a test could end while a
 cancelling ``rd_done`` was still planned, which is why
 ``test_cancel_announcement`` reported one cancellation as not seen at seed 3.
 
-========================================  ========================================================
-unit test                                 what it checks
-========================================  ========================================================
-test_crypt_olt.                           cancels 1 to 14 clocks after their announcement, as
-test_cancel_announcement                  before, and 24 cancels from phase 4 of an announcement
-                                          held behind another of the same TQ, with the next
-                                          announcement in the same clock or later. At least 20
-                                          cancels must act in the clock of their take.
-test_crypt_olt.                           15 queues with a lifetime of 300 TQ, key writes back to
-test_crypt_olt_sweep_under_load           back on the configuration bus and minimum frames of the
-                                          two clear queues announced at line rate for about 2.4
-                                          sweep periods: every expiry interrupt within the
-                                          sweep bound, 15 interrupts, CRYPT_EXP_LOST and every
-                                          key state as in the model
-test_crypt_olt.                           a command answered up to one clock after the
-test_crypt_olt_command_race               announcement acts on that frame, and one answered
-                                          three or more clocks after it does not
-test_crypt_onu.                           a key enable answered in clock N acts on a frame only
-test_crypt_onu_ctrl_race                  if its Start word entered in clock N - 1 or later
-========================================  ========================================================
+================================================  ===================================================
+unit test                                         what it checks
+================================================  ===================================================
+test_crypt_olt.test_cancel_announcement           cancels 1 to 14 clocks after their announcement,
+                                                  as before, and 24 cancels from phase 4 of an
+                                                  announcement held behind another of the same TQ,
+                                                  with the next announcement in the same clock or
+                                                  later. At least 20 cancels must act in the clock
+                                                  of their take.
+test_crypt_olt.test_crypt_olt_sweep_under_load    15 queues with a lifetime of 300 TQ, key writes
+                                                  back to back on the configuration bus and minimum
+                                                  frames of the two clear queues announced at line
+                                                  rate for about 2.4 sweep periods: every expiry
+                                                  interrupt within the sweep bound, 15 interrupts,
+                                                  CRYPT_EXP_LOST and every key state as in the model
+test_crypt_olt.test_crypt_olt_command_race        a command answered up to one clock after the
+                                                  announcement acts on that frame, and one answered
+                                                  three or more clocks after it does not
+test_crypt_onu.test_crypt_onu_ctrl_race           a key enable answered in clock N acts on a frame
+                                                  only if its Start word entered in clock N - 1 or
+                                                  later
+================================================  ===================================================
 
 Running the tests
 -----------------
