@@ -272,8 +272,9 @@ for ``ltim_ack`` is closed after it was opened.
 The queue step of the retirement has two parts. When ``dsq_flushed`` arrives
 for an LLID, gep_mpcp queues the LLID (8 entries) and sends ``crypt_retire``
 for it, one request at a time. gep_crypt disables the queue's encryption and
-zeroes its keys, then answers with ``crypt_retire_ack`` within 16 clocks, and
-assertions check the bound, the LLID and that the queue never overflows.
+zeroes its keys, then answers with ``crypt_retire_ack`` within the 28 clocks
+that the gep_crypt page gives, and assertions check the bound, the LLID and
+that the queue never overflows.
 The answer is the event that marks the queue step done.
 
 The retiring entry records ``dba_retired`` and the queue step for its LLID

@@ -66,7 +66,7 @@ module gep_mpcp
   localparam bit OLT = (CFG.variant == GEP_OLT);
   localparam int unsigned NOTIFY_DEPTH = 16;
   localparam int unsigned RETIRE_DEPTH = 8;
-  localparam int unsigned RETIRE_ACK_BOUND = 16;
+  localparam int unsigned RETIRE_ACK_BOUND = 28;
 
   // Programmed values
 
