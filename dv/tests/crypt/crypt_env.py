@@ -114,6 +114,8 @@ class CryptBench(CycleBench):
         self.irqs = []
         self.cnt_events = []
         self.in_reset = False
+        self.last_answer = None
+        self.bus_idle = []
 
     def check(self, cond, msg):
         if cond:
@@ -178,6 +180,8 @@ class CryptBench(CycleBench):
         if not self.accesses:
             return
         request = self.accesses.pop(0)
+        if self.last_answer is not None:
+            self.bus_idle.append((self.cycle, self.cycle - self.last_answer - 1))
         request.start = self.cycle
         request.start_tq = self.tq
         dut.cfg_valid.value = 1
@@ -214,6 +218,9 @@ class CryptBench(CycleBench):
                        f"cycle {self.cycle}: {self.describe(request)} err {request.err}, "
                        f"expected {int(request.expect_err)}")
         self.current = None
+        self.last_answer = self.cycle
+
+        # Drop valid for exactly one clock, the least the bus allows between two requests
         self.idle_after = 1
         return request
 
@@ -243,6 +250,7 @@ class CryptBench(CycleBench):
         self.in_reset = False
         self.current = None
         self.idle_after = 0
+        self.last_answer = None
         self.reset_release = self.cycle
         self._after_reset()
         if first is not None:
@@ -277,6 +285,8 @@ class OltBench(CryptBench):
         self.model = None
         self.retires = []
         self.retire_current = None
+        self.last_retire_ack = None
+        self.retire_idle = []
         self.out_frame = None
         self.awaiting = []
         self.idle_until_start = None
@@ -424,6 +434,8 @@ class OltBench(CryptBench):
         dut.retire_valid.value = 0
         if self.retire_current is None and self.retires:
             llid = self.retires.pop(0)
+            if self.last_retire_ack is not None:
+                self.retire_idle.append((self.cycle, self.cycle - self.last_retire_ack - 1))
             self.retire_current = (llid, self.cycle)
             dut.retire_valid.value = 1
             dut.retire_llid.value = llid
@@ -471,6 +483,7 @@ class OltBench(CryptBench):
         self.last_ann = self.cycle
         self.retires.clear()
         self.retire_current = None
+        self.last_retire_ack = None
         self.idle_until_start = self.cycle
         self.init_ok = False
         self.awaiting.clear()
@@ -619,6 +632,7 @@ class OltBench(CryptBench):
                        f"retire_ack after {self.cycle - cycle} clocks, bound {crypt.RETIRE_CLOCKS}")
             self.model.retire(llid)
             self.retire_current = None
+            self.last_retire_ack = self.cycle
         elif self.cycle - cycle > 4 * crypt.RETIRE_CLOCKS:
             self.check(False, f"no retire_ack for LLID {llid}")
             self.retire_current = None

@@ -645,47 +645,89 @@ async def test_cancel_announcement(dut):
 
 @cocotb.test()
 async def test_crypt_olt_sweep_under_load(dut):
-    """Back-to-back key writes and line-rate announcements still let the sweep find every expiry."""
+    """The sweep finds every expiry in time while accesses, retirements and announcements never pause."""
     bench = await bench_up(dut)
     rng = bench.rng
     lifetime = 300
+    spare = [bench.llids - 4, bench.llids - 3]
     clear = [bench.llids - 2, bench.llids - 1]
-    queues = [queue for queue in range(bench.llids + 1) if queue not in clear]
+    queues = [queue for queue in range(bench.llids + 1) if queue not in spare + clear]
     await bench.reg_write(REG_LIFETIME, lifetime, expect_err=False)
     for queue in queues:
         await enable(bench, queue, random_key(rng), slot=rng.randrange(2))
     last = max(bench.model.queues[queue].activated[1] for queue in queues)
     stop = (last + lifetime + bench.sweep_tq + 10) % crypt.TIME_MOD
+    load_start = bench.cycle
     bench.log.info(f"{len(queues)} queues enabled by TQ {last:#x}, lifetime {lifetime} TQ, "
                    f"sweep bound {bench.sweep_tq} TQ, load until TQ {stop:#x}")
 
     def loaded():
         return 0 < crypt.age(stop, bench.tq) < crypt.MAX_LIFETIME
 
-    # Announce minimum frames of the clear queues back to back, so that reads of the key state compete
+    # Announce minimum frames of the clear queues at line rate, with empty reads between them
     async def traffic():
         while loaded():
             bench.send(make_frame(rng, 64), rng.choice(clear))
+            for _ in range(3):
+                bench.cancel(rng.choice(clear), rng.randint(1, 3), gap=5)
             while len(bench.plan) > 60:
                 await bench.clocks(4)
 
-    feeder = cocotb.start_soon(traffic())
+    # Retire the spare LLIDs in turn, each request in the clock after the last retire_ack
+    async def retirements():
+        turn = 0
+        while loaded():
+            if not bench.retires:
+                bench.retires.append(spare[turn % len(spare)])
+                turn += 1
+            await bench.clocks(1)
+        return turn
 
-    # Keep key writes to the idle slots back to back until the last key is past its bound
+    feeder = cocotb.start_soon(traffic())
+    retirer = cocotb.start_soon(retirements())
+
+    # Keep key writes back to back until the last key is past its bound
     writes = 0
     while loaded():
-        queue = rng.choice(queues)
-        await load_key(bench, queue, 1 - bench.model.queues[queue].active, random_key(rng))
+        queue = rng.choice(queues + spare)
+        state = bench.model.queues[queue]
+        slot = 1 - state.active if state.enabled else rng.randrange(2)
+        await load_key(bench, queue, slot, random_key(rng))
         writes += 1
+    load_end = bench.cycle
     await feeder
+    retired = await retirer
     await bench.drain()
+    bench.log.info(f"load from cycle {load_start} to {load_end}, "
+                   f"{load_end - load_start} clocks against a sweep period of "
+                   f"{(bench.llids + 1) * crypt.SWEEP_CLOCKS}")
+
+    # Check that the load had no pause
+    bus_gaps = [idle for cycle, idle in bench.bus_idle if load_start < cycle <= load_end]
+    retire_gaps = [idle for cycle, idle in bench.retire_idle if load_start < cycle <= load_end]
+    bench.check(bus_gaps and max(bus_gaps) == 1,
+                f"configuration bus idle for up to {max(bus_gaps, default=None)} clocks between "
+                f"requests under load, 1 intended")
+    bench.check(retire_gaps and max(retire_gaps) == 0,
+                f"retire requests up to {max(retire_gaps, default=None)} clocks after the last "
+                f"retire_ack under load, 0 intended")
+    announced = [item.ann_cycle for item in bench.frames if load_start <= item.ann_cycle < load_end]
+    empty = [item.ann_cycle for item in bench.cancelled if load_start <= item.ann_cycle < load_end]
     slowest = max(request.cycles for request in bench.answered[-writes:])
-    bench.log.info(f"{writes} key writes back to back, slowest answer {slowest} clocks, "
-                   f"{len(bench.frames)} frames, {len(bench.irqs)} CRYPT interrupts")
+    bench.log.info(f"{writes} key writes, each 1 clock after the last answer, slowest answer "
+                   f"{slowest} clocks, {retired} retirements back to back, "
+                   f"{len(announced) + len(empty)} announcements in {(load_end - load_start) // 5} TQ "
+                   f"({len(empty)} of them empty reads)")
+
+    # Report how late the sweep was against the last key's lifetime
+    due = (last + lifetime) % crypt.TIME_MOD
+    late = [crypt.age(tq, due) for _, tq in bench.irqs if crypt.age(tq, due) < crypt.MAX_LIFETIME]
+    bench.log.info(f"{len(bench.irqs)} CRYPT interrupts, the last {max(late, default=None)} TQ "
+                   f"after the last key reached its lifetime, bound {bench.sweep_tq} TQ")
 
     # Read the losses and every key state, but not the FIFO, whose order follows the sweep
     await bench.reg_read(REG_EXP_LOST, expect_err=False)
-    for queue in queues:
+    for queue in queues + spare:
         await key_state(bench, queue)
     expired = sum(1 for queue in queues if bench.model.queues[queue].expired)
     bench.check(expired == len(queues), f"{expired} of {len(queues)} keys expired in the model")
