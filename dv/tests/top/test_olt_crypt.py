@@ -12,7 +12,7 @@ from env.cover import cover
 from env.pcap import DissectorError
 from env.responder import Onu, register_quick
 from model import crypt as model
-from model.gep_model import frames
+from model.gep_model import frames, ipg
 
 LATENCY_TARGET = 24
 SWITCH_LINKS = 16
@@ -20,7 +20,7 @@ SWEEP_CLOCKS = 64
 QUICK_ERROR_WAITS = 4
 LINK_STATE_QUARANTINE = 4
 LINK_STATE_FREE = 0
-MIN_GAP_WORDS = 3
+RATIOS = ((0, 1), (32, 223))
 
 
 async def quiet_upstream(bench):
@@ -279,14 +279,45 @@ async def test_latency_encrypted(dut):
     await run(dut, body, watchdog_cycles=200000)
 
 
-def spacing(lines):
-    """Clocks from each Start word to its end word, and idle words before every later Start."""
-    return [(line.end_cycle - line.start_cycle, line.idle_before if index else None)
+def rule_spacing(plan, ratio):
+    """Clocks from each Start word to its end word, and the idle words before every later Start."""
+    stretch = ipg.IpgStretch(*ratio)
+    result = []
+    gap = None
+    for size in plan:
+        length = max(size, frames.MIN_BODY) + 4
+        result.append((ipg.frame_words(length) - 1, gap))
+        gap = stretch.min_idle_words(length)
+    return result
+
+
+def check_spacing(bench, lines, plan, ratio, what):
+    """Compare every frame's length and gap on the line with the gap rule."""
+    expected = rule_spacing(plan, ratio)
+    seen = [(line.end_cycle - line.start_cycle, line.idle_before if index else None)
             for index, line in enumerate(lines)]
+    differ = [index for index, pair in enumerate(zip(seen, expected)) if pair[0] != pair[1]]
+    if differ:
+        first = differ[0]
+        bench.check(False, f"{what}: {len(differ)} frames leave with a length or gap other than "
+                           f"the gap rule gives, first frame {first} ({plan[first]} bytes): "
+                           f"{seen[first][0]} clocks long after {seen[first][1]} idle words, "
+                           f"{expected[first][0]} and {expected[first][1]} expected")
+    gaps = [gap for _, gap in seen[1:]]
+    minimum = sum(1 for gap in gaps if gap == ipg.MIN_IDLE_WORDS)
+    bench.say(f"{what}: {len(seen) - len(differ)} of {len(seen)} frames spaced by the gap rule, "
+              f"{minimum} gaps at {ipg.MIN_IDLE_WORDS} idle words, {sum(gaps)} idle words in all")
+    return not differ
 
 
-async def line_rate_run(bench, board, plan):
+async def line_rate_run(bench, board, plan, ratio):
     """Offer the plan back to back to the broadcast queue; returns its line frames and records."""
+
+    # Clear the accumulator, then program the ratio
+    await bench.write("MAC_IPG_NUM", 0)
+    await bench.write("MAC_IPG_DEN", ratio[1])
+    await bench.write("MAC_IPG_NUM", ratio[0])
+
     mark = len(bench.xgmii_tx.frames)
     for size in plan:
         body = board.frame(BROADCAST_LLID, size)
@@ -297,54 +328,47 @@ async def line_rate_run(bench, board, plan):
     bench.check(board.outstanding() == 0, f"{board.outstanding()} frames never left")
     bench.check(len(lines) == len(plan) and len(records) == len(plan),
                 f"{len(lines)} line frames and {len(records)} data frames for the {len(plan)} "
-                "sent, so the spacing cannot be compared")
+                "sent, so the spacing cannot be checked")
     busy = lines[-1].end_cycle - lines[0].start_cycle + 1 if lines else 0
     return lines, records, busy
 
 
 @cocotb.test()
 async def test_line_rate_encrypted(dut):
-    """Back-to-back frames leave an encrypted queue with exactly the spacing they have in clear."""
+    """Back-to-back frames leave an encrypted queue with exactly the gaps of the stretch rule."""
 
     async def body(bench):
         _, _, _, keys, board = await prepare(bench)
         plan = [60] * 60 + [1514] * 10 + [61, 62, 63, 64, 75, 76, 77, 1514] * 5 + [60, 1514] * 10
+        exact = []
 
-        # Send the traffic in clear
-        bench.say(f"offering {len(plan)} frames back to back to the broadcast queue in clear")
-        clear_lines, clear, clear_busy = await line_rate_run(bench, board, plan)
-        wrong = [(r.sequence, r.action) for r in clear if r.action != "clear"]
-        bench.check(not wrong, f"{len(wrong)} frames not clear before the enable, "
-                               f"first {wrong[:4]}")
-        bench.say(f"{len(clear)} clear frames in {clear_busy} clocks")
+        # Send the traffic in clear, without and with the stretch
+        for ratio in RATIOS:
+            bench.say(f"offering {len(plan)} frames back to back to the broadcast queue in clear, "
+                      f"stretch {ratio[0]}/{ratio[1]}")
+            lines, records, busy = await line_rate_run(bench, board, plan, ratio)
+            wrong = [(r.sequence, r.action) for r in records if r.action != "clear"]
+            bench.check(not wrong, f"{len(wrong)} frames not clear before the enable, "
+                                   f"first {wrong[:4]}")
+            exact.append(check_spacing(bench, lines, plan, ratio, f"clear, {ratio[0]}/{ratio[1]}"))
+            bench.say(f"{len(records)} clear frames in {busy} clocks")
 
         # Send the same sizes encrypted
         await keys.install(BROADCAST_LLID, 0)
-        bench.say(f"offering the same {len(plan)} frame sizes to the encrypted broadcast queue")
-        lines, records, busy = await line_rate_run(bench, board, plan)
-        wrong = [(r.sequence, r.action) for r in records if r.action != "encrypt"]
-        bench.check(not wrong, f"{len(wrong)} frames not encrypted, first {wrong[:4]}")
-        bench.say(f"{len(records)} encrypted frames in {busy} clocks")
+        encrypted = 0
+        for ratio in RATIOS:
+            bench.say(f"offering the same {len(plan)} frame sizes to the encrypted broadcast "
+                      f"queue, stretch {ratio[0]}/{ratio[1]}")
+            lines, records, busy = await line_rate_run(bench, board, plan, ratio)
+            wrong = [(r.sequence, r.action) for r in records if r.action != "encrypt"]
+            bench.check(not wrong, f"{len(wrong)} frames not encrypted, first {wrong[:4]}")
+            exact.append(check_spacing(bench, lines, plan, ratio,
+                                       f"encrypted, {ratio[0]}/{ratio[1]}"))
+            encrypted += len(records) - len(wrong)
+            bench.say(f"{len(records)} encrypted frames in {busy} clocks")
+        cover("crypt_olt_line_rate", all(exact) and encrypted == len(RATIOS) * len(plan))
 
-        # Compare every frame's length and gap with the clear run
-        expected = spacing(clear_lines)
-        seen = spacing(lines)
-        differ = [index for index, pair in enumerate(zip(seen, expected)) if pair[0] != pair[1]]
-        if differ:
-            first = differ[0]
-            bench.check(False, f"{len(differ)} encrypted frames leave with a length or gap other "
-                               f"than in clear, first frame {first} ({plan[first]} bytes): "
-                               f"{seen[first][0]} clocks long after {seen[first][1]} idle words, "
-                               f"{expected[first][0]} and {expected[first][1]} in clear")
-        short = [index for index, (_, gap) in enumerate(seen)
-                 if gap is not None and gap < MIN_GAP_WORDS]
-        bench.check(not short, f"frames {short[:6]} follow fewer than {MIN_GAP_WORDS} idle words")
-        minimum = sum(1 for _, gap in seen if gap == MIN_GAP_WORDS)
-        bench.say(f"{len(seen) - len(differ)} of {len(seen)} frames spaced as in clear, {minimum} "
-                  f"gaps at {MIN_GAP_WORDS} idle words, busy {busy} clocks against {clear_busy}")
-        cover("crypt_olt_line_rate", not wrong and not differ and len(records) == len(plan))
-
-    await run(dut, body, watchdog_cycles=200000)
+    await run(dut, body, watchdog_cycles=300000)
 
 
 @cocotb.test()
