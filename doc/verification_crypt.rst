@@ -34,10 +34,13 @@ computed over the bytes as sent. The model of the ONU decides for each frame
 whether it is passed, decrypted or discarded, whether the CRYPT interrupt
 rises and what CRYPT_ONU_LAST reads.
 
-The line-rate tests send the same frame sizes twice, first in clear and then
-encrypted, and compare the timing of the two runs frame by frame. At the OLT
-the length of every frame on the line and the idle words before it must be
-the same in both runs. At the ONU the test records the clock of every Start
+The line-rate tests send the same frame sizes in clear and then encrypted.
+At the OLT each run is made without the gap stretch and again at
+IPG_NUM/IPG_DEN = 32/223, with the accumulator cleared before each run. The
+length of every frame on the line and the idle words before it must equal
+exactly what the gap rule of the gep_mac page gives for the offered sizes,
+computed by the test with the reference model's accumulator. A gap that
+gep_crypt added, even to clear frames, therefore fails. At the ONU the test records the clock of every Start
 word at the receive pins and of every frame's first and last egress beat.
 The egress must keep the spacing of the pins, and every delay must be the
 same with decryption on as with it off. gep_crypt delays every word by a
@@ -99,12 +102,12 @@ test_crypt_olt.test_cancel_announcement           cancels 1 to 14 clocks after t
                                                   with the next announcement in the same clock or
                                                   later. At least 20 cancels must act in the clock
                                                   of their take.
-test_crypt_olt.test_crypt_olt_sweep_under_load    15 queues with a lifetime of 300 TQ, key writes
-                                                  back to back on the configuration bus and minimum
-                                                  frames of the two clear queues announced at line
-                                                  rate for about 2.4 sweep periods: every expiry
-                                                  interrupt within the sweep bound, 15 interrupts,
-                                                  CRYPT_EXP_LOST and every key state as in the model
+test_crypt_olt.test_crypt_olt_sweep_under_load    13 queues with a lifetime of 300 TQ under a load
+                                                  that leaves the table pipeline no free clock for
+                                                  2.5 sweep periods (see below): every expiry
+                                                  interrupt within the sweep bound, 13 interrupts,
+                                                  CRYPT_EXP_LOST and every key state as in the
+                                                  model, and the load checked to have no pause
 test_crypt_olt.test_crypt_olt_command_race        a command answered up to one clock after the
                                                   announcement acts on that frame, and one answered
                                                   three or more clocks after it does not
@@ -112,6 +115,28 @@ test_crypt_onu.test_crypt_onu_ctrl_race           a key enable answered in clock
                                                   only if its Start word entered in clock N - 1 or
                                                   later
 ================================================  ===================================================
+
+Sweep under load
+----------------
+
+The sweep test makes every visit urgent. Three sources compete for the table
+pipeline without a pause from the first enable until the last key is past
+its bound:
+
+* key writes, each requested after the one clock with ``valid`` low that
+  the configuration bus requires between two requests;
+* retirements of two spare LLIDs, each ``retire`` in the clock after the
+  last ``retire_ack``, which fill that clock because a retirement is started
+  ahead of an access;
+* minimum frames of two clear queues at line rate, with three empty reads
+  (announcements cancelled by a 0-byte ``rd_done``) between two frames, so
+  that about one announcement is taken per TQ.
+
+The bench records the idle clocks of the bus and of the retirement port, and
+the test fails if either exceeds its minimum under load. Finds are not used
+as a source. A queue is found only once per expiry, a find would take the
+expiry away from the sweep, and the page bounds a find's interrupt only
+while at most two retirements arrive.
 
 Running the tests
 -----------------
@@ -142,8 +167,9 @@ test_olt_crypt.                    first AXI beat to XGMII Start on empty encryp
 test_latency_encrypted             unicast queues, at most 24 clocks
 test_olt_crypt.                    130 back-to-back minimum, odd-length and maximum frames sent
 test_line_rate_encrypted           to the broadcast queue in clear, then the same sizes
-                                   encrypted: every frame exact, and every frame's length and
-                                   gap on the line equal to those of the clear run
+                                   encrypted, each without the gap stretch and at 32/223:
+                                   every frame exact, and every frame's length and gap on the
+                                   line exactly as the gap rule gives
 test_olt_crypt.                    time loaded 2,500 TQ before the wrap, IV times on both sides
 test_time_wrap_encrypted           of it under one key, no repeat and no expiry
 test_olt_crypt.                    every refused case of the error table, with no effect on the
@@ -191,7 +217,7 @@ cover point                         test                             condition
 ``crypt_olt_decrypts``              test_capture_decrypts            an encrypted frame of the capture decrypted
 ``crypt_olt_switch_seen``           test_key_switch_16_links         three key indices seen across the switches
 ``crypt_olt_latency``               test_latency_encrypted           broadcast and unicast latency measured
-``crypt_olt_line_rate``             test_line_rate_encrypted         encrypted frames spaced as in clear
+``crypt_olt_line_rate``             test_line_rate_encrypted         every frame spaced by the gap rule
 ``crypt_olt_iv_wrap``               test_time_wrap_encrypted         IV times before and after the 2^32 wrap
 ``crypt_olt_active_write_refused``  test_refused_accesses            write to the active key refused
 ``crypt_olt_time_load_refused``     test_refused_accesses            time load refused while encrypted
@@ -293,9 +319,10 @@ in 11,992 clocks for either run. At the ONU every one of the 78 frames
 reached the egress 30 clocks after its Start word with decryption on and
 off. At seed 7 ``test_cancel_announcement`` cancelled 146 announcements,
 43 of them held for their TQ and 32 of those in the clock of their take,
-among 324 frames. ``test_crypt_olt_sweep_under_load`` made 326 key writes
-back to back with 133 frames announced, and every access was answered within
-10 clocks.
+among 324 frames. In its first form, which passed on the RTL before the
+guaranteed sweep slot as well, ``test_crypt_olt_sweep_under_load`` made 326
+key writes back to back with 133 frames announced, and every access was
+answered within 10 clocks.
 
 Each new timing check was also shown to fail, in runs outside the suite at
 seed 7. At the OLT, an expected gap one idle word longer for one frame, and
@@ -307,3 +334,38 @@ all failed. In the unit
 bench, a model in which the cancel from phase 4 loses, a model that applies
 an access after the announcement of the clock before, and a sweep bound of
 120 TQ in place of 236 each failed their tests.
+
+The sweep test was then given the load described under Sweep under load,
+and the OLT line-rate test the exact gap rule. They were run as follows, on
+the RTL with the guaranteed sweep slot unless the table says otherwise. The
+RTL before that slot was run from a scratch copy of that revision's rtl/
+outside the repository tree, with the same testbench.
+
+====================================================  ===============  ==========  =========  ================
+test                                                  RTL              simulator   seeds      result
+====================================================  ===============  ==========  =========  ================
+``test_crypt_olt``, 16 cases                          current          simulator   1, 2, 3,   16 passed each
+                                                                                   7
+``test_crypt_olt``, 16 cases                          current          Verilator   7          16 passed      
+``test_crypt_olt.test_crypt_olt_sweep_under_load``    before the slot  simulator   1, 2, 3,   failed each
+                                                                                   7
+``test_crypt_olt.test_crypt_olt_sweep_under_load``    before the slot  Verilator   7          failed
+``test_olt_crypt.test_line_rate_encrypted``           current          simulator   1, 7       passed each
+====================================================  ===============  ==========  =========  ================
+
+At every seed the sweep test kept the load for 2,738 clocks, 2.5 sweep
+periods of 1,088 clocks. It made 225 key writes, 268 retirements and 522
+announcements in 547 TQ, 391 of them empty reads. The slowest access was
+answered in 19 clocks, and the last of the 13 interrupts came 192 TQ after
+the last key reached its lifetime, against the bound of 236 TQ. On the RTL
+before the slot the test failed at every seed on both simulators. No
+interrupt came while the load lasted, every one of the 13 expiries missed
+its bound (the first at TQ 0x121f), and by the end of the test 4 interrupts
+had come for 13 expiries. CRYPT_EXP_LOST read 0 where the model gave 5, and
+the key states read back showed the expired flag clear.
+
+The line-rate test passed at seeds 1 and 7. In each of the four runs all 130
+frames left with the lengths and gaps of the gap rule. Without the stretch
+129 gaps were at three idle words and a run took 11,992 clocks. At 32/223
+every gap was stretched, with 1,945 idle words in all, and a run took
+13,550 clocks. Clear and encrypted runs gave the same figures.
