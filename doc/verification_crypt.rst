@@ -346,7 +346,7 @@ test                                                  RTL              simulator
 ====================================================  ===============  ==========  =========  ================
 ``test_crypt_olt``, 16 cases                          current          simulator   1, 2, 3,   16 passed each
                                                                                    7
-``test_crypt_olt``, 16 cases                          current          Verilator   7          16 passed      
+``test_crypt_olt``, 16 cases                          current          Verilator   7          16 passed
 ``test_crypt_olt.test_crypt_olt_sweep_under_load``    before the slot  simulator   1, 2, 3,   failed each
                                                                                    7
 ``test_crypt_olt.test_crypt_olt_sweep_under_load``    before the slot  Verilator   7          failed
@@ -369,3 +369,8 @@ frames left with the lengths and gaps of the gap rule. Without the stretch
 129 gaps were at three idle words and a run took 11,992 clocks. At 32/223
 every gap was stretched, with 1,945 idle words in all, and a run took
 13,550 clocks. Clear and encrypted runs gave the same figures.
+
+The exact gap check was shown to fail in a run outside the suite at seed 7,
+with the expected gaps computed for 32/224 while the MAC ran at 32/223. In
+both the clear and the encrypted run 53 of the 130 frames then differed, the
+first being frame 17 with 6 idle words before it where 5 were expected.
