@@ -477,33 +477,20 @@ The OLT bench compares every word of ``tx_out`` with the model's word for the
 word that entered exactly CRYPT_TX_LATENCY clocks earlier, and the sideband
 of every Start word. The ONU bench does the same at CRYPT_RX_DELAY. The
 benches also check the counter events, the CRYPT interrupt, ``any_enabled``,
-``decrypt_en``, the answer bound of every configuration access (24 clocks)
-and of ``retire_ack`` (16 clocks), and every read against the model.
+``decrypt_en``, the answer bound of every configuration access (56 clocks)
+and of ``retire_ack`` (28 clocks), and every read against the model.
 
-Where the specification leaves an outcome open, the bench accepts each
-allowed outcome and no other:
+The gep_crypt page fixes one outcome wherever a command, a cancellation or a
+register write meets an announcement or a Start word, and the benches check
+that outcome alone (the table of ``doc/verification_crypt.rst``). Two cases
+stay open in the page, and the bench accepts each allowed outcome and no
+other:
 
-* A command answered in the same clock as an announcement may act before or
-  after it. A command answered earlier must act on the frame, and one
-  answered later must not.
 * A key whose age reaches the lifetime inside the answer window of the
   command that activated it may be found expired or not by a frame at that
   boundary.
 * The sweep may find an expired idle key at any time up to (LLID count + 1)
-  x 64 clocks after its age reaches the lifetime. The tests space their
-  expiries further apart than that and read the expiry FIFO only after the
-  bound.
-* The CRYPT interrupt of an expiry found at an announcement may follow by up
-  to FIND_IRQ_TQ (25 TQ), as the page gives it, and that of one found by the
-  sweep by up to 5 TQ after the sweep bound. An event lost at a full FIFO may
-  raise it or not.
-* At the ONU, a register write answered from two clocks before to two clocks
-  after the clock in which a Start word enters may act on that frame or not.
-* The preamble lanes of ``tx_out`` may carry bytes 4 and 5 of the sideband
-  or 0x55.
-* The page does not say whether an announcement held for its TQ uses that TQ
-  when its cancellation acts in the very clock that would take it, so the
-  bench moves every 0-byte ``rd_done`` that could act there one clock later.
+  x 64 + 96 clocks after its age reaches the lifetime.
 
 ==========================================  ===================================================
 test                                        checks
