@@ -5,8 +5,10 @@ import argparse
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
@@ -15,7 +17,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 DURATIONS = ROOT / "dv" / "tests" / "durations.tsv"
-DURATIONS_HEADER = ("# Seconds each test case ran, written by `python3 dv/run_suite.py --record`\n"
+DURATIONS_HEADER = ("# CPU seconds of each test case, written by `python3 dv/run_suite.py --record`\n"
                     "# or `--record-from LOG`.\n"
                     "# The runner starts the longest cases first; a case not listed starts first.\n"
                     "# build\tsimulator\tcase\tseconds\n")
@@ -73,9 +75,32 @@ def record_from_log(path, table):
         header = re.match(r"\[suite\] .* on (sim|verilator): ", line)
         if header:
             sim = header.group(1)
-        case = re.match(r"\[suite\] (?:pass|FAIL) (olt|onu) (\S+) in (\d+) s", line)
+        case = re.match(r"\[suite\] (?:pass|FAIL) (olt|onu) (\S+) in \d+ s, (\d+) s CPU", line)
         if case and sim:
             table[(case.group(1), sim, case.group(2))] = float(case.group(3))
+
+
+def wait_cpu(proc, timeout):
+    """Exit code and CPU seconds of a run and every process it waited for.
+
+    The CPU time is taken from the child's own resource usage, because wall
+    time on a shared machine says little about the cost of a case."""
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    _, status, usage = os.wait4(proc.pid, 0)
+    timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    code = "timeout" if expired.is_set() else proc.returncode
+    return code, usage.ru_utime + usage.ru_stime
 
 
 def run_one(job, variant, seed, sim, timeout):
@@ -90,12 +115,9 @@ def run_one(job, variant, seed, sim, timeout):
         cmd.append("--coverage")
     start = time.monotonic()
     with open(log, "w") as out:
-        try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        code, cpu = wait_cpu(proc, timeout)
     seconds = time.monotonic() - start
     cases = []
     results = build / "results.xml"
@@ -104,9 +126,9 @@ def run_one(job, variant, seed, sim, timeout):
             failed = case.find("failure") is not None or case.find("error") is not None
             cases.append((f"{module}.{case.get('name')}", not failed))
     verdict = "pass" if cases and all(ok for _, ok in cases) and code == 0 else "FAIL"
-    print(f"[suite] {verdict} {variant} {module}.{name} in {seconds:.0f} s (exit {code})",
-          flush=True)
-    return variant, f"{module}.{name}", code, cases, log, seconds
+    print(f"[suite] {verdict} {variant} {module}.{name} in {seconds:.0f} s, {cpu:.0f} s CPU "
+          f"(exit {code})", flush=True)
+    return variant, f"{module}.{name}", code, cases, log, cpu
 
 
 def main():
@@ -149,11 +171,13 @@ def main():
                                                 args.timeout), jobs))
 
     totals = {variant: [0, 0, 0] for variant in args.variant}
-    for variant, name, code, cases, log, seconds in runs:
+    cpu = {variant: 0.0 for variant in args.variant}
+    for variant, name, code, cases, log, cpu_seconds in runs:
         total = totals[variant]
+        cpu[variant] += cpu_seconds
         where = log.relative_to(ROOT)
         if args.record and cases:
-            durations[(variant, args.sim, name)] = seconds
+            durations[(variant, args.sim, name)] = cpu_seconds
         if not cases:
             if name in known:
                 total[2] += 1
@@ -181,6 +205,7 @@ def main():
     for variant, (passed, failed, expected) in totals.items():
         print(f"known failures of {variant}, listed in doc/known_issues.rst: {expected}")
         print(f"{variant}: {passed} passed, {failed} failed")
+        print(f"{variant}: {cpu[variant]:.0f} s CPU on {args.sim}")
     return 0 if all(t[1] == 0 and t[0] > 0 for t in totals.values()) else 1
 
 
