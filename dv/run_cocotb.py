@@ -115,8 +115,17 @@ def main():
         params = dict(p.split("=", 1) for p in args.params)
         defines = {d.split("=")[0]: (d.split("=") + ["1"])[1] for d in args.defines}
 
+        # Compile the model's hot code at -O1, which runs the tests as fast as the default -Os
+        # at two thirds of the compile time, and share the runtime objects between models
+        make_vars = ["OPT_FAST=-O1"]
+        if shutil.which("ccache"):
+            make_vars.append("OBJCACHE=ccache")
+            os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        os.environ["MAKEFLAGS"] = " ".join(make_vars)
+
         # Build each model once for every test that compiles the same sources the same way
-        key = repr((args.top, sources, build_args, sorted(params.items()), sorted(defines.items())))
+        key = repr((args.top, sources, build_args, sorted(params.items()), sorted(defines.items()),
+                    make_vars))
         model = ROOT / "build" / "models" / f"{args.top}-{hashlib.sha1(key.encode()).hexdigest()[:12]}"
         model.mkdir(parents=True, exist_ok=True)
         with open(model / "build.lock", "w") as lock:
