@@ -13,7 +13,7 @@ from cocotbext.eth import XgmiiFrame, XgmiiSource
 
 from env.apb import ApbPort
 from env.regmap import RegisterMap, counter_ids
-from env.waits import rising_edges
+from env.waits import rising_edges, sample
 from env.xgmii import XgmiiMonitor
 
 CLOCK_NS = 3.2
@@ -123,25 +123,25 @@ class Bench:
         reset_seen = False
         edge = RisingEdge(dut.clk)
         s_tvalid, s_tready, s_tlast = dut.s_axis_tvalid, dut.s_axis_tready, dut.s_axis_tlast
-        m_tvalid, m_tready = dut.m_axis_tvalid, dut.m_axis_tready
+        m_tvalid, m_tready, rst_n = dut.m_axis_tvalid, dut.m_axis_tready, dut.rst_n
         xoff_valid = dut.xoff_valid if self.has_xoff else None
         while True:
             await edge
             self.cycle += 1
             # Skip the ports until an edge has seen the reset, because the flops start random
             if not reset_seen:
-                reset_seen = dut.rst_n.value == 0
+                reset_seen = sample(rst_n) == 0
                 continue
             self.xgmii_tx.sample(self.cycle)
-            if s_tvalid.value == 1:
-                if s_tready.value == 1:
+            if sample(s_tvalid) == 1:
+                if sample(s_tready) == 1:
                     self.ingress_handshakes.append((self.cycle, int(s_tlast.value)))
                 else:
                     self.ingress_stalls.append(self.cycle)
-            if self.has_xoff and xoff_valid.value == 1:
+            if self.has_xoff and sample(xoff_valid) == 1:
                 self.xoff_events.append((self.cycle, self.known(dut.xoff_llid),
                                          self.known(dut.xoff_state)))
-            if m_tvalid.value == 1 and m_tready.value == 1:
+            if sample(m_tvalid) == 1 and sample(m_tready) == 1:
                 self.egress_beats.append(EgressBeat(
                     self.cycle, self.known(dut.m_axis_tdata), self.known(dut.m_axis_tkeep) or 0,
                     self.known(dut.m_axis_tlast) or 0, self.known(dut.m_axis_tuser) or 0))

@@ -10,6 +10,21 @@ def resolvable(value):
     return RESOLVED_BITS.issuperset(str(value))
 
 
+def sample(handle):
+    """Value of a signal as an integer, or None when a bit is X or Z.
+
+    The bit string is read straight from the simulator handle, because
+    building a LogicArray for every read costs more than the rest of a
+    loop that samples its pins every clock."""
+    bits = handle._handle.get_signal_val_binstr()
+    try:
+        return int(bits, 2)
+    except ValueError:
+        if RESOLVED_BITS.issuperset(bits):
+            return int(bits.replace("L", "0").replace("H", "1"), 2)
+        return None
+
+
 async def rising_edges(clock, count, period_ps):
     """Return at the count-th rising edge of a free-running clock.
 

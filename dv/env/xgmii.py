@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, field
 
-from env.waits import resolvable
+from env.waits import sample
 
 START = 0xFB
 TERMINATE = 0xFD
@@ -59,14 +59,14 @@ class XgmiiMonitor:
             self.problems.append(text)
 
     def sample(self, cycle):
-        data = self.data.value
-        ctrl = self.ctrl.value
-        if not (resolvable(data) and resolvable(ctrl)):
+        data = sample(self.data)
+        ctrl = sample(self.ctrl)
+        if data is None or ctrl is None:
             self.problem(f"cycle {cycle}: X or Z on the {self.name} XGMII")
             if self.frame:
                 self._end(cycle, None, error=True)
             return
-        self.word(cycle, int(data), int(ctrl))
+        self.word(cycle, data, ctrl)
 
     def word(self, cycle, data, ctrl):
         if self.frame is None and ctrl == 0xF and data == 0x07070707:

@@ -4,6 +4,7 @@ from cocotb.triggers import RisingEdge, SimTimeoutError, with_timeout
 
 from env.bench import CLOCK_NS, Bench, CheckFailure, EgressBeat
 from env.olt_emulator import OltEmulator
+from env.waits import Handles, sample
 from model import mpcp
 from model.gep_model import frames, rs
 
@@ -86,43 +87,42 @@ class OnuBench(Bench):
 
     async def _sample(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        pins = Handles(dut)
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             self.cycle += 1
             self.xgmii_tx.sample(self.cycle)
-            if dut.s_axis_tvalid.value == 1:
-                if dut.s_axis_tready.value == 1:
+            if sample(pins.s_axis_tvalid) == 1:
+                if sample(pins.s_axis_tready) == 1:
                     self.ingress_handshakes.append((self.cycle, int(dut.s_axis_tlast.value)))
                 else:
                     self.ingress_stalls.append(self.cycle)
-            if dut.m_axis_tvalid.value == 1 and dut.m_axis_tready.value == 1:
+            if sample(pins.m_axis_tvalid) == 1 and sample(pins.m_axis_tready) == 1:
                 self.egress_beats.append(EgressBeat(
                     self.cycle, self.known(dut.m_axis_tdata), self.known(dut.m_axis_tkeep) or 0,
                     self.known(dut.m_axis_tlast) or 0, self.known(dut.m_axis_tuser) or 0))
 
             # Laser edges and light-less transmit words
-            value = dut.laser_en.value
-            laser = int(value) if value.is_resolvable else None
+            laser = sample(pins.laser_en)
             if laser != self.laser:
                 self.laser_edges.append((self.cycle, laser))
                 self.laser = laser
-            txd, txc = dut.xgmii_txd.value, dut.xgmii_txc.value
-            if txd.is_resolvable and txc.is_resolvable:
-                word = (int(txd), int(txc))
+            txd, txc = sample(pins.xgmii_txd), sample(pins.xgmii_txc)
+            word = None if txd is None or txc is None else (txd, txc)
+            if word is not None:
                 if word != (0x07070707, 0xF) and laser != 1 and len(self.dark_words) < 20:
                     self.dark_words.append((self.cycle, word))
 
             # Receive Start words, to place every injected DA in clocks
-            rxd, rxc = dut.xgmii_rxd.value, dut.xgmii_rxc.value
-            if rxd.is_resolvable and rxc.is_resolvable and int(rxc) & 1 \
-                    and int(rxd) & 0xFF == 0xFB:
+            rxd, rxc = sample(pins.xgmii_rxd), sample(pins.xgmii_rxc)
+            if rxd is not None and rxc is not None and rxc & 1 and rxd & 0xFF == 0xFB:
                 self.rx_starts.append(self.cycle)
 
             # Port state while the core reset is low
-            if dut.rst_n.value == 0:
+            if sample(pins.rst_n) == 0:
                 self.in_reset.append((self.cycle, str(dut.s_axis_tready.value),
-                                      str(dut.m_axis_tvalid.value), word if txd.is_resolvable
-                                      and txc.is_resolvable else None, laser))
+                                      str(dut.m_axis_tvalid.value), word, laser))
 
     def laser_rise_near(self, cycle, window):
         return [c for c, v in self.laser_edges if v == 1 and cycle - window <= c <= cycle + window]

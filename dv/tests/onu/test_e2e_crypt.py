@@ -9,7 +9,7 @@ from env.cipher import CNT_CRYPT_DISCARD, IRQ_CRYPT, ONU_KEY_OFFSETS, new_key
 from env.xgmii import XgmiiMonitor
 from model import crypt as model
 from env.regmap import counter_ids
-from env.waits import rising_edges
+from env.waits import rising_edges, sample
 from model.gep_model import frames
 from test_end_to_end import CLOCK_NS, CLOCK_PS, TQ_CLOCKS, Network, configure, start
 
@@ -50,9 +50,11 @@ async def test_e2e_key_switch(dut):
     line = XgmiiMonitor(dut.olt_xgmii_txd, dut.olt_xgmii_txc, name="olt tx")
 
     async def watch_line():
+        edge = RisingEdge(dut.clk)
+        rst_n = dut.rst_n
         while True:
-            await RisingEdge(dut.clk)
-            if network.reset_seen and dut.rst_n.value == 1:
+            await edge
+            if network.reset_seen and sample(rst_n) == 1:
                 line.sample(network.cycle)
 
     async def body():

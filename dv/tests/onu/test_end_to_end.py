@@ -14,7 +14,7 @@ from env.bench import BROADCAST_LLID, EGRESS_ERROR, seed
 from env.burst_pcs import IDLE_WORD, Burst, BurstPcs
 from env.fiber import one_way_clocks
 from env.regmap import RegisterMap
-from env.waits import resolvable, rising_edges
+from env.waits import rising_edges, sample
 from model.gep_model import frames
 from onu_env import LASER_OFF, LASER_ON, SYNC_TIME, TX_LEAD
 
@@ -59,7 +59,7 @@ class Port:
                                        self.dut.clk)
 
     def sample_egress(self):
-        if self.tvalid.value != 1:
+        if sample(self.tvalid) != 1:
             return
         data = int(self.tdata.value)
         keep = int(self.tkeep.value)
@@ -125,7 +125,7 @@ class Network:
 
     async def run_fiber(self):
         dut = self.dut
-        olt_txd, olt_txc = dut.olt_xgmii_txd, dut.olt_xgmii_txc
+        olt_txd, olt_txc, rst_n = dut.olt_xgmii_txd, dut.olt_xgmii_txc, dut.rst_n
         ports = [self.olt] + self.onus
         for port in ports:
             port.egress_signals()
@@ -147,8 +147,13 @@ class Network:
             cycle = self.cycle
 
             # Carry the downstream line to both ONUs
-            txd = olt_txd.value
-            word = (int(txd), int(olt_txc.value)) if resolvable(txd) else IDLE_WORD
+            txd, txc = sample(olt_txd), sample(olt_txc)
+            if txd is None:
+                word = IDLE_WORD
+            elif txc is None:
+                raise ValueError(f"X or Z on the OLT transmit control beside data {txd:#010x}")
+            else:
+                word = (txd, txc)
             for index, rxd, rxc, _, _, _ in onu_pins:
                 line = self.down[index]
                 line.append(word)
@@ -158,10 +163,9 @@ class Network:
 
             # Send lit upstream words into the burst-mode receiver
             for index, _, _, laser_en, onu_txd, onu_txc in onu_pins:
-                lit = laser_en.value == 1
-                txd, txc = onu_txd.value, onu_txc.value
-                up = (int(txd), int(txc)) if resolvable(txd) and resolvable(txc) \
-                    else (0xFEFEFEFE, 0xF)
+                lit = sample(laser_en) == 1
+                txd, txc = sample(onu_txd), sample(onu_txc)
+                up = (txd, txc) if txd is not None and txc is not None else (0xFEFEFEFE, 0xF)
                 if lit:
                     if not self.lit[index]:
                         self.bursts[index] += 1
@@ -175,7 +179,7 @@ class Network:
 
             # Collect egress frames once an edge has seen the reset, because the flops start random
             if not self.reset_seen:
-                self.reset_seen = dut.rst_n.value == 0
+                self.reset_seen = sample(rst_n) == 0
                 continue
             for port in ports:
                 port.sample_egress()

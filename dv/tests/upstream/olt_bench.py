@@ -12,7 +12,7 @@ from env.cover import cover
 from env.fiber import EventQueue, Fiber, one_way_clocks
 from env.onu_emulator import OnuEmulator
 from env.regmap import counter_ids
-from env.waits import resolvable, rising_edges
+from env.waits import rising_edges, sample
 from model.gep_model.rs import crc8
 from model import mpcp
 from model.dba import Allowance, TokenRange, grant_is_legal
@@ -474,10 +474,9 @@ class OltBench:
             cycle = self.cycle
 
             # Sample the transmit pins
-            txd = xgmii_txd.value
-            txc = xgmii_txc.value
-            if resolvable(txd) and resolvable(txc):
-                data, ctrl = int(txd), int(txc)
+            data = sample(xgmii_txd)
+            ctrl = sample(xgmii_txc)
+            if data is not None and ctrl is not None:
                 if self.tx_state is not None or ctrl != 0xF or data != 0x07070707:
                     self.tx_word(cycle, data, ctrl)
             else:
@@ -491,11 +490,9 @@ class OltBench:
                 dut.xgmii_rxc.value = word[1]
 
             # Strobe and egress
-            strobe = burst_start.value
-            if strobe.is_resolvable and int(strobe):
+            if sample(burst_start):
                 self.burst_starts.append(cycle)
-            valid = tvalid.value
-            if valid.is_resolvable and int(valid):
+            if sample(tvalid):
                 self.egress_beat(cycle)
 
             if self.events.heap and self.events.heap[0][0] <= cycle:
