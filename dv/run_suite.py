@@ -17,8 +17,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 DURATIONS = ROOT / "dv" / "tests" / "durations.tsv"
-DURATIONS_HEADER = ("# CPU seconds of each test case, written by `python3 dv/run_suite.py --record`\n"
-                    "# or `--record-from LOG`.\n"
+DURATIONS_HEADER = ("# Seconds of each test case, written by `python3 dv/run_suite.py --record`\n"
+                    "# or `--record-from LOG`. The runner writes CPU seconds. A row that no later\n"
+                    "# run has rewritten holds the wall seconds of a clean-clone CI run on 8 cores.\n"
                     "# The runner starts the longest cases first; a case not listed starts first.\n"
                     "# build\tsimulator\tcase\tseconds\n")
 
