@@ -3,26 +3,29 @@
 module gep_crypt_engine
   import gep_crypt_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic       preload,
-    input  logic       load,
-    input  logic       kill,
-    input  gep_block_t block,
-    input  gep_block_t key,
-    output logic       busy,
-    output logic       final_round,
-    output gep_block_t result
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic       [1:0] preload,
+    input  logic             load,
+    input  logic             kill,
+    input  gep_block_t [1:0] first_state,
+    input  gep_block_t [1:0] first_key,
+    output logic             busy,
+    output logic             final_round,
+    output gep_block_t       result
 );
 
   gep_block_t               state;
   gep_block_t               round_key;
   logic       [ROUND_W-1:0] round;
 
-  // Add the first round key in the clock before the load, which may be the
-  // last round of the block before. The round then reads only registers, so
-  // no load decision reaches it. A block holds the engine for exactly ten
-  // clocks, and its result is taken straight from the last round.
+  // Take the first state (the block with the first round key added) and that
+  // key in the clock before the load, which may be the last round of the
+  // block before. Both candidates arrive formed, and the one-hot preload
+  // chooses between them at the register to keep the pick out of any wide
+  // mux. The round reads only registers, so no load decision reaches it. A
+  // block holds the engine for exactly ten clocks, and its result is taken
+  // straight from the last round.
   logic       [ROUND_W-1:0] round_next;
   gep_block_t               state_next;
   gep_block_t               key_next;
@@ -54,9 +57,12 @@ module gep_crypt_engine
   end
 
   always_ff @(posedge clk) begin
-    if (preload) begin
-      state     <= block ^ key;
-      round_key <= key;
+    if (preload[0]) begin
+      state     <= first_state[0];
+      round_key <= first_key[0];
+    end else if (preload[1]) begin
+      state     <= first_state[1];
+      round_key <= first_key[1];
     end else if (load || busy) begin
       state     <= state_next;
       round_key <= key_next;
@@ -80,9 +86,12 @@ module gep_crypt_engine
   a_load_when_free :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) load |-> !busy);
 
+  a_preload_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) $onehot0(preload));
+
   a_preload_when_free :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-    preload |-> !load && (!busy || final_round || kill));
+    (preload != '0) |-> !load && (!busy || final_round || kill));
 
   // Compare the S-box with the reference table once
   initial begin

@@ -140,18 +140,14 @@ module gep_crypt_ks
   tag_t                     engine_tag     [ENGINES];
   logic       [ENGINES-1:0] engine_busy;
   logic       [ENGINES-1:0] engine_final;
-  logic       [ENGINES-1:0] engine_preload;
+  logic       [        1:0] engine_preload [ENGINES];
   logic       [ENGINES-1:0] engine_load;
   logic       [ENGINES-1:0] engine_kill;
   gep_block_t               engine_result  [ENGINES];
   issue_t                   issue_q;
-  gep_block_t               issue_key;
-  gep_time_t                issue_iv;
-  gep_llid_t                issue_llid;
-  logic                     issue_index;
-  gep_block_t               issue_block;
+  gep_block_t [        1:0] first_state;
+  gep_block_t [        1:0] first_key;
   logic                     issue_early;
-  logic                     issue_bypass;
   logic                     load_go;
   logic                     load_from_fill;
 
@@ -189,8 +185,8 @@ module gep_crypt_ks
         .preload    (engine_preload[engine]),
         .load       (engine_load[engine]),
         .kill       (engine_kill[engine]),
-        .block      (issue_block),
-        .key        (issue_key),
+        .first_state(first_state),
+        .first_key  (first_key),
         .busy       (engine_busy[engine]),
         .final_round(engine_final[engine]),
         .result     (engine_result[engine])
@@ -378,6 +374,21 @@ module gep_crypt_ks
   assign cand_ctx[0] = ctx_head;
   assign cand_ctx[1] = ctx_head + 1'b1;
 
+  // Judge every context in parallel and let the head pick only among the
+  // results, which keeps the room sums off the head's path to the engines
+  logic [CTXS-1:0] ctx_ready;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CTXS; ctx++) begin
+      ctx_ready[ctx] = ctx_valid[ctx] && ctx_encrypt[ctx] && !ctx_finished[ctx] &&
+          (ctx_issued[ctx] - ctx_popped[ctx] < $bits(gep_block_idx_t)'(SLOTS)) &&
+          (ctx_issued[ctx] != '1) && !(cancel && (ctx_cancel == CTX_W'(ctx))) &&
+          !(fill && !fill_encrypt && (ctx_fill == CTX_W'(ctx))) &&
+          !(release_ctx && (ctx_head == CTX_W'(ctx))) && !(drop && (ctx_drop == CTX_W'(ctx))) &&
+          !(finish && (ctx_finish == CTX_W'(ctx)));
+    end
+  end
+
   always_comb begin
     // Head context
     if (ctx_started[cand_ctx[0]]) begin
@@ -410,15 +421,7 @@ module gep_crypt_ks
     gap_head_issued = (bound_second_q + STAMP_W'({cand_issued[1], 2'b00})) -
         (bound_head_q + STAMP_W'({cand_issued[0], 2'b00}) + STAMP_W'(4));
 
-    for (int cand = 0; cand < 2; cand++) begin
-      cand_ok[cand] = ctx_valid[cand_ctx[cand]] && ctx_encrypt[cand_ctx[cand]] &&
-          !ctx_finished[cand_ctx[cand]] &&
-          (ctx_issued[cand_ctx[cand]] - ctx_popped[cand_ctx[cand]] <
-           $bits(gep_block_idx_t)'(SLOTS)) && !(cancel && (cand_ctx[cand] == ctx_cancel)) &&
-          !(fill && !fill_encrypt && (cand_ctx[cand] == ctx_fill)) && !(
-          release_ctx && (cand_ctx[cand] == ctx_head)) && !(drop && (cand_ctx[cand] == ctx_drop)) &&
-          !(finish && (cand_ctx[cand] == ctx_finish)) && (ctx_issued[cand_ctx[cand]] != '1);
-    end
+    for (int cand = 0; cand < 2; cand++) cand_ok[cand] = ctx_ready[cand_ctx[cand]];
   end
 
   // Bound the starts in one clock and compare the deadlines in the next, a
@@ -471,38 +474,62 @@ module gep_crypt_ks
     end
   end
 
-  // Give the engine its block and key at the issue, from the early values
-  // for a context that fills in the next clock and from the fill port for
-  // one that fills in this clock. A cancelled announcement stops the fill
-  // that the early values stand for, and the load is then doomed.
-  assign issue_early  = alloc_q && (issue_ctx == ctx_alloc_q);
-  assign issue_bypass = fill && (issue_ctx == ctx_fill);
+  // Lay out a counter block
+  function automatic gep_block_t counter_block(gep_time_t iv, gep_llid_t llid, logic index,
+                                               block_idx_t block);
+    return {iv, 1'b0, llid, 7'd0, index, 56'd0, 16'(block)};
+  endfunction
+
+  // Form the block of both candidates and add their keys, from the early
+  // values for a context that fills in the next clock and from the fill port
+  // for one that fills in this clock. This runs beside the pick, which then
+  // only chooses between the two at the engine's register. A cancelled
+  // announcement stops the fill that the early values stand for, and the
+  // load is then doomed.
+  gep_block_t cand_key  [2];
+  gep_time_t  cand_iv   [2];
+  gep_llid_t  cand_llid [2];
+  logic       cand_index[2];
+  gep_block_t cand_block[2];
 
   always_comb begin
-    if (issue_early) begin
-      issue_key   = early_key;
-      issue_iv    = early_iv;
-      issue_llid  = early_llid;
-      issue_index = early_index;
-    end else if (issue_bypass) begin
-      issue_key   = fill_key;
-      issue_iv    = fill_iv;
-      issue_llid  = fill_llid;
-      issue_index = fill_index;
-    end else begin
-      issue_key   = ctx_key[issue_ctx];
-      issue_iv    = ctx_iv[issue_ctx];
-      issue_llid  = ctx_llid[issue_ctx];
-      issue_index = ctx_index[issue_ctx];
+    for (int cand = 0; cand < 2; cand++) begin
+      if (alloc_q && (cand_ctx[cand] == ctx_alloc_q)) begin
+        cand_key[cand]   = early_key;
+        cand_iv[cand]    = early_iv;
+        cand_llid[cand]  = early_llid;
+        cand_index[cand] = early_index;
+      end else if (fill && (cand_ctx[cand] == ctx_fill)) begin
+        cand_key[cand]   = fill_key;
+        cand_iv[cand]    = fill_iv;
+        cand_llid[cand]  = fill_llid;
+        cand_index[cand] = fill_index;
+      end else begin
+        cand_key[cand]   = ctx_key[cand_ctx[cand]];
+        cand_iv[cand]    = ctx_iv[cand_ctx[cand]];
+        cand_llid[cand]  = ctx_llid[cand_ctx[cand]];
+        cand_index[cand] = ctx_index[cand_ctx[cand]];
+      end
+      cand_block[cand] = counter_block(cand_iv[cand], cand_llid[cand], cand_index[cand],
+                                       ctx_issued[cand_ctx[cand]]);
     end
-    issue_block = {
-      issue_iv, 1'b0, issue_llid, 7'd0, issue_index, 56'd0, 16'(ctx_issued[issue_ctx])
-    };
   end
 
   always_comb begin
+    for (int cand = 0; cand < 2; cand++) begin
+      first_state[cand] = cand_block[cand] ^ cand_key[cand];
+      first_key[cand]   = cand_key[cand];
+    end
+  end
+
+  assign issue_early = alloc_q && (issue_ctx == ctx_alloc_q);
+
+  always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
-      engine_preload[engine] = issue_go && (free_engine == engine[$clog2(ENGINES)-1:0]);
+      engine_preload[engine][0] = issue_go && !pick_second &&
+          (free_engine == engine[$clog2(ENGINES)-1:0]);
+      engine_preload[engine][1] = issue_go && pick_second &&
+          (free_engine == engine[$clog2(ENGINES)-1:0]);
     end
   end
 
