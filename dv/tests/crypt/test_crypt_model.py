@@ -165,9 +165,11 @@ def test_olt_cancel():
     assert held.iv_time == 22 and held.taken is False
     assert model.announce(4, 22, 0).iv_time == 22
 
-    # A cancel acting in the clock that takes the held one is left open
+    # A cancel acting in the clock that takes the held one wins and frees the TQ
     model.announce(5, 22, 1)
-    assert model.rd_done(0, 22, 4).taken is None
+    met = model.rd_done(0, 22, 4)
+    assert met.taken is False and met.met_take
+    assert model.announce(8, 23, 1).iv_time == 23
 
     # An announcement in the clock of the rd_done waits a clock
     model.announce(6, 30, 0)
