@@ -199,7 +199,7 @@ module gep_dsq
   logic                       rstart_req;
   logic                       rstart_candidate;
   gep_llid_t                  rstart_llid;
-  logic                       rstart_grant;
+  logic                       rstart_free;
   logic                       rstart_rsp_valid;
   logic                       rstart_rsp_frames;
   logic                       rstart_rsp_follow;
@@ -246,7 +246,7 @@ module gep_dsq
       .rstart_req       (rstart_req),
       .rstart_candidate (rstart_candidate),
       .rstart_llid      (rstart_llid),
-      .rstart_grant     (rstart_grant),
+      .rstart_free      (rstart_free),
       .rstart_rsp_valid (rstart_rsp_valid),
       .rstart_rsp_frames(rstart_rsp_frames),
       .rstart_rsp_follow(rstart_rsp_follow),
@@ -373,7 +373,7 @@ module gep_dsq
       .rstart_req       (rstart_req),
       .rstart_candidate (rstart_candidate),
       .rstart_llid      (rstart_llid),
-      .rstart_grant     (rstart_grant),
+      .rstart_free      (rstart_free),
       .rstart_rsp_valid (rstart_rsp_valid),
       .rstart_rsp_frames(rstart_rsp_frames),
       .rstart_rsp_follow(rstart_rsp_follow),

@@ -38,7 +38,7 @@ module gep_dsq_queue
     input  logic      rstart_req,
     input  logic      rstart_candidate,
     input  gep_llid_t rstart_llid,
-    output logic      rstart_grant,
+    output logic      rstart_free,
     output logic      rstart_rsp_valid,
     output logic      rstart_rsp_frames,
     output logic      rstart_rsp_follow,
@@ -196,11 +196,15 @@ module gep_dsq_queue
   assign rstart_waits = admit_req && (admit_llid == rstart_llid);
 
   // Pick one operation a cycle. The scheduler's request is late, so the others are picked first and
-  // a requested read start then takes the place of any operation below it.
+  // a requested read start then takes the place of any operation below it. The reader builds
+  // rd_req_ready from rstart_free rather than from the grant, which keeps the request and core_ready
+  // paths short.
   logic rstart_first;
+  logic rstart_grant;
   op_t  rstart_op;
 
-  assign rstart_first = core_ready && !wend_valid && !rend_req && !cfg_table_rd && !rstart_waits;
+  assign rstart_free  = !wend_valid && !rend_req && !cfg_table_rd && !rstart_waits;
+  assign rstart_first = core_ready && rstart_free;
 
   always_comb begin
     rstart_op      = '0;
@@ -220,20 +224,12 @@ module gep_dsq_queue
     if (!core_ready) begin
       other_op = '0;
     end else if (wend_valid) begin
-      other_op.kind     = OP_WEND;
-      other_op.llid     = wend_llid;
-      other_op.cell_ptr = wend_cell;
-      other_op.off      = wend_off;
-      other_op.fbytes   = wend_bytes;
-      other_op.ncells   = wend_cells;
+      other_op.kind = OP_WEND;
+      other_op.llid = wend_llid;
     end else if (rend_req) begin
-      rend_grant        = 1'b1;
-      other_op.kind     = OP_REND;
-      other_op.llid     = rend_llid;
-      other_op.cell_ptr = rend_cell;
-      other_op.off      = rend_off;
-      other_op.fbytes   = rend_bytes;
-      other_op.ncells   = rend_cells;
+      rend_grant    = 1'b1;
+      other_op.kind = OP_REND;
+      other_op.llid = rend_llid;
     end else if (cfg_table_rd) begin
       cfg_op_issued = 1'b1;
       other_op.kind = OP_CFG;
@@ -254,6 +250,14 @@ module gep_dsq_queue
     end
     other_op.qidx = to_qidx(other_op.llid);
     other_op.bad = bad_llid(other_op.llid);
+
+    // Take the cell, offset and sizes of a write or read end apart from core_ready and the other
+    // operations. They are read only under OP_WEND and OP_REND, and leaving them out of the
+    // core_ready gate keeps that port's tree small.
+    other_op.cell_ptr = wend_valid ? wend_cell : rend_cell;
+    other_op.off      = wend_valid ? wend_off : rend_off;
+    other_op.fbytes   = wend_valid ? wend_bytes : rend_bytes;
+    other_op.ncells   = wend_valid ? wend_cells : rend_cells;
 
     // Take the read start
     rstart_grant = rstart_first && rstart_req;

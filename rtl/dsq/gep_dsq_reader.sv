@@ -22,7 +22,7 @@ module gep_dsq_reader
     output logic      rstart_req,
     output logic      rstart_candidate,
     output gep_llid_t rstart_llid,
-    input  logic      rstart_grant,
+    input  logic      rstart_free,
     input  logic      rstart_rsp_valid,
     input  logic      rstart_rsp_frames,
     input  logic      rstart_rsp_follow,
@@ -160,26 +160,32 @@ module gep_dsq_reader
 
   // Issue a word read
   logic  [OUT_AW+1:0] committed;
-  logic               bank_ok;
-  logic               gate_ok;
   logic               space_ok;
   logic               issue;
   logic               ending;
   logic               cross_ok;
 
   // Read from a kept position or a fresh head while idle, so that a resumed read issues in its
-  // request cycle
+  // request cycle. Both positions and their issue checks are worked out from registers alone, and
+  // the scheduler's request, which arrives late in the cycle, only picks one of them.
   cell_t              read_cell;
   off_t               read_off;
   logic               resume;
   logic               resume_kept;
   logic               resume_fresh;
-  cell_t              idle_cell;
-  off_t               idle_off;
+  logic               kept_match;
+  logic               fresh_match;
   logic               kept_linked;
   logic               kept_hold;
   logic               kept_waits;
   cell_t              kept_next;
+  cell_t              kept_cell;
+  off_t               kept_off;
+  off_t               kept_off_next;
+  logic               kept_issue;
+  off_t               fresh_off_next;
+  logic               fresh_issue;
+  logic               read_issue;
 
   // Look up the next cell of the cell a read ended in, one cycle after the read end and before the
   // queue can be asked for again. The link may be made after the lookup, so every later link from
@@ -207,40 +213,39 @@ module gep_dsq_reader
   assign kept_linked = (end_off == off_t'(WORDS_PER_CELL))
       && (kept_hold || (next_valid && (next_from == end_cell) && !kept_waits));
   assign kept_next = kept_hold ? hold_to : next_cell;
-  assign idle_cell = resume_fresh ? fresh_cell : (kept_linked ? kept_next : end_cell);
-  assign idle_off = resume_fresh ? fresh_off : (kept_linked ? '0 : end_off);
-  assign read_cell = (state == R_IDLE) ? idle_cell : cell_ptr;
-  assign read_off = (state == R_IDLE) ? idle_off : off;
+  assign kept_cell = kept_linked ? kept_next : end_cell;
+  assign kept_off = kept_linked ? '0 : end_off;
 
   assign committed = (OUT_AW + 2)'(out_count) + (OUT_AW + 2)'(read_s1.valid) + (OUT_AW + 2)'(read_s2.valid);
   assign ending = ret_valid && ret_last;
-  assign bank_ok = (read_off[0] != phase);
+  assign space_ok = committed < (OUT_AW + 2)'(OUT_DEPTH);
+
   // A word is written once the writer has moved past it. The first word of the
   // writer's newest cell counts as unwritten while the writer still sits at the
   // end of the cell before it.
-  logic at_linked;
-
-  assign at_linked = hold_valid && (pub_off == off_t'(WORDS_PER_CELL)) && (hold_from == pub_cell)
-      && (read_cell == hold_to) && (read_off == '0);
-  logic at_writer;
-
-  assign at_writer = pub_active && (((pub_cell == read_cell) && (pub_off == read_off)) || at_linked);
-  assign gate_ok = !at_writer;
-
-  // Compare the writer with the registered read position for the output gate. In R_READ it equals
-  // the issue position, and taking it from the registers keeps the scheduler's request, which picks
-  // the idle position, off the path to the first beat.
-  logic read_linked;
+  logic writer_linking;
+  logic kept_at_writer;
+  logic fresh_at_writer;
   logic reading_at_writer;
 
-  assign read_linked = hold_valid && (pub_off == off_t'(WORDS_PER_CELL)) && (hold_from == pub_cell)
-      && (cell_ptr == hold_to) && (off == '0);
-  assign reading_at_writer = (state == R_READ) && pub_active
-      && (((pub_cell == cell_ptr) && (pub_off == off)) || read_linked);
+  assign writer_linking = hold_valid && (pub_off == off_t'(WORDS_PER_CELL)) && (hold_from == pub_cell);
+  assign kept_at_writer = pub_active && (((pub_cell == kept_cell) && (pub_off == kept_off))
+      || (writer_linking && (kept_cell == hold_to) && (kept_off == '0)));
+  assign fresh_at_writer = pub_active && (((pub_cell == fresh_cell) && (pub_off == fresh_off))
+      || (writer_linking && (fresh_cell == hold_to) && (fresh_off == '0)));
+  assign reading_at_writer = (state == R_READ) && pub_active && (((pub_cell == cell_ptr) && (pub_off == off))
+      || (writer_linking && (cell_ptr == hold_to) && (off == '0)));
 
-  assign space_ok = committed < (OUT_AW + 2)'(OUT_DEPTH);
-  assign issue     = ((state == R_READ) || resume) && (read_off != off_t'(WORDS_PER_CELL)) && bank_ok && gate_ok
+  // Check each read position against the end of its cell, its bank and the writer
+  assign read_issue = (state == R_READ) && (off != off_t'(WORDS_PER_CELL)) && (off[0] != phase)
+      && !reading_at_writer && space_ok && !ending;
+  assign kept_issue = (kept_off != off_t'(WORDS_PER_CELL)) && (kept_off[0] != phase) && !kept_at_writer
       && space_ok && !ending;
+  assign fresh_issue = (fresh_off != off_t'(WORDS_PER_CELL)) && (fresh_off[0] != phase) && !fresh_at_writer
+      && space_ok && !ending;
+  assign kept_off_next = kept_issue ? kept_off + 1'b1 : kept_off;
+  assign fresh_off_next = fresh_issue ? fresh_off + 1'b1 : fresh_off;
+
   assign cross_ok  = (state == R_READ) && (off == off_t'(WORDS_PER_CELL)) && !read_s1.valid && !read_s2.valid
       && !(pub_active && (pub_cell == cell_ptr) && (pub_off == off));
 
@@ -255,11 +260,8 @@ module gep_dsq_reader
   // writer has about one word in hand, and the extra cycle of a crossing at off 32 would drain it.
   logic cross_early;
 
-  assign cross_early = (state == R_READ) && issue && (off == off_t'(WORDS_PER_CELL - 1)) && follow && pub_active
+  assign cross_early = read_issue && (off == off_t'(WORDS_PER_CELL - 1)) && follow && pub_active
       && hold_valid && (hold_from == cell_ptr);
-
-  assign bank_re = issue;
-  assign bank_addr = {read_cell, read_off[WORD_AW-1:1]};
 
   // Follow the writer's own link or the looked-up one without a RAM read
   logic  cross_hold;
@@ -278,15 +280,38 @@ module gep_dsq_reader
 
   // Start the next frame of the queue just read from the kept position, a queue that has just
   // gone non-empty from its fresh head, and send any other request to the queue pipeline
-  assign resume_kept = armed && (rd_req.llid == llid);
-  assign resume_fresh = fresh && (rd_req.llid == fresh_llid) && !resume_kept;
-  assign resume = (state == R_IDLE) && rd_req_valid && core_ready && (resume_kept || resume_fresh);
+  logic request_open;
+
+  assign kept_match = rd_req.llid == llid;
+  assign fresh_match = rd_req.llid == fresh_llid;
+  assign resume_kept = armed && kept_match;
+  assign resume_fresh = fresh && fresh_match && !resume_kept;
+  assign request_open = (state == R_IDLE) && rd_req_valid && core_ready;
+  assign resume = request_open && (resume_kept || resume_fresh);
   assign resumed = resume;
   assign resumed_llid = rd_req.llid;
   assign rstart_candidate = (state == R_IDLE) && core_ready && !resume_kept && !resume_fresh;
   assign rstart_req = rstart_candidate && rd_req_valid;
   assign rstart_llid = rd_req.llid;
-  assign rd_req_ready = resume || (rstart_req && rstart_grant);
+
+  // Build rd_req_ready from flat match terms rather than from resume, with core_ready at the last
+  // gate. Synthesis otherwise shares the slower priority form with the registers, and core_ready
+  // comes through a wide tree.
+  logic rstart_taken;
+  logic taken;
+
+  assign rd_req_ready = core_ready && (state == R_IDLE) && rd_req_valid
+      && ((armed && kept_match) || (fresh && fresh_match) || rstart_free);
+  assign rstart_taken = rstart_req && rstart_free;
+  assign taken = resume || rstart_taken;
+
+  // Issue the first read of a resumed frame in its request cycle
+  assign issue = read_issue || (resume && (resume_fresh ? fresh_issue : kept_issue));
+  assign read_cell = (state == R_IDLE) ? (resume_fresh ? fresh_cell : kept_cell) : cell_ptr;
+  assign read_off = (state == R_IDLE) ? (resume_fresh ? fresh_off : kept_off) : off;
+  assign bank_re = issue;
+  assign bank_addr = {read_cell, read_off[WORD_AW-1:1]};
+
   // Offer the read end in the cycle the last word returns, and hold it in R_END if it waits
   logic end_now;
 
@@ -363,11 +388,14 @@ module gep_dsq_reader
             first_word  <= 1'b1;
             met_writer  <= 1'b0;
             follow      <= (resume_fresh ? fresh_follow : armed_follow) && pub_active;
-            llid        <= rd_req.llid;
-            cell_ptr    <= idle_cell;
-            off         <= issue ? idle_off + 1'b1 : idle_off;
+            cell_ptr    <= resume_fresh ? fresh_cell : kept_cell;
+            off         <= resume_fresh ? fresh_off_next : kept_off_next;
             state       <= R_READ;
-          end else if (rd_req_ready) begin
+
+            // Take the LLID from the matched position, not from the request, so that the enables
+            // of llid stay off the rd_req_ready net. A kept position already holds its LLID.
+            if (resume_fresh) llid <= fresh_llid;
+          end else if (rstart_taken) begin
             llid  <= rd_req.llid;
             state <= R_WAIT;
           end
@@ -424,7 +452,7 @@ module gep_dsq_reader
       endcase
 
       // Keep the queue's next frame position after a read that left frames behind
-      if (rd_req_ready) begin
+      if (taken) begin
         armed <= 1'b0;
       end else if (rend_rsp_valid && (state == R_IDLE)) begin
         armed        <= rend_rsp_frames;
@@ -456,10 +484,10 @@ module gep_dsq_reader
       // It is taken one cycle after nonempty, with the writer's position, so that a read started
       // from it never runs ahead of the writer.
       if (!pub_active) fresh_follow <= 1'b0;
-      if ((rd_req_ready && rd_req.llid == fresh_llid) || (closed.valid && closed.llid == fresh_llid))
+      if ((taken && fresh_match) || (closed.valid && closed.llid == fresh_llid))
         fresh <= 1'b0;
       if (nonempty.valid && !(busy && llid == nonempty.llid)
-          && !(rd_req_ready && rd_req.llid == nonempty.llid)) begin
+          && !(taken && rd_req.llid == nonempty.llid)) begin
         fresh        <= 1'b1;
         fresh_llid   <= nonempty.llid;
         fresh_cell   <= nonempty_cell;
@@ -566,6 +594,7 @@ module gep_dsq_reader
   // Check the scheduler handshake
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rstart_req == ((state == R_IDLE) && rd_req_valid && core_ready && !resume));
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rd_req_valid && !rd_req_ready && core_ready |=> rd_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rd_req_ready == taken);
 
   // Check that a crossing has every read back
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cross_lookup |-> !read_s1.valid && !read_s2.valid);
@@ -580,8 +609,10 @@ module gep_dsq_reader
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) armed && (end_off == off_t'(WORDS_PER_CELL))
       && !kept_waits |-> kept_linked);
 
-  // Check that the output gate sees the issue position while reading
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) state == R_READ |-> reading_at_writer == at_writer);
+  // Check that a read never meets the writer or the other bank
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) issue |-> !(pub_active && (((pub_cell == read_cell)
+      && (pub_off == read_off)) || (writer_linking && (read_cell == hold_to) && (read_off == '0)))));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) issue |-> read_off[0] != phase);
 
   // Check that a position is kept only while idle
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) armed |-> state == R_IDLE);
