@@ -5,8 +5,6 @@ Each line names a missed target, a step not yet run, a limit of a check, or
 a test that fails, with its reason. A failing test is listed by its name in
 double backquotes (module and test), and the test runner reports it without
 failing the run.
-``test_crypt_olt.test_cancel_announcement`` fails at seed 3 only, so at the
-seed of CI the runner reports it as passing.
 
 .. list-table::
    :header-rows: 1
@@ -42,14 +40,6 @@ seed of CI the runner reports it as passing.
        and neither was run on the RTL as it landed. Every layout, equivalence
        check and start from unknown values was run on that RTL or on RTL of
        the unit that has not changed since (``tools/README.rst``).
-   * - Cancellation test at seed 3
-     - At seed 3 ``test_crypt_olt.test_cancel_announcement`` reports one of
-       its 126 cancellations as not seen. The last cancellation was seen in
-       cycle 9,032 and the test ended in cycle 9,040, so its 0-byte
-       ``rd_done`` was most likely still planned when the bench drained,
-       because the drain waits for the planned words but not for planned
-       announcements and read ends. The RTL before the fixes of this release
-       fails in the same way and cycle. It passes at seeds 1, 2 and 7.
    * - Size of the ONU layout
      - The ONU build has 94,049 cells after layout, past the 40,000 up to
        which a block is laid out whole, and ``make pnr VARIANT=onu`` still
@@ -114,17 +104,27 @@ seed of CI the runner reports it as passing.
        top level, and the input FIFO drop and the restart of the delay line
        of ``gep_ogate`` by its unit tests.
    * - Checks of gep_crypt that the page leaves open
-     - The unit bench accepts either outcome where the gep_crypt page does
-       not fix one: a command answered in the clock after an announcement, an
-       ONU register write answered within two clocks of a Start word, the
-       preamble lanes of ``tx_out``, the
-       interrupt of an expiry event lost at a full FIFO, and up to 5 TQ from
-       finding an expiry to its interrupt. The lifetime of 2^31 TQ is reached
-       by a step of the local time, not by running for 2^31 TQ. The unit
-       tests place no 0-byte ``rd_done`` whose cancellation acts in the clock
-       that would take an announcement held for its TQ, because the page does
-       not say whether that TQ is then used. No test sends a data frame
-       without an announcement, which fails an assertion by design.
+     - The unit bench accepts either outcome in the two cases that the
+       gep_crypt page leaves open: a key whose age reaches the lifetime
+       inside the answer window of the command that activated it, and the
+       cycle at which the sweep finds an expired idle key within its bound.
+       The lifetime of 2^31 TQ is reached by a step of the local time, not
+       by running for 2^31 TQ. No test sends a data frame without an
+       announcement, which fails an assertion by design. The page does not
+       say when an announcement waits for one of the four keystream
+       contexts, which moves its IV time, so the unit bench holds an
+       announcement back while four contexts may be in use and no such wait
+       is tested.
+   * - Table pipeline bounds of gep_crypt
+     - The answer bounds of a configuration access (56 clocks), a retirement
+       (28 clocks) and an urgent sweep visit (27 clocks) come from reasoning
+       and a bounded probe, not from an unbounded proof, and simulation
+       checks them by assertions. The find interrupt bound of 50 TQ holds
+       while no more than two retirements arrive meanwhile, and a long run
+       of retirements interleaved with configuration accesses can hold off
+       the checks of finds without bound. ``test_crypt_olt_sweep_under_load``
+       loads the table pipeline every clock at 16 LLIDs only, and with the
+       same load counts at every seed.
    * - First beat of a read that waits for the writer
      - The buffer page bounds this first beat from the cycle in which the
        writer writes the frame's first word, which is no port of the unit.
@@ -138,11 +138,60 @@ seed of CI the runner reports it as passing.
        checked bound, and the other reads of the test 0 or 1 cycle inside
        it. The bound of 4 cycles after the request never decided a read of
        this test, because the estimated write always came later.
-   * - Sweep visits under configuration load
-     - Reasoning on ``gep_crypt`` finds that while the configuration bus
-       keeps its table pipeline busy, the key-state sweep's visits can be
-       put off by other work, and a delay of over 64 clocks would skip a
-       visit. No test loads the bus that long during a sweep.
+   * - Dual-rate upstream not built
+     - No build has the dual-rate upstream yet. It is specified in the
+       sections "Dual-rate upstream" of the interface page and of the pages
+       of ``gep_rs``, ``gep_mpcp``, ``gep_dba``, ``gep_usched``,
+       ``gep_usmon`` and ``gep_host``, and the reference model has its rate
+       rules with their own checks. Of its RTL, the asynchronous FIFO
+       (``gep_async_fifo``) and the GMII packer (``gep_rs_gmii``) are written
+       and tested alone, and no top instantiates them. The design review's
+       findings D1 to D4 have no covering test yet. The register header, the
+       counter ids and the ONU emulators still follow release 1.1, whose
+       REGISTER_REQ discovery information (0x0020) the specified rate check
+       would drop.
+   * - Open points of the dual-rate specification
+     - The reference documents of the project define neither the discovery
+       information field, GMII nor the 1 Gb/s FEC, so those parts of the
+       specification cite the standard from its clause numbers without a
+       text to check them against. A PHY that uses the whole delay variation
+       that the EFM Clause 65 Test Suite allows (test "Delay variation", 16
+       ns) takes the 1 Gb/s RTT error past 1 TQ. The 1 Gb/s burst gap has a
+       margin of about 3 words at the reset guards. Every counter id of an
+       LLID row is in use, so the three new counters are specified in the
+       global row only. The 1 Gb/s maximum frame (825 TQ) is larger than the
+       reset maximum grant (512 TQ), so software must raise the grant of a
+       1 Gb/s link.
+   * - Checks of the dual-rate pieces
+     - ``test_rs_gmii`` and the packer were written by the same engineer.
+       The packer drops a frame's tail and Terminate when RX_DV rises again
+       within three bytes of its end, as the specified word grid requires,
+       and its properties are checked in simulation only. ``syn/unit.sdc``
+       has no ``gmii_rx_clk``, so ``make synth UNIT=rs_gmii`` is untimed.
+       The proof of ``gep_async_fifo`` is bounded at 40 steps with no reset
+       after the start, and neither it nor the simulation models
+       metastability. The FIFO's reset rule assumes that each input reset is
+       released synchronously to its own clock, which nothing checks.
+   * - Timing margins after this release
+     - The layout of ``gep_dsq`` meets setup by 36.4 ps, on a path from the
+       ``core_ready`` port whose delay is mostly the router's hold buffers on
+       the input net. The keystream fix of ``gep_crypt`` costs about 140 µm²
+       in every build, and its issue decision still comes combinationally
+       from the context head in the issue clock.
+   * - Set-up time of the registration tests
+     - The OLT leaves reset with discovery and polling on, and its first
+       discovery window, placed at core ready with the 20 km reserve, ends
+       near 14,216 TQ. Software cannot reach the registers before core ready,
+       so every registration test waits about 51,000 clocks for its first
+       discovery GATE. Shortening it needs a change of reset values or a load
+       of the local time during set-up, either of which changes what the
+       tests exercise, so it was left.
+   * - Forwarding order of the link table
+     - No unit test of ``gep_mpcp`` has two older writes to one LLID, three
+       and two cycles before an event, with no write between. A probe that
+       gave the older of them priority passed ``test_back_to_back_events``,
+       and the assertion ``a_forward_newest`` is the only check of that
+       order.
    * - Looseness of some checks
      - The drift test of ``test_corners`` bounds the polling gap by the pacing rules
        (47,575 clocks), about twice the largest gap seen, so it catches a link
