@@ -418,6 +418,23 @@ drops the newer announcement instead of the cancelled one (step 9, the
 ``newer_q`` register of ``gep_crypt_olt_ann`` held at 0). These times come from
 ``sby -f tables.sby`` run alone, not from the timed run below.
 
+Asynchronous FIFO
+-----------------
+
+The harness ``formal_async_fifo`` drives ``gep_async_fifo`` of depth 4 with
+two free clocks (``multiclock on``), a write enable and a pop that are free
+in every step, and each reset released at its side's first edge. The writer
+stores the count of its accepted words, so the reader checks that every word
+it sees is the next one in order, which covers loss and duplication, and the
+harness checks that at most four words are held, that a refused write raises
+``wr_drop`` and that both pointers are gray codes of their binary counts.
+The ``bmc`` task proves this to a depth of 40 steps with ABC's ``bmc3``, and
+the ``cover`` task reaches a full FIFO (step 12) and a word read after the
+pointers wrap (step 39). No reset is applied after the start, so the resets
+in mid-traffic are checked by the unit test and the module's assertions
+alone. An unbounded run with ABC's ``pdr`` did not finish in about 4 minutes
+and is not part of the run.
+
 Run times
 ---------
 
