@@ -454,6 +454,43 @@ cover point                          test                              condition
 ``onu_crc8_corrupted``               test_onu_crc8_checking            corrupted CRC-8 discarded
 ===================================  ================================  ======================================
 
+Dual-rate pieces
+----------------
+
+The asynchronous FIFO and the GMII packer of the dual-rate upstream are
+tested alone, because no build instantiates them yet. ``tb_async_fifo`` runs
+the write side at 8 ns and the read side at 3.2 ns, and a scoreboard checks
+that every word arrives once, in order and unchanged. ``tb_rs_gmii`` drives
+the packer with the GMII source of cocotbext-eth and with a byte driver for
+the error cases, and compares every written word and its cycle with a model
+of the packer table of the gep_rs page.
+
+=====================================  ==========================================================
+test                                   checks
+=====================================  ==========================================================
+test_async_fifo.test_gmii_rate_*       a word every 4 write clocks against a reader that pops at
+                                       most every 10 clocks, at a random phase and with read
+                                       edges on, just after and just before the write edges;
+                                       the latency from write to ``rd_valid`` of 3 or 4 read
+                                       clocks
+test_async_fifo.test_full_rate_bursts  bursts at the full write rate against readers of several
+                                       speeds
+test_async_fifo.                       exactly 4 words held, ``wr_drop`` on every refused write
+test_write_when_full_is_refused
+test_async_fifo.test_write_reset_*,    a reset of one side alone in mid-traffic: both sides
+test_async_fifo.test_read_reset_*      empty at once, no stale word, a write in the first cycle
+                                       after the release
+test_rs_gmii.test_frame_phases         frames of 64 to 1,518 bytes started at each of the four
+                                       byte phases of the word grid
+test_rs_gmii.test_back_to_back         frames with the shortest gaps
+test_rs_gmii.test_error_in_frame,      RX_ER inside a frame in each lane, and on the first byte
+test_rs_gmii.test_error_first_byte
+test_rs_gmii.test_false_carrier        runs of one and several bytes, two runs in one word
+test_rs_gmii.test_restart_after_*      RX_DV rising again right after a Terminate
+test_rs_gmii.test_reset                reset in mid-frame and a frame in the first cycle after it
+test_rs_gmii.test_random_stream        random frames, gaps and errors
+=====================================  ==========================================================
+
 Downstream encryption
 ---------------------
 
