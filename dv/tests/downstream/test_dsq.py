@@ -836,6 +836,33 @@ async def cell_end_read(bench, llid, lead, a_words, follow, next_bytes, delay, h
     return run
 
 
+async def settled_queue(bench, llid, model, frame, head_off):
+    """Let the next frame reach the RAM, then read its queue state and compare it with the model."""
+    await bench.wait_for(lambda: frame.sent_at is not None, 2000, "frame B")
+    await bench.clocks(24)
+    if llid == BCAST:
+        state, _, _ = await bench.cfg(REG_BCAST_STATE)
+        seen = {"frames": state & 0xFFFF, "cells": (state >> 16) & 0x7FF}
+        return seen, seen == {"frames": 1, "cells": model.cells}
+    entry, _, _ = await bench.cfg(llid, table=TBL_QUEUE)
+    seen = entry_fields(entry)
+    matched = (seen["head_off"] == head_off and seen["frames"] == 1
+               and seen["cells"] == model.cells and seen["tail_off"] == model.tail_off
+               and seen["bytes"] == len(frame.payload) and seen["has_cell"]
+               and not seen["writing"])
+    return seen, matched
+
+
+async def resume_in_phase(bench, run, llid, phase):
+    """Resume the read in the chosen bank phase and return the cycle of the request."""
+    await bench.clocks(8)
+    await align(bench, phase)
+    asked = bench.cycle + 1
+    run["scheduler"].ask(bench)
+    await finish_read(bench, run, llid)
+    return asked
+
+
 async def finish_read(bench, run, llid):
     """Wait for B to leave, then check every frame of the run, B's rd_done and the underruns."""
     scheduler = run["scheduler"]
@@ -880,28 +907,14 @@ async def test_dsq_resume_linked(dut):
             continue
 
         # Let B reach the RAM, then compare the queue state with the model
-        await bench.wait_for(lambda: frame.sent_at is not None, 2000, "frame B")
-        await bench.clocks(24)
-        if llid == BCAST:
-            state, _, _ = await bench.cfg(REG_BCAST_STATE)
-            seen = {"frames": state & 0xFFFF, "cells": (state >> 16) & 0x7FF}
-            linked = seen == {"frames": 1, "cells": model.cells}
-        else:
-            entry, _, _ = await bench.cfg(llid, table=TBL_QUEUE)
-            seen = entry_fields(entry)
-            linked = (seen["head_off"] == 32 and seen["frames"] == 1
-                      and seen["cells"] == model.cells and seen["tail_off"] == model.tail_off
-                      and seen["bytes"] == len(frame.payload) and seen["has_cell"]
-                      and not seen["writing"] and seen["tail_cell"] != seen["head_cell"])
+        seen, linked = await settled_queue(bench, llid, model, frame, 32)
+        if llid != BCAST:
+            linked = linked and seen["tail_cell"] != seen["head_cell"]
         bench.check(linked, f"{case}: queue state {seen}, the model has {model.cells} cells, "
                             f"tail_off {model.tail_off} and one frame behind a used-up cell")
 
         # Resume the read in the chosen bank phase
-        await bench.clocks(8)
-        await align(bench, phase)
-        asked = bench.cycle + 1
-        run["scheduler"].ask(bench)
-        await finish_read(bench, run, llid)
+        asked = await resume_in_phase(bench, run, llid, phase)
         sof = arrival(bench, frame)
         if sof:
             bench.log.info(f"{case}: first beat {sof[0] - asked} cycles after the request")
@@ -1057,28 +1070,12 @@ async def test_dsq_resume_cell_end(dut):
             continue
 
         # Let B reach the RAM, then compare the queue state with the model
-        await bench.wait_for(lambda: frame.sent_at is not None, 2000, "frame B")
-        await bench.clocks(24)
-        if llid == BCAST:
-            state, _, _ = await bench.cfg(REG_BCAST_STATE)
-            seen = {"frames": state & 0xFFFF, "cells": (state >> 16) & 0x7FF}
-            matched = seen == {"frames": 1, "cells": model.cells}
-        else:
-            entry, _, _ = await bench.cfg(llid, table=TBL_QUEUE)
-            seen = entry_fields(entry)
-            matched = (seen["head_off"] == model.head_off and seen["frames"] == 1
-                       and seen["cells"] == model.cells and seen["tail_off"] == model.tail_off
-                       and seen["bytes"] == len(frame.payload) and seen["has_cell"]
-                       and not seen["writing"])
+        seen, matched = await settled_queue(bench, llid, model, frame, model.head_off)
         bench.check(matched, f"{case}: queue state {seen}, the model has {model.cells} cells, "
                              f"head_off {model.head_off}, tail_off {model.tail_off}, one frame")
 
         # Resume the read in the chosen bank phase
-        await bench.clocks(8)
-        await align(bench, phase)
-        asked = bench.cycle + 1
-        run["scheduler"].ask(bench)
-        await finish_read(bench, run, llid)
+        asked = await resume_in_phase(bench, run, llid, phase)
         bound = first_beat_bound(KEPT_BOUND, words_left)
         sof = arrival(bench, frame)
         if sof:
