@@ -24,14 +24,14 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    -68.4                  18,204               86     150,160           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   68.2                   18,931               144    218,516           ``make synth VARIANT=olt LLIDS=512``
-ONU build      64    247.8                  12,829               25     37,896            ``make synth VARIANT=onu``
+OLT build      64    327.0                  18,410               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   144.0                  19,116               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+ONU build      64    138.7                  12,970               25     37,896            ``make synth VARIANT=onu``
 ``gep_rs``     512   636.5                  339                  0      0                 ``make synth UNIT=rs``
 ``gep_mac``    512   88.8                   875                  0      0                 ``make synth UNIT=mac``
-``gep_dsq``    512   17.3                   2,219                46     111,176           ``make synth UNIT=dsq``
+``gep_dsq``    512   115.6                  2,252                46     111,176           ``make synth UNIT=dsq``
 ``gep_dss``    512   16.1                   1,978                15     4,103             ``make synth UNIT=dss``
-``gep_mpcp``   512   110.5                  3,136                9      2,477             ``make synth UNIT=mpcp``
+``gep_mpcp``   512   305.8                  3,212                9      2,477             ``make synth UNIT=mpcp``
 ``gep_dba``    512   439.7                  1,072                22     6,467             ``make synth UNIT=dba``
 ``gep_usched`` 512   103.1                  767                  9      2,477             ``make synth UNIT=usched``
 ``gep_usmon``  512   37.4                   693                  2      688               ``make synth UNIT=usmon``
@@ -39,18 +39,25 @@ ONU build      64    247.8                  12,829               25     37,896  
 ``gep_host``   512   362.3                  2,735                25     56,093            ``make synth UNIT=host``
 ``gep_ogate``  512   155.3                  1,307                2      550               ``make synth UNIT=ogate``
 ``gep_orpt``   512   66.1                   2,798                12     28,207            ``make synth UNIT=orpt``
-``gep_crypt``  512   371.9                  4,708                8      8,204             ``make synth UNIT=crypt``
+``gep_crypt``  512   282.3                  4,832                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
-The build rows include ``gep_crypt`` and were measured on the RTL of this
-release as it landed. The rows of ``gep_dsq``, ``gep_dss`` and ``gep_crypt``
-were measured on this release before its last changes to other units. The
-rows of the other units, and in the area scaling and slack-by-unit tables
-below the rows of every unit but ``gep_crypt``, were measured on release 1.0
-and not repeated. The OLT build at 64 LLIDs misses the clock by 68.4 ps on a
-path inside ``gep_mpcp`` (known issues), and at 512 LLIDs its worst path is
-the same one, with 68.2 ps to spare. No path inside ``gep_crypt`` has
-negative slack in any of the three builds.
+The build rows were measured on the RTL of release 1.1.1 as it landed, and
+so were the rows of ``gep_dsq``, ``gep_mpcp`` and ``gep_crypt``, the three
+units whose RTL this release changed. The rows of ``gep_dss`` were measured
+on release 1.1, and those of the other units, in the area scaling table
+below and in the column of each unit alone in the slack-by-unit table, on
+release 1.0, and none of them was repeated. The worst path of the OLT build
+is inside ``gep_host`` at both LLID counts (+327.0 ps at 64 and +144.0 ps at
+512, the latter by the estimate of the layout), and that of the ONU build
+inside ``gep_orpt``. Release 1.1 missed the clock by 68.4 ps at 64 LLIDs on
+a path from the link table of ``gep_mpcp`` through the forwarding of an
+entry into the drift and timeout arithmetic. The forwarding source is now
+chosen in the stage before, and the paths that end in ``gep_mpcp`` have
+776.4 ps and 812.4 ps to spare. A keystream path of ``gep_crypt``, from the
+context head into an engine's state, then came to -7.7 ps at 512 LLIDs with
+no change to its RTL, so both candidates' first states are now formed beside
+the pick, and the paths that end in ``gep_crypt`` have 523.6 ps and 296.2 ps.
 
 ``gep_crypt`` is synthesized alone in its OLT configuration.
 Its key table (513 x 256 bits) takes two ``fakeram7_256x256`` and one
@@ -110,9 +117,9 @@ the behavioral arrays of the wrappers.
 Area scaling
 ~~~~~~~~~~~~
 
-From 64 to 512 LLIDs the standard-cell area of the OLT build with
-``gep_crypt`` grows from 18,204 µm² to 18,931 µm², which is 4.0 %, so the
-target of growth under 5 % is met. Release 1.0, without ``gep_crypt``, grew
+From 64 to 512 LLIDs the standard-cell area of the OLT build grows from
+18,410 µm² to 19,116 µm², which is 3.8 %, so the target of growth under 5 %
+is met. Release 1.1 grew from 18,204 µm² to 18,931 µm² (4.0 %). Release 1.0, without ``gep_crypt``, grew
 from 13,390 µm² to 14,019 µm² (4.7 %). Runs of the same RTL have moved single
 instances by up to 15 µm². The table gives the area of every unit instance in
 both builds of release 1.0, from ``hierarchy.txt`` of ``make synth
@@ -155,25 +162,24 @@ buffer is the instance ``u_egress``.
 ============== ============= ============= ============== ============= ========================
 Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured by
 ============== ============= ============= ============== ============= ========================
-``gep_rs``     636.5         769.9         726.5          1,054.1       ``make synth UNIT=rs``
-``gep_mac``    88.8          412.6         490.0          396.7         ``make synth UNIT=mac``
-``gep_dsq``    53.3          861.7         583.6                        ``make synth UNIT=dsq``
-``gep_dss``    37.4          470.5         411.9                        ``make synth UNIT=dss``
-``gep_mpcp``   110.5         147.7         331.3          647.9         ``make synth UNIT=mpcp``
-``gep_dba``    439.7         269.3         423.0                        ``make synth UNIT=dba``
-``gep_usched`` 103.1         798.3         916.1                        ``make synth UNIT=usched``
-``gep_usmon``  37.4          482.5         643.3                        ``make synth UNIT=usmon``
-``gep_usq``    910.9         788.4         771.7          1,113.0       ``make synth UNIT=usq``
-``gep_host``   362.3         674.2         437.2          718.2         ``make synth UNIT=host``
-``gep_ogate``  155.3                                      367.7         ``make synth UNIT=ogate``
-``gep_orpt``   66.1                                       122.1         ``make synth UNIT=orpt``
-``gep_crypt``  371.9         157.8         419.5          537.0         ``make synth UNIT=crypt``
+``gep_rs``     636.5         678.6         849.5          945.4         ``make synth UNIT=rs``
+``gep_mac``    88.8          582.8         595.6          519.9         ``make synth UNIT=mac``
+``gep_dsq``    115.6         847.9         745.2                        ``make synth UNIT=dsq``
+``gep_dss``    37.4          470.5         470.5                        ``make synth UNIT=dss``
+``gep_mpcp``   305.8         776.4         812.4          691.9         ``make synth UNIT=mpcp``
+``gep_dba``    439.7         480.7         398.2                        ``make synth UNIT=dba``
+``gep_usched`` 103.1         793.1         945.5                        ``make synth UNIT=usched``
+``gep_usmon``  37.4          592.7         786.8                        ``make synth UNIT=usmon``
+``gep_usq``    910.9         523.6         942.9          1,388.7       ``make synth UNIT=usq``
+``gep_host``   362.3         327.0         286.1          356.1         ``make synth UNIT=host``
+``gep_ogate``  155.3                                      377.8         ``make synth UNIT=ogate``
+``gep_orpt``   66.1                                       439.3         ``make synth UNIT=orpt``
+``gep_crypt``  282.3         523.6         296.2          594.7         ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,
 ``make synth VARIANT=olt LLIDS=512`` and ``make synth VARIANT=onu LLIDS=64``.
-The build columns of ``gep_crypt`` come from the RTL of this release as it
-landed.
+Every build column comes from the RTL of release 1.1.1 as it landed.
 
 Unit port paths
 ~~~~~~~~~~~~~~~
