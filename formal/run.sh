@@ -3,11 +3,19 @@
 set -uo pipefail
 cd "$(dirname "$0")"
 mkdir -p ../build/formal
+rm -f ../build/formal/*.status
 pids=()
 files=()
+# Run at most FORMAL_JOBS tasks at once where it is set, else every task at once
+limit=${FORMAL_JOBS:-0}
+sby_jobs=()
+[ "$limit" -gt 0 ] && sby_jobs=(-j "$limit")
 # One process per file, because the tasks of a file share one status database
 for sby_file in */*.sby; do
   [ -e "$sby_file" ] || continue
+  while [ "$limit" -gt 0 ] && [ "$(jobs -pr | wc -l)" -ge "$limit" ]; do
+    wait -n
+  done
   dir=$(dirname "$sby_file")
   name=$(basename "$sby_file" .sby)
   log="../build/formal/$dir-$name.log"
@@ -15,9 +23,10 @@ for sby_file in */*.sby; do
   (
     cd "$dir" || exit 1
     start=$SECONDS
-    sby -f "$name.sby" > "../$log" 2>&1
+    sby "${sby_jobs[@]}" -f "$name.sby" > "../$log" 2>&1
     status=$?
     echo "$((SECONDS - start))" > "../$log.time"
+    echo "$status" > "../$log.status"
     exit "$status"
   ) &
   pids+=($!)
@@ -36,8 +45,8 @@ for index in "${!pids[@]}"; do
   dir=$(dirname "$sby_file")
   name=$(basename "$sby_file" .sby)
   log="../build/formal/$dir-$name.log"
-  wait "${pids[$index]}"
-  file_status=$?
+  wait "${pids[$index]}" 2> /dev/null
+  file_status=$(cat "$log.status" 2> /dev/null || echo missing)
   before=$failed
   tasks=$(cd "$dir" && sby --dumptasks "$name.sby")
   for task in ${tasks:--}; do
@@ -57,7 +66,7 @@ for index in "${!pids[@]}"; do
       echo "[formal] $label did not pass ($result), see $workdir/logfile.txt"
     fi
   done
-  if [ "$file_status" -ne 0 ] && [ "$failed" -eq "$before" ]; then
+  if [ "$file_status" != 0 ] && [ "$failed" -eq "$before" ]; then
     failed=$((failed + 1))
     echo "[formal] $dir/$name exited $file_status, see build/formal/${log#../build/formal/}"
   fi
