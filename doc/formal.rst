@@ -439,7 +439,8 @@ Run times
 ---------
 
 ``make formal`` runs every task of every ``.sby`` file at once, each in its
-own SymbiYosys process, and ``formal/run.sh`` prints each task's result, its
+own SymbiYosys process, unless ``FORMAL_JOBS`` sets how many tasks may run
+at once (CI sets it to the core count on fewer than four cores), and ``formal/run.sh`` prints each task's result, its
 wall-clock time and the CPU time SymbiYosys reports for it. The run times in
 the tables come from one such run on the 8-core build machine while other
 jobs kept its load average between 15 and 25. In that run the ``cover`` tasks
