@@ -12,34 +12,6 @@ failing the run.
 
    * - Item
      - Reason
-   * - Clock of the OLT build
-     - ``make synth VARIANT=olt LLIDS=64`` misses 3.2 ns by 68.4 ps on a
-       path inside ``gep_mpcp``, from ``ring_push_llid`` of its link table
-       through the forwarding of a table entry and the drift and timeout
-       arithmetic into ``notify``. That RTL did not change in this release,
-       and the same path had from -6.4 to +417.2 ps in runs of nearly the
-       same build, so it moves with the rest of the build.
-       ``make synth VARIANT=olt LLIDS=512`` meets the clock with 68.2 ps to
-       spare, on the same path. Three changes brought it there from a miss
-       of 355.5 ps on a path from the visit state of ``gep_dss`` through the
-       read request into the read enable of the threshold table of
-       ``gep_dsq``: ``gep_dss`` keeps the outcome of a frame's charge in
-       registers and selects the LLID of its read request from registers
-       alone, and ``gep_dsq`` reads its queue and threshold tables whenever
-       a read start is possible, so that the request only steers the
-       address. ``gep_crypt`` missed by 113.8 ps at 64 LLIDs on its engine
-       load path until an engine took its block and first round key in the
-       clock in which the block is issued. Its worst path has 419.5 ps to
-       spare at 512 LLIDs. Runs of nearly the same RTL have moved the worst
-       path of a build by over 100 ps.
-   * - Gate-level tests on earlier RTL
-     - ``make gatesim VARIANT=onu`` passed on the first commit of this
-       release work and ``make gatesim VARIANT=olt LLIDS=64`` on a later
-       one, both before the last changes to ``gep_crypt`` and the second
-       before the last change to ``gep_dsq``. Each takes 20 to 40 minutes,
-       and neither was run on the RTL as it landed. Every layout, equivalence
-       check and start from unknown values was run on that RTL or on RTL of
-       the unit that has not changed since (``tools/README.rst``).
    * - Size of the ONU layout
      - The ONU build has 94,049 cells after layout, past the 40,000 up to
        which a block is laid out whole, and ``make pnr VARIANT=onu`` still
