@@ -77,6 +77,14 @@ package gep_pkg;
   typedef logic [GEN_W-1:0] gep_gen_t;
   typedef logic [LEN_W-1:0] gep_len_t;
 
+  // Upstream rate of a window, a link or a receive path
+  typedef enum logic {
+    RATE_10G = 1'b0,
+    RATE_1G  = 1'b1
+  } gep_rate_e;
+
+  localparam int unsigned RATES = 2;
+
   localparam gep_llid_t LLID_BCAST = 15'h7fff;
 
   localparam logic [7:0] XGMII_IDLE = 8'h07;
@@ -136,6 +144,7 @@ package gep_pkg;
     gep_llid_t  llid;
     gep_time_t  arrival;  // local time when the DA's first byte was at the pins
     gep_phase_t phase;
+    gep_rate_e  rate;     // receive path of the frame
   } gep_rx_beat_t;
 
   // Preamble bytes 4 and 5: byte 5 in bits 15:8, byte 4 in bits 7:0. An
@@ -160,6 +169,7 @@ package gep_pkg;
     logic      rejected;     // failed the LLID filter, to be counted and dropped
     logic      realigned;    // SLD found in byte 2, so the DA reached the pins a clock early
     gep_pre45_t pre45;       // preamble bytes 4 and 5 as received
+    gep_rate_e rate;         // receive path of the frame
   } gep_rs_rx_meta_t;
 
   // Transmit sideband with the XGMII Start word, gep_mac to gep_crypt to gep_rs
@@ -256,10 +266,16 @@ package gep_pkg;
     CNT_ONU_EGRESS_DROP   = 6'd28,
     CNT_MPCP_DEREG        = 6'd29,
     CNT_MPCP_REG          = 6'd30,
-    CNT_OGATE_GRANT_DROP  = 6'd31
+    CNT_OGATE_GRANT_DROP  = 6'd31,
+    CNT_RS_RX_CUT         = 6'd32,
+    CNT_RS_FALSE_CARRIER  = 6'd33,
+    CNT_MPCP_RATE_DROP    = 6'd34
   } gep_cnt_e;
 
+  // Ids below CNT_IDS are kept per LLID. The global row holds CNT_GLOBAL_IDS
+  // counters, and an id of CNT_IDS or more always counts there.
   localparam int unsigned CNT_IDS = 32;
+  localparam int unsigned CNT_GLOBAL_IDS = 64;
 
   // The encryption counters share ids with counters of units that the same
   // build does not contain, so the counter table keeps 32 ids per row.
@@ -312,6 +328,7 @@ package gep_pkg;
     gep_llid_t llid;
     gep_gen_t  gen;
     logic      registered;  // 1 registration, 0 deregistration
+    gep_rate_e rate;        // valid with registered
   } gep_reg_msg_t;
 
   // Queue open and close from gep_mpcp to gep_dsq
@@ -356,6 +373,7 @@ package gep_pkg;
     gep_gen_t      gen;
     gep_len_t      length;  // TQ, REPORT allowance included
     gep_win_kind_e kind;
+    gep_rate_e     rate;
   } gep_grant_t;
 
   // GATE request from gep_usched to gep_mpcp, valid and ready
@@ -367,6 +385,7 @@ package gep_pkg;
     gep_time_t     deadline;  // OLT time by which the GATE must leave
     gep_win_kind_e kind;
     logic [7:0]    slot;
+    gep_rate_e     rate;
   } gep_gate_req_t;
 
   // Link timing write from gep_mpcp to gep_usched, answered by an ack pulse
@@ -376,6 +395,7 @@ package gep_pkg;
     gep_len_t  rtt;        // TQ
     gep_len_t  laser_on;   // TQ
     gep_len_t  laser_off;  // TQ
+    gep_rate_e rate;
   } gep_ltim_t;
 
   // Window ring entry
@@ -385,7 +405,28 @@ package gep_pkg;
     gep_llid_t     llid;
     gep_gen_t      gen;
     gep_win_kind_e kind;
+    gep_rate_e     rate;
   } gep_window_t;
+
+  // Receive delay of one rate from the optical receiver to the receive pins,
+  // in clocks and split into whole TQ and the remaining clocks
+  localparam int unsigned RX_DELAY_W = 14;
+  localparam int unsigned RX_DELAY_TQ_W = 12;
+
+  typedef struct packed {
+    logic [RX_DELAY_W-1:0]    clocks;
+    logic [RX_DELAY_TQ_W-1:0] tq;
+    gep_phase_t               phase;  // 0 to 4
+  } gep_rx_delay_t;
+
+  // Both receive delays, indexed by gep_rate_e
+  typedef gep_rx_delay_t [RATES-1:0] gep_rx_delays_t;
+
+  // Receive select from gep_usched to gep_rs, one pulse per window
+  typedef struct packed {
+    logic      valid;
+    gep_rate_e rate;
+  } gep_rx_sel_t;
 
   // Window from gep_usched to gep_usmon, in arrival order
   typedef struct packed {

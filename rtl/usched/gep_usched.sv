@@ -385,7 +385,8 @@ module gep_usched
           length: ring_length[LEN_W-1:0],
           llid: grant_q.llid,
           gen: grant_q.gen,
-          kind: grant_q.kind
+          kind: grant_q.kind,
+          rate: RATE_10G
       };
 
   gep_window_t ring_rdata_raw;
