@@ -35,6 +35,7 @@ dba/gep_dba_grant.sv
 dba/gep_dba_refill.sv
 dba/gep_dba_regs.sv
 dba/gep_dba.sv
+usched/gep_usched_delay.sv
 usched/gep_usched_place.sv
 usched/gep_usched_strobe.sv
 usched/gep_usched.sv

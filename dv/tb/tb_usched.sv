@@ -36,6 +36,7 @@ module tb_usched
     input  logic [ 3:0] grant_gen,
     input  logic [15:0] grant_length,
     input  logic [ 1:0] grant_kind,
+    input  logic        grant_rate,
     output logic [31:0] timeline_end,
 
     // GATE requests
@@ -48,6 +49,7 @@ module tb_usched
     output logic [31:0] gate_deadline,
     output logic [ 1:0] gate_kind,
     output logic [ 7:0] gate_slot,
+    output logic        gate_rate,
 
     // Link timing
     input  logic        ltim_valid,
@@ -55,6 +57,7 @@ module tb_usched
     input  logic [15:0] ltim_rtt,
     input  logic [15:0] ltim_laser_on,
     input  logic [15:0] ltim_laser_off,
+    input  logic        ltim_rate,
     output logic        ltim_ack,
 
     // Window ring
@@ -65,10 +68,22 @@ module tb_usched
     output logic [14:0] ring_rd_llid,
     output logic [ 3:0] ring_rd_gen,
     output logic [ 1:0] ring_rd_kind,
+    output logic        ring_rd_rate,
     output logic [ 7:0] ring_tail,
     input  logic [ 7:0] ring_head,
 
-    output logic burst_start
+    output logic burst_start,
+    output logic burst_rate,
+
+    // Receive path
+    output logic        rx_sel_valid,
+    output logic        rx_sel_rate,
+    output logic [13:0] rx_delay_10g_clocks,
+    output logic [11:0] rx_delay_10g_tq,
+    output logic [ 2:0] rx_delay_10g_phase,
+    output logic [13:0] rx_delay_1g_clocks,
+    output logic [11:0] rx_delay_1g_tq,
+    output logic [ 2:0] rx_delay_1g_phase
 );
 
   localparam gep_cfg_t CFG = gep_cfg_make(GEP_OLT, LLIDS);
@@ -81,6 +96,9 @@ module tb_usched
   gep_gate_req_t gate_req;
   gep_ltim_t     ltim;
   gep_window_t   ring_rd_data;
+  gep_rx_delays_t rx_delay;
+  gep_rx_sel_t   rx_sel;
+  gep_rate_e     burst_rate_e;
 
   tb_usched_clock u_clock (
       .clk       (clk),
@@ -120,7 +138,8 @@ module tb_usched
           llid: grant_llid,
           gen: grant_gen,
           length: grant_length,
-          kind: gep_win_kind_e'(grant_kind)
+          kind: gep_win_kind_e'(grant_kind),
+          rate: gep_rate_e'(grant_rate)
       };
   assign gate_llid = gate_req.llid;
   assign gate_gen = gate_req.gen;
@@ -129,13 +148,15 @@ module tb_usched
   assign gate_deadline = gate_req.deadline;
   assign gate_kind = gate_req.kind;
   assign gate_slot = gate_req.slot;
+  assign gate_rate = gate_req.rate;
 
   assign ltim = '{
           valid: ltim_valid,
           llid: ltim_llid,
           rtt: ltim_rtt,
           laser_on: ltim_laser_on,
-          laser_off: ltim_laser_off
+          laser_off: ltim_laser_off,
+          rate: gep_rate_e'(ltim_rate)
       };
 
   assign ring_rd_arrival = ring_rd_data.arrival;
@@ -143,6 +164,17 @@ module tb_usched
   assign ring_rd_llid = ring_rd_data.llid;
   assign ring_rd_gen = ring_rd_data.gen;
   assign ring_rd_kind = ring_rd_data.kind;
+  assign ring_rd_rate = ring_rd_data.rate;
+
+  assign burst_rate = burst_rate_e;
+  assign rx_sel_valid = rx_sel.valid;
+  assign rx_sel_rate = rx_sel.rate;
+  assign rx_delay_10g_clocks = rx_delay[RATE_10G].clocks;
+  assign rx_delay_10g_tq = rx_delay[RATE_10G].tq;
+  assign rx_delay_10g_phase = rx_delay[RATE_10G].phase;
+  assign rx_delay_1g_clocks = rx_delay[RATE_1G].clocks;
+  assign rx_delay_1g_tq = rx_delay[RATE_1G].tq;
+  assign rx_delay_1g_phase = rx_delay[RATE_1G].phase;
 
   gep_usched #(
       .CFG(CFG)
@@ -169,7 +201,10 @@ module tb_usched
       .ring_rd_data  (ring_rd_data),
       .ring_tail     (ring_tail),
       .ring_head     (ring_head),
-      .burst_start   (burst_start)
+      .rx_delay      (rx_delay),
+      .rx_sel        (rx_sel),
+      .burst_start   (burst_start),
+      .burst_rate    (burst_rate_e)
   );
 
 endmodule

@@ -39,6 +39,7 @@ module gep_olt
 
   // Burst-mode receiver
   output logic        burst_start,
+  output logic        burst_rate,
 
   // APB4
   input  logic [15:0] paddr,
@@ -181,6 +182,13 @@ module gep_olt
   logic [7:0]      ring_rd_slot;
   gep_window_t     ring_rd_data;
   logic [7:0]      ring_tail;
+  // The receive path takes rx_delay and rx_sel in a later change, so they
+  // have no reader yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  gep_rx_delays_t  rx_delay;
+  gep_rx_sel_t     rx_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gep_rate_e       burst_rate_e;
   logic [7:0]      ring_head;
   gep_wclose_t     wclose;
   gep_llid_msg_t   usmon_dereg;
@@ -470,8 +478,13 @@ module gep_olt
     .ring_rd_data  (ring_rd_data),
     .ring_tail     (ring_tail),
     .ring_head     (ring_head),
-    .burst_start   (burst_start)
+    .rx_delay      (rx_delay),
+    .rx_sel        (rx_sel),
+    .burst_start   (burst_start),
+    .burst_rate    (burst_rate_e)
   );
+
+  assign burst_rate = burst_rate_e;
 
   assign irq_evt[GEP_U_USCHED] = '0;
 

@@ -40,13 +40,18 @@ module gep_usched
     output logic        [7:0] ring_tail,
     input  logic        [7:0] ring_head,
 
-    output logic burst_start
+    // Receive path
+    output gep_rx_delays_t rx_delay,
+    output gep_rx_sel_t    rx_sel,
+
+    output logic      burst_start,
+    output gep_rate_e burst_rate
 );
 
   localparam int unsigned AW = CFG.llid_aw;
   localparam int unsigned RING = 256;
   localparam int unsigned RING_AW = 8;
-  localparam int unsigned LTIM_W = 3 * LEN_W;
+  localparam int unsigned LTIM_W = 3 * LEN_W + 1;
   localparam int unsigned WIN_W = $bits(gep_window_t);
 
   // Name the registers
@@ -59,7 +64,11 @@ module gep_usched
     REG_BURST_LEAD = 16'd5,
     REG_DISC_LASER = 16'd6,
     REG_NEXT_FREE  = 16'd7,
-    REG_RING       = 16'd8
+    REG_RING       = 16'd8,
+    REG_SYNC_1G    = 16'd9,
+    REG_BURST_LEAD_1G = 16'd10,
+    REG_RX_DELAY_10G  = 16'd11,
+    REG_RX_DELAY_1G   = 16'd12
   } reg_e;
 
   localparam gep_len_t LEAD_RESET = 16'd185;
@@ -69,14 +78,24 @@ module gep_usched
   localparam gep_len_t GATE_RESET = 16'd5;
   localparam gep_len_t BURST_LEAD_RESET = 16'd64;
   localparam gep_len_t LASER_RESET = 16'd32;
+  localparam gep_len_t SYNC_1G_RESET = 16'd53;
+  localparam gep_len_t BURST_LEAD_1G_RESET = 16'd64;
+  localparam logic [RX_DELAY_W-1:0] RX_DELAY_10G_RESET = 14'd0;
+  localparam logic [RX_DELAY_W-1:0] RX_DELAY_1G_RESET = 14'd653;
 
   typedef struct packed {
-    gep_len_t laser_off;
-    gep_len_t laser_on;
-    gep_len_t rtt;
+    gep_rate_e rate;
+    gep_len_t  laser_off;
+    gep_len_t  laser_on;
+    gep_len_t  rtt;
   } ltim_entry_t;
 
-  localparam ltim_entry_t LTIM_RESET = '{laser_off: LASER_RESET, laser_on: LASER_RESET, rtt: '0};
+  localparam ltim_entry_t LTIM_RESET = '{
+      rate: RATE_10G,
+      laser_off: LASER_RESET,
+      laser_on: LASER_RESET,
+      rtt: '0
+  };
 
   assign cnt_evt = '0;
 
@@ -90,6 +109,9 @@ module gep_usched
   gep_len_t           disc_on;
   gep_len_t           disc_off;
   logic     [LEN_W:0] proc_gate;
+  gep_len_t           sync_1g;
+  gep_len_t           burst_lead_1g;
+  logic     [RATES-1:0][RX_DELAY_W-1:0] delay;
 
   // Initialise the link-timing table
   logic     [ AW-1:0] init_index;
@@ -144,7 +166,12 @@ module gep_usched
     end else if (ltim_write) begin
       lt_we    = 1'b1;
       lt_waddr = ltim.llid[AW-1:0];
-      lt_wdata = '{laser_off: ltim.laser_off, laser_on: ltim.laser_on, rtt: ltim.rtt};
+      lt_wdata = '{
+          rate: ltim.rate,
+          laser_off: ltim.laser_off,
+          laser_on: ltim.laser_on,
+          rtt: ltim.rtt
+      };
     end else if (cfg_tbl_wr) begin
       lt_we = 1'b1;
     end
@@ -198,6 +225,10 @@ module gep_usched
         reg_rdata    = {16'd0, ring_head, ring_tail};
         reg_writable = 1'b0;
       end
+      REG_SYNC_1G:       reg_rdata = 32'(sync_1g);
+      REG_BURST_LEAD_1G: reg_rdata = 32'(burst_lead_1g);
+      REG_RX_DELAY_10G:  reg_rdata = 32'(delay[RATE_10G]);
+      REG_RX_DELAY_1G:   reg_rdata = 32'(delay[RATE_1G]);
       default:        reg_known = 1'b0;
     endcase
   end
@@ -212,6 +243,10 @@ module gep_usched
       burst_lead <= BURST_LEAD_RESET;
       disc_on    <= LASER_RESET;
       disc_off   <= LASER_RESET;
+      sync_1g    <= SYNC_1G_RESET;
+      burst_lead_1g <= BURST_LEAD_1G_RESET;
+      delay[RATE_10G] <= RX_DELAY_10G_RESET;
+      delay[RATE_1G] <= RX_DELAY_1G_RESET;
     end else if (cfg_reg_hit && cfg_req.write) begin
       case (cfg_req.index)
         REG_LEAD:       lead <= cfg_req.wdata[LEN_W-1:0];
@@ -224,6 +259,10 @@ module gep_usched
           disc_on  <= cfg_req.wdata[15:0];
           disc_off <= cfg_req.wdata[31:16];
         end
+        REG_SYNC_1G:       sync_1g <= cfg_req.wdata[LEN_W-1:0];
+        REG_BURST_LEAD_1G: burst_lead_1g <= cfg_req.wdata[LEN_W-1:0];
+        REG_RX_DELAY_10G:  delay[RATE_10G] <= cfg_req.wdata[RX_DELAY_W-1:0];
+        REG_RX_DELAY_1G:   delay[RATE_1G] <= cfg_req.wdata[RX_DELAY_W-1:0];
         default:        ;
       endcase
     end
@@ -317,9 +356,17 @@ module gep_usched
   logic     [LEN_W:0] place_guard;
   logic     [LEN_W:0] place_body;
   gep_len_t           place_off;
+  gep_len_t           place_gap;
+  gep_rate_e          place_rate;
   logic               disc_q;
+  gep_rate_e          win_rate;
+  gep_len_t           win_sync;
+  gep_rate_e          last_rate;
+  logic [RATES-1:0][LEN_W-1:0] gap_before;
 
   assign disc_q = (grant_q.kind == WIN_DISCOVERY);
+  assign win_rate = disc_q ? grant_q.rate : lt_entry.rate;
+  assign win_sync = (win_rate == RATE_1G) ? sync_1g : sync_time;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) place_valid <= 1'b0;
@@ -329,11 +376,28 @@ module gep_usched
   always_ff @(posedge clk) begin
     if (st_capture) begin
       place_rtt   <= disc_q ? '0 : lt_entry.rtt;
-      place_guard <= (LEN_W + 1)'(disc_q ? disc_on : lt_entry.laser_on) + (LEN_W + 1)'(sync_time);
+      place_guard <= (LEN_W + 1)'(disc_q ? disc_on : lt_entry.laser_on) + (LEN_W + 1)'(win_sync);
       place_body  <= (LEN_W + 1)'(grant_q.length) + (LEN_W + 1)'(disc_q ? max_rtt : '0);
       place_off   <= disc_q ? disc_off : lt_entry.laser_off;
+      place_gap   <= (win_rate != last_rate) ? gap_before[win_rate] : '0;
+      place_rate  <= win_rate;
     end
   end
+
+  // Remember the rate of the last placed window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_rate <= RATE_10G;
+    else if (place_valid) last_rate <= place_rate;
+  end
+
+  // Split the receive delays and derive the gaps
+  gep_usched_delay u_delay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .delay     (delay),
+      .rx_delay  (rx_delay),
+      .gap_before(gap_before)
+  );
 
   // Place the window
   logic                  out_valid;
@@ -357,6 +421,7 @@ module gep_usched
       .in_body      (place_body),
       .in_length    (grant_q.length),
       .in_off       (place_off),
+      .in_gap       (place_gap),
       .out_valid    (out_valid),
       .out_win_start(out_win_start),
       .out_win_end  (out_win_end),
@@ -386,7 +451,7 @@ module gep_usched
           llid: grant_q.llid,
           gen: grant_q.gen,
           kind: grant_q.kind,
-          rate: RATE_10G
+          rate: place_rate
       };
 
   gep_window_t ring_rdata_raw;
@@ -445,20 +510,95 @@ module gep_usched
       gate_req.deadline <= out_deadline;
       gate_req.kind     <= grant_q.kind;
       gate_req.slot     <= ring_tail;
+      gate_req.rate     <= place_rate;
     end
   end
 
-  // Strobe the burst-mode receiver
-  gep_usched_strobe u_strobe (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now        (now),
-      .burst_lead (burst_lead),
-      .wr_valid   (out_valid),
-      .wr_slot    (ring_tail),
-      .wr_time    (out_win_start),
-      .ring_tail  (ring_tail),
-      .burst_start(burst_start)
+  // Keep window starts by ring slot for the strobe and the receive select
+  //
+  // The table keeps A modulo 2^31 beside the rate so that a word of 32 bits
+  // still packs two entries into each macro word.
+  localparam int unsigned TARGET_W = RX_DELAY_W + 4;
+
+  logic        start_re;
+  logic [ 7:0] start_raddr;
+  logic [31:0] start_rdata;
+  logic        strobe_req;
+  logic [ 7:0] strobe_slot;
+  logic        strobe_grant;
+  logic        select_req;
+  logic [ 7:0] select_slot;
+  logic        select_grant;
+  logic        select_first;
+
+  gep_ram_1r1w #(
+      .DEPTH(RING),
+      .WIDTH(32),
+      .MACRO(1'b1)
+  ) u_start_ram (
+      .clk  (clk),
+      .re   (start_re),
+      .raddr(start_raddr),
+      .rdata(start_rdata),
+      .we   (out_valid),
+      .waddr(ring_tail),
+      .wdata({place_rate, out_win_start[TIME_W-2:0]})
+  );
+
+  // Share the read port, alternating between the two readers
+  assign select_grant = select_req && (select_first || !strobe_req);
+  assign strobe_grant = strobe_req && !select_grant;
+  assign start_re = strobe_grant || select_grant;
+  assign start_raddr = select_grant ? select_slot : strobe_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) select_first <= 1'b0;
+    else if (strobe_grant) select_first <= 1'b1;
+    else if (select_grant) select_first <= 1'b0;
+  end
+
+  // Strobe the burst-mode receiver ahead of A
+  logic [RATES-1:0][TARGET_W-1:0] strobe_target;
+  logic [RATES-1:0][TARGET_W-1:0] select_target;
+
+  assign strobe_target[RATE_10G] = TARGET_W'(burst_lead);
+  assign strobe_target[RATE_1G] = TARGET_W'(burst_lead_1g);
+
+  gep_usched_strobe #(
+      .TARGET_W(TARGET_W)
+  ) u_strobe (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .now       (now),
+      .target    (strobe_target),
+      .rd_req    (strobe_req),
+      .rd_slot   (strobe_slot),
+      .rd_grant  (strobe_grant),
+      .rd_data   (start_rdata),
+      .ring_tail (ring_tail),
+      .pulse     (burst_start),
+      .pulse_rate(burst_rate)
+  );
+
+  // Select the receive path at A plus D
+  for (genvar rate = 0; rate < RATES; rate++) begin : g_select_target
+    assign select_target[rate] = TARGET_W'(0) - TARGET_W'(delay[rate]);
+  end
+
+  gep_usched_strobe #(
+      .TARGET_W(TARGET_W)
+  ) u_select (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .now       (now),
+      .target    (select_target),
+      .rd_req    (select_req),
+      .rd_slot   (select_slot),
+      .rd_grant  (select_grant),
+      .rd_data   (start_rdata),
+      .ring_tail (ring_tail),
+      .pulse     (rx_sel.valid),
+      .pulse_rate(rx_sel.rate)
   );
 
 `ifndef SYNTHESIS
@@ -473,17 +613,27 @@ module gep_usched
 
   // Track the previous window end for the overlap check
   gep_time_t prev_end;
+  gep_rate_e prev_rate;
   logic      prev_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prev_valid <= 1'b0;
       prev_end   <= '0;
+      prev_rate  <= RATE_10G;
     end else if (out_valid) begin
       prev_valid <= 1'b1;
       prev_end   <= out_win_end;
+      prev_rate  <= place_rate;
     end
   end
+
+  // Compare the start plus its D with the previous end plus its D, in clocks
+  logic signed [TIME_W+3:0] drain_room;
+
+  assign drain_room = 5 * $signed((TIME_W + 4)'($signed(gep_time_t'(out_win_start - prev_end)))) +
+                      $signed((TIME_W + 4)'(delay[place_rate])) -
+                      $signed((TIME_W + 4)'(delay[prev_rate]));
 
   a_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
@@ -491,6 +641,11 @@ module gep_usched
     |-> $signed(
       gep_time_t'(out_win_start - prev_end)
   ) >= 0);
+
+  a_drain_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    out_valid && prev_valid && (gep_time_t'(prev_end - now.tq) < gep_time_t'(1 << 24))
+    |-> drain_room >= 0);
 
   a_gate_deadline_room :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) gate_new |-> $signed(

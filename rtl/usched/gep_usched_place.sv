@@ -16,6 +16,7 @@ module gep_usched_place
     input logic     [LEN_W:0] in_body,    // granted length, plus the largest RTT for discovery
     input gep_len_t           in_length,  // granted length
     input gep_len_t           in_off,     // laser-off
+    input gep_len_t           in_gap,     // rate-change gap after next_free
 
     // Placed window
     output logic                  out_valid,
@@ -49,16 +50,20 @@ module gep_usched_place
   gep_time_t             s1_cand_end;
   gep_time_t             s1_cand_arrival;
   gep_time_t             s1_cand_start;
-  gep_len_t              s1_rtt;
-  logic      [  LEN_W:0] s1_guard;
-  logic      [LEN_W+2:0] s1_total;
   logic      [LEN_W+1:0] s1_gate_len;
+  gep_time_t             s1_cand_less_gap;
+  gep_len_t              s1_gap;
+  logic      [LEN_W+1:0] s1_guard_gap;
+  logic      [LEN_W+3:0] s1_total_gap;
+  logic      [LEN_W+1:0] s1_rtt_less_gap;
   logic      [LEN_W+3:0] in_reach;
   logic      [LEN_W+1:0] in_first;
+  logic      [LEN_W+1:0] in_rtt_less_gap;
 
   assign in_reach = (LEN_W + 4)'(in_rtt) + (LEN_W + 4)'(in_guard) + (LEN_W + 4)'(in_body) +
                     (LEN_W + 4)'(in_off);
   assign in_first = (LEN_W + 2)'(in_rtt) + (LEN_W + 2)'(in_guard);
+  assign in_rtt_less_gap = (LEN_W + 2)'(in_rtt) - (LEN_W + 2)'(in_gap);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s1_valid <= 1'b0;
@@ -71,27 +76,35 @@ module gep_usched_place
       s1_cand_end     <= now_lead + TIME_W'(in_reach);
       s1_cand_arrival <= now_lead + TIME_W'(in_first);
       s1_cand_start   <= now_lead;
-      s1_rtt          <= in_rtt;
-      s1_guard        <= in_guard;
-      s1_total        <= (LEN_W + 3)'(in_guard) + (LEN_W + 3)'(in_body) + (LEN_W + 3)'(in_off);
       s1_gate_len     <= (LEN_W + 2)'(in_guard) + (LEN_W + 2)'(in_length) + (LEN_W + 2)'(in_off);
+      s1_cand_less_gap <= now_lead + TIME_W'($signed(in_rtt_less_gap));
+      s1_gap          <= in_gap;
+      s1_guard_gap    <= (LEN_W + 2)'(in_guard) + (LEN_W + 2)'(in_gap);
+      s1_total_gap    <= (LEN_W + 4)'(in_guard) + (LEN_W + 4)'(in_body) + (LEN_W + 4)'(in_off) +
+                         (LEN_W + 4)'(in_gap);
+      s1_rtt_less_gap <= in_rtt_less_gap;
     end
   end
 
-  // Place it against next_free
+  // Place it against next_free plus the gap
+  //
+  // The gap is taken off the candidate a stage early, so the comparison with
+  // next_free stays one subtraction.
   gep_time_t cand_ahead;
   logic      take_free;
   gep_time_t arrival_a;
+  gep_time_t free_start;
   gep_time_t free_end;
   gep_time_t win_end;
   gep_time_t free_ahead;
   logic      free_behind;
   logic      free_far;
 
-  assign cand_ahead = s1_cand - next_free;
+  assign cand_ahead = s1_cand_less_gap - next_free;
   assign take_free = cand_ahead[TIME_W-1];
-  assign arrival_a = take_free ? next_free : s1_cand;
-  assign free_end = next_free + TIME_W'(s1_total);
+  assign free_start = next_free + TIME_W'(s1_gap);
+  assign arrival_a = take_free ? free_start : s1_cand;
+  assign free_end = next_free + TIME_W'(s1_total_gap);
   assign win_end = take_free ? free_end : s1_cand_end;
 
   // Pull next_free up to local time when it falls behind, and back to it when
@@ -122,8 +135,8 @@ module gep_usched_place
     if (s1_valid) begin
       s2_win_start <= arrival_a;
       s2_win_end   <= win_end;
-      s2_arrival   <= take_free ? next_free + TIME_W'(s1_guard) : s1_cand_arrival;
-      s2_start     <= take_free ? next_free - TIME_W'(s1_rtt) : s1_cand_start;
+      s2_arrival   <= take_free ? next_free + TIME_W'(s1_guard_gap) : s1_cand_arrival;
+      s2_start     <= take_free ? next_free - TIME_W'($signed(s1_rtt_less_gap)) : s1_cand_start;
       s2_gate_len  <= s1_gate_len;
     end
   end
@@ -150,6 +163,11 @@ module gep_usched_place
   logic      formal_settled;
   gep_time_t formal_lead_gap;
   gep_time_t formal_cand_gap;
+  gep_len_t  s1_rtt;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) s1_rtt <= in_rtt;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) formal_settled <= 1'b0;
@@ -177,10 +195,10 @@ module gep_usched_place
       .on   (checks_on)
   );
 
-  // Check placement after next_free
+  // Check placement after next_free and its gap
   a_after_free :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) s1_valid |-> $signed(
-      gep_time_t'(arrival_a - next_free)
+      gep_time_t'(arrival_a - free_start)
   ) >= 0);
 
   // Check window sizes
