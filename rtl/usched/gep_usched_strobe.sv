@@ -141,7 +141,7 @@ module gep_usched_strobe
       cycles <= (CYC_W'(diff_tq) <<< 2) + CYC_W'(diff_tq) - CYC_W'(diff_phase);
     end
 
-    assign entry_due[entry] = cyc_valid && (cycles <= fire_at[rate]);
+    assign entry_due[entry] = cyc_valid && (cycles <= $signed(fire_at[rate]));
   end
 
   // Pulse for the oldest window only, so pulses keep ring order

@@ -7,18 +7,22 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from timeline_bench import (UNIT_USCHED, cfg_access, load_time, peek, reg_read, reg_write,
                             reset_again, start, val)
-from model.mpcp import BCAST_LLID, TIME_MOD, tq_diff
-from model.timeline import KIND_DISCOVERY, KIND_NORMAL, PlacementModel, PlacementParams
+from model.mpcp import BCAST_LLID, CLOCK_MOD, TIME_MOD, TQ_CLOCKS, tq_add, tq_diff
+from model.rates import RATE_1G, RATE_10G, delay_parts
+from model.timeline import (KIND_DISCOVERY, KIND_NORMAL, PlacementModel, PlacementParams,
+                            fiber_faults)
 
 IDLE_INPUTS = ["grant_valid", "grant_llid", "grant_gen", "grant_length", "grant_kind",
                "gate_ready", "ltim_valid", "ltim_llid", "ltim_rtt", "ltim_laser_on",
-               "ltim_laser_off", "ring_rd_en", "ring_rd_slot", "ring_head"]
+               "ltim_laser_off", "ltim_rate", "grant_rate", "ring_rd_en", "ring_rd_slot",
+               "ring_head"]
 
 RTT_20KM = 12500
 RTT_2KM = 1250
 
 REG_LEAD, REG_SYNC, REG_MAX_RTT, REG_ONU_PROC, REG_GATE, REG_BURST_LEAD, REG_DISC_LASER = range(7)
 REG_NEXT_FREE, REG_RING = 7, 8
+REG_SYNC_1G, REG_BURST_LEAD_1G, REG_RX_DELAY_10G, REG_RX_DELAY_1G = 9, 10, 11, 12
 
 
 class Bench:
@@ -48,9 +52,12 @@ class Bench:
                          peek(dut.gate_slot)),
                 "strobe": val(dut.burst_start), "end": val(dut.timeline_end),
                 "ltim_valid": val(dut.ltim_valid), "ltim_ack": val(dut.ltim_ack),
+                "grant_rate": val(dut.grant_rate), "gate_rate": peek(dut.gate_rate),
+                "burst_rate": val(dut.burst_rate), "rx_sel": val(dut.rx_sel_valid),
+                "rx_rate": val(dut.rx_sel_rate),
             })
 
-    async def write_ltim(self, llid, rtt, laser_on, laser_off):
+    async def write_ltim(self, llid, rtt, laser_on, laser_off, rate=RATE_10G):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.ltim_valid.value = 1
@@ -58,6 +65,7 @@ class Bench:
         dut.ltim_rtt.value = rtt
         dut.ltim_laser_on.value = laser_on
         dut.ltim_laser_off.value = laser_off
+        dut.ltim_rate.value = rate
         await RisingEdge(dut.clk)
         dut.ltim_valid.value = 0
         await ReadOnly()
@@ -65,10 +73,10 @@ class Bench:
         await RisingEdge(dut.clk)
         await ReadOnly()
         assert not val(dut.ltim_ack), "ltim_ack is longer than one cycle"
-        self.ltim[llid] = (rtt, laser_on, laser_off)
+        self.ltim[llid] = (rtt, laser_on, laser_off, rate)
         await RisingEdge(dut.clk)
 
-    async def grant(self, llid, gen, length, kind=KIND_NORMAL, limit=20_000):
+    async def grant(self, llid, gen, length, kind=KIND_NORMAL, limit=20_000, rate=RATE_10G):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.grant_valid.value = 1
@@ -76,6 +84,7 @@ class Bench:
         dut.grant_gen.value = gen
         dut.grant_length.value = length
         dut.grant_kind.value = kind
+        dut.grant_rate.value = rate
         for _ in range(limit):
             await RisingEdge(dut.clk)
             if self.trace and self.trace[-1]["grant"]:
@@ -88,7 +97,7 @@ class Bench:
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
 
-    async def read_ring(self, slot):
+    async def read_ring(self, slot, with_rate=False):
         """Read one ring entry and check the two-cycle latency."""
         dut = self.dut
         await RisingEdge(dut.clk)
@@ -100,6 +109,8 @@ class Bench:
         await ReadOnly()
         entry = (val(dut.ring_rd_arrival), val(dut.ring_rd_length), val(dut.ring_rd_llid),
                  val(dut.ring_rd_gen), val(dut.ring_rd_kind))
+        if with_rate:
+            entry += (val(dut.ring_rd_rate),)
         await RisingEdge(dut.clk)
         return entry
 
@@ -129,10 +140,12 @@ class Bench:
                     previous_end = None
             cycle = gi + 4
             sample = (self.trace[gi + 2]["now"] + 1) % TIME_MOD
-            rtt, laser_on, laser_off = self.ltim.get(llid, (0, 32, 32))
-            expect = model.place(sample, llid, gen, length, kind, rtt, laser_on, laser_off)
+            rtt, laser_on, laser_off, link_rate = (self.ltim.get(llid, (0, 32, 32)) + (RATE_10G,))[:4]
+            rate = grec["grant_rate"] if kind == KIND_DISCOVERY else link_rate
+            expect = model.place(sample, llid, gen, length, kind, rtt, laser_on, laser_off, rate)
             q_llid, q_gen, q_start, q_len, q_deadline, q_kind, q_slot = qrec["gate"]
             assert (q_llid, q_gen, q_kind) == (llid, gen, kind), "GATE names the wrong grant"
+            assert qrec["gate_rate"] == rate, f"llid {llid}: GATE rate {qrec['gate_rate']}, model {rate}"
             assert q_start == expect.start, \
                 f"llid {llid} rtt {rtt}: start {q_start:#x}, model {expect.start:#x}"
             assert q_len == expect.gate_length, \
@@ -156,7 +169,9 @@ async def setup(dut, **regs):
     params = PlacementParams(**regs)
     for index, name in ((REG_LEAD, "lead"), (REG_SYNC, "sync"), (REG_MAX_RTT, "max_rtt"),
                         (REG_ONU_PROC, "onu_proc"), (REG_GATE, "gate"),
-                        (REG_BURST_LEAD, "burst_lead")):
+                        (REG_BURST_LEAD, "burst_lead"), (REG_SYNC_1G, "sync_1g"),
+                        (REG_BURST_LEAD_1G, "burst_lead_1g"), (REG_RX_DELAY_10G, "rx_delay_10g"),
+                        (REG_RX_DELAY_1G, "rx_delay_1g")):
         if name in regs:
             await reg_write(dut, UNIT_USCHED, index, regs[name])
     if "disc_on" in regs or "disc_off" in regs:
@@ -425,14 +440,317 @@ async def test_read_only_writes(dut):
     dog, bench, params = await setup(dut)
 
     # Leave out NEXT_FREE, which follows local time while no window is placed
-    registers = [index for index in range(REG_LEAD, REG_RING + 1) if index != REG_NEXT_FREE]
+    registers = [index for index in range(REG_LEAD, REG_RX_DELAY_1G + 1) if index != REG_NEXT_FREE]
     before = [await reg_read(dut, UNIT_USCHED, index) for index in registers]
     next_free = await reg_read(dut, UNIT_USCHED, REG_NEXT_FREE)
-    for index in (REG_NEXT_FREE, REG_RING, REG_RING + 1, 0x3FF):
+    for index in (REG_NEXT_FREE, REG_RING, REG_RX_DELAY_1G + 1, 0x3FF):
         await cfg_access(dut, UNIT_USCHED, index, write=True, wdata=0xFFFFFFFF)
     after = [await reg_read(dut, UNIT_USCHED, index) for index in registers]
     assert after == before, f"registers {before} became {after} after refused writes"
     moved = (await reg_read(dut, UNIT_USCHED, REG_NEXT_FREE) - next_free) % TIME_MOD
     assert moved < 1000, f"NEXT_FREE moved by {moved} TQ across the refused writes"
     dut._log.info("writes outside the writable registers changed nothing")
+    dog.stop()
+
+
+# Dual-rate upstream
+
+
+def clock_of(rec):
+    """Local time of a trace record in clocks, modulo 5 x 2^32."""
+    return (TQ_CLOCKS * rec["now"] + rec["phase"]) % CLOCK_MOD
+
+
+def observed_spans(bench, results, params):
+    """(A, end, rate) of every placed window as its GATE request gives it."""
+    spans = []
+    for _, expect, qi in results:
+        q_llid, _, q_start, q_len, _, q_kind, _ = bench.trace[qi]["gate"]
+        if q_kind == KIND_DISCOVERY:
+            win_start, occupied = q_start, q_len + params.max_rtt
+        else:
+            win_start, occupied = tq_add(q_start, bench.ltim[q_llid][0]), q_len
+        spans.append((win_start, tq_add(win_start, occupied), bench.trace[qi]["gate_rate"]))
+    return spans
+
+
+async def wait_for_clock(bench, clock, slack=20):
+    """Run until local time is past the clock given."""
+    dut = bench.dut
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        now_clock = (TQ_CLOCKS * val(dut.now_tq) + val(dut.now_phase)) % CLOCK_MOD
+        diff = (now_clock - clock) % CLOCK_MOD
+        if slack < diff < CLOCK_MOD // 2:
+            break
+    await RisingEdge(dut.clk)
+
+
+def check_pulses(bench, results):
+    """Every window's receive select and strobe, in ring order at the model's clocks."""
+    selects = [(clock_of(r), r["rx_rate"]) for r in bench.trace if r["rx_sel"]]
+    expect = [(e.rx_select, e.rate) for _, e, _ in results]
+    assert len(selects) == len(expect), f"{len(selects)} receive selects for {len(expect)} windows"
+    for index, (got, want) in enumerate(zip(selects, expect)):
+        assert got == want, f"window {index}: receive select (clock, rate) {got}, model {want}"
+    strobes = [(clock_of(r), r["burst_rate"]) for r in bench.trace if r["strobe"]]
+    expect = [(e.strobe, e.rate) for _, e, _ in results]
+    assert len(strobes) == len(expect), f"{len(strobes)} strobes for {len(expect)} windows"
+    for index, (got, want) in enumerate(zip(strobes, expect)):
+        assert got == want, f"window {index}: strobe (clock, burst_rate) {got}, model {want}"
+
+    # burst_rate changes only with a strobe
+    for before, after in zip(bench.trace, bench.trace[1:]):
+        if after["burst_rate"] != before["burst_rate"]:
+            assert after["strobe"], "burst_rate changed without a strobe"
+    return len(selects)
+
+
+async def place_mix(bench, rng, llids, count, disc_share=0.06, pause_share=0.15):
+    """Grant a random mix of normal and discovery windows of both rates."""
+    for _ in range(count):
+        if rng.random() < disc_share:
+            await bench.grant(BCAST_LLID, 0, rng.randrange(5, 100), KIND_DISCOVERY,
+                              rate=rng.choice((RATE_10G, RATE_1G)))
+        else:
+            await bench.grant(rng.choice(llids), rng.randrange(16), rng.randrange(1, 120))
+        if rng.random() < pause_share:
+            await bench.settle(rng.randrange(50, 3000))
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_dual_rate_registers(dut):
+    """The dual-rate registers and bit 48 of the link timing reset, write and read back."""
+    dog, bench, params = await setup(dut)
+    expect = {REG_SYNC_1G: 53, REG_BURST_LEAD_1G: 64, REG_RX_DELAY_10G: 0, REG_RX_DELAY_1G: 653}
+    for index, value in expect.items():
+        got = await reg_read(dut, UNIT_USCHED, index)
+        assert got == value, f"register {index} resets to {got}, expected {value}"
+    assert val(dut.burst_rate) == RATE_10G, "burst_rate is not 10 Gb/s after reset"
+    assert (val(dut.rx_delay_1g_clocks), val(dut.rx_delay_1g_tq), val(dut.rx_delay_1g_phase)) == \
+        (653, 130, 3), "rx_delay does not carry the reset value of the 1 Gb/s D"
+    assert (val(dut.rx_delay_10g_clocks), val(dut.rx_delay_10g_tq),
+            val(dut.rx_delay_10g_phase)) == (0, 0, 0), "rx_delay of 10 Gb/s is not 0"
+    dut._log.info("dual-rate registers reset to the host page values")
+
+    rng = random.Random(48)
+    for _ in range(4):
+        values = {REG_SYNC_1G: rng.randrange(1 << 16), REG_BURST_LEAD_1G: rng.randrange(1 << 16),
+                  REG_RX_DELAY_10G: rng.randrange(1 << 14), REG_RX_DELAY_1G: rng.randrange(1 << 14)}
+        for index, value in values.items():
+            width = 14 if index in (REG_RX_DELAY_10G, REG_RX_DELAY_1G) else 16
+            await reg_write(dut, UNIT_USCHED, index, value | rng.randrange(1 << (32 - width)) << width)
+        for index, value in values.items():
+            got = await reg_read(dut, UNIT_USCHED, index)
+            assert got == value, f"register {index} reads {got:#x} after writing {value:#x}"
+    dut._log.info("dual-rate registers read back their fields")
+
+    # Bit 48 of the link timing, from reset, from ltim and from software
+    for llid in (0, 300, 511):
+        entry, err, _ = await cfg_access(dut, UNIT_USCHED, llid, table=0)
+        assert not err and entry >> 48 == 0, f"llid {llid} resets to rate {entry >> 48}"
+    await bench.write_ltim(300, 1234, 7, 9, RATE_1G)
+    entry, _, _ = await cfg_access(dut, UNIT_USCHED, 300, table=0)
+    assert entry == (1234 | 7 << 16 | 9 << 32 | 1 << 48), f"ltim.rate not written: {entry:#x}"
+    word = 11 | 12 << 16 | 13 << 32 | 1 << 48
+    await cfg_access(dut, UNIT_USCHED, 301, write=True, wdata=word, table=0)
+    entry, _, _ = await cfg_access(dut, UNIT_USCHED, 301, table=0)
+    assert entry == word, f"software write of the rate bit read back as {entry:#x}"
+    await cfg_access(dut, UNIT_USCHED, 301, write=True, wdata=word & ~(1 << 48), table=0)
+    entry, _, _ = await cfg_access(dut, UNIT_USCHED, 301, table=0)
+    assert entry == word & ~(1 << 48), "rate bit did not clear"
+    dut._log.info("bit 48 of the link timing follows ltim.rate and software")
+    dog.stop()
+
+
+@cocotb.test()
+async def test_rx_delay_split(dut):
+    """rx_delay gives D as whole TQ and remaining clocks three clocks after each write."""
+    dog, bench, params = await setup(dut)
+    rng = random.Random(5)
+    sweep = [0, 1, 4, 5, 6, 9, 10, 653, 654, 655, 656, 657, 4095, 8191, 16379, 16380, 16383]
+    sweep += [rng.randrange(1 << 14) for _ in range(20)]
+    for index, delay in enumerate(sweep):
+        other = sweep[-1 - index]
+        await reg_write(dut, UNIT_USCHED, REG_RX_DELAY_10G, delay)
+        await reg_write(dut, UNIT_USCHED, REG_RX_DELAY_1G, other)
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        await ReadOnly()
+        for name, value in (("10g", delay), ("1g", other)):
+            got = (val(getattr(dut, f"rx_delay_{name}_clocks")), val(getattr(dut, f"rx_delay_{name}_tq")),
+                   val(getattr(dut, f"rx_delay_{name}_phase")))
+            want = (value,) + tuple(delay_parts(value))
+            assert got == want, f"D {value} at {name}: rx_delay {got}, expected {want}"
+        await RisingEdge(dut.clk)
+
+    # Time the update from the cycle the write is taken
+    await RisingEdge(dut.clk)
+    dut.cfg_valid.value = 1
+    dut.cfg_unit.value = UNIT_USCHED
+    dut.cfg_is_table.value = 0
+    dut.cfg_index.value = REG_RX_DELAY_1G
+    dut.cfg_write.value = 1
+    dut.cfg_wdata.value = 16383
+    taken = None
+    for cycle in range(40):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if taken is None and val(dut.cfg_ack):
+            taken = cycle
+        if val(dut.rx_delay_1g_clocks) == 16383:
+            changed = cycle
+            break
+        if taken is not None:
+            await RisingEdge(dut.clk)
+            dut.cfg_valid.value = 0
+    else:
+        raise AssertionError("rx_delay never took the new D")
+    await RisingEdge(dut.clk)
+    dut.cfg_valid.value = 0
+    assert (val(dut.rx_delay_1g_tq), val(dut.rx_delay_1g_phase)) == (3276, 3)
+    dut._log.info("swept %d values of D; the split follows %d cycles after the acknowledge",
+                  len(sweep), changed - taken)
+    assert changed - taken <= 3, f"rx_delay took {changed - taken} cycles after the acknowledge"
+    dog.stop()
+
+
+@cocotb.test()
+async def test_rate_change_gap(dut):
+    """Per-rate sync time and length, and the gap after a window of the other rate."""
+    dog, bench, params = await setup(dut, lead=400, sync=20, sync_1g=53)
+    await bench.write_ltim(10, RTT_20KM, 8, 6, RATE_10G)
+    await bench.write_ltim(11, RTT_2KM, 12, 9, RATE_1G)
+    await bench.write_ltim(12, 300, 3, 4, RATE_1G)
+    sequence = [10, 11, 10, 10, 11, 12, 10, 11, 11, 10]
+    for llid in sequence:
+        await bench.grant(llid, 1, 700)
+    await bench.grant(BCAST_LLID, 0, 100, KIND_DISCOVERY, rate=RATE_1G)
+    await bench.grant(BCAST_LLID, 0, 100, KIND_DISCOVERY, rate=RATE_10G)
+    await bench.settle()
+    model = PlacementModel(params)
+    results = bench.check(model)
+    spans = observed_spans(bench, results, params)
+    gaps = []
+    for (start, end, rate), (next_start, _, next_rate) in zip(spans, spans[1:]):
+        gaps.append((rate, next_rate, tq_diff(next_start, end)))
+    assert (RATE_1G, RATE_10G, 131) in gaps, f"no 131 TQ gap after a 1 Gb/s window: {gaps}"
+    assert (RATE_10G, RATE_1G, 0) in gaps and (RATE_1G, RATE_1G, 0) in gaps, f"gaps {gaps}"
+    for slot, expect, _ in results:
+        entry = await bench.read_ring(slot, with_rate=True)
+        assert entry == (expect.arrival, expect.ring_length, expect.llid, expect.gen, expect.kind,
+                         expect.rate), f"ring slot {slot} holds {entry}, model {expect}"
+    assert not fiber_faults(spans, params.delays), "placement invariant broken"
+    await wait_for_clock(bench, results[-1][1].rx_select)
+    check_pulses(bench, results)
+    dut._log.info("gaps at reset D: %s", gaps)
+
+    # Make the 10 Gb/s D the larger, so the gap moves to the other change
+    await reg_write(dut, UNIT_USCHED, REG_RX_DELAY_10G, 700)
+    await reg_write(dut, UNIT_USCHED, REG_RX_DELAY_1G, 653)
+    params.rx_delay_10g = 700
+    await bench.settle(8)
+    bench.trace.clear()
+    for llid in (10, 11, 10, 12):
+        await bench.grant(llid, 2, 500)
+    await bench.settle()
+    results = bench.check(model)
+    spans = observed_spans(bench, results, params)
+    gaps = [(r, n, tq_diff(b, e)) for (_, e, r), (b, _, n) in zip(spans, spans[1:])]
+    assert gaps == [(RATE_10G, RATE_1G, 10), (RATE_1G, RATE_10G, 0), (RATE_10G, RATE_1G, 10)], \
+        f"gaps with D of 700 and 653 clocks: {gaps}"
+    assert not fiber_faults(spans, params.delays), "placement invariant broken"
+    await wait_for_clock(bench, results[-1][1].rx_select)
+    check_pulses(bench, results)
+    dut._log.info("gaps with the 10 Gb/s D larger: %s", gaps)
+    dog.stop()
+
+
+async def run_mix(dut, seed, regs, count, wrap=False):
+    """512 LLIDs up to 20 km with random rates and guards, checked against the model."""
+    regs.setdefault("max_rtt", 1500)
+    dog, bench, params = await setup(dut, **regs)
+    rng = random.Random(seed)
+    llids = rng.sample(range(512), 96)
+    for llid in llids:
+        await bench.write_ltim(llid, rng.randrange(RTT_20KM + 1), rng.randrange(1, 40),
+                               rng.randrange(1, 40), rng.choice((RATE_10G, RATE_1G)))
+    dut._log.info("link timing written for %d LLIDs of both rates", len(llids))
+    if wrap:
+        await load_time(dut, 0x8000_0000)
+        await bench.settle(3)
+        await load_time(dut, TIME_MOD - 30000)
+        dut._log.info("local time loaded 30000 TQ before the wrap")
+    await place_mix(bench, rng, llids, count)
+    model = PlacementModel(params)
+    results = bench.check(model)
+    spans = observed_spans(bench, results, params)
+    faults = fiber_faults(spans, params.delays)
+    assert not faults, f"placement invariants broken: {faults[:4]}"
+    changes = sum(1 for a, b in zip(spans, spans[1:]) if a[2] != b[2])
+    assert changes > count // 8, f"only {changes} rate changes in {count} windows"
+    gapped = sum(1 for _, e, _ in results if e.gap)
+    for slot, expect, _ in results[-40:]:
+        entry = await bench.read_ring(slot, with_rate=True)
+        assert entry == (expect.arrival, expect.ring_length, expect.llid, expect.gen, expect.kind,
+                         expect.rate), f"ring slot {slot} holds {entry}, model {expect}"
+
+    assert val(dut.timeline_end) == model.next_free, "timeline_end is not the model's next_free"
+
+    # Free every slot, as withdrawn windows would be, before their selects come
+    dut.ring_head.value = val(dut.ring_tail)
+    await wait_for_clock(bench, results[-1][1].rx_select)
+    pulses = check_pulses(bench, results)
+    dut._log.info("%d windows, %d rate changes, %d gaps, %d receive selects and strobes",
+                  len(results), changes, gapped, pulses)
+    dog.stop()
+    return bench, results
+
+
+@cocotb.test()
+async def test_dual_rate_mix(dut):
+    """Mixed rates, guards and discovery windows of both rates at 512 LLIDs and 20 km."""
+    await run_mix(dut, 77, {"sync": 24, "sync_1g": 53, "burst_lead": 64, "burst_lead_1g": 90},
+                  160)
+
+
+@cocotb.test()
+async def test_dual_rate_invariants(dut):
+    """Both placement invariants over random D and guards, the 10 Gb/s D the larger."""
+    await run_mix(dut, 91, {"sync": 3, "sync_1g": 40, "lead": 185, "rx_delay_10g": 1203,
+                            "rx_delay_1g": 17, "burst_lead": 30, "burst_lead_1g": 30}, 160)
+
+
+@cocotb.test()
+async def test_dual_rate_wrap(dut):
+    """Windows of both rates, receive selects and strobes across the 2^32 TQ wrap."""
+    bench, results = await run_mix(dut, 232, {"rx_delay_10g": 333}, 140, wrap=True)
+    starts = [expect.win_start for _, expect, _ in results]
+    assert any(s < 0x1000_0000 for s in starts) and any(s > 0xF000_0000 for s in starts), \
+        "the windows did not straddle the wrap"
+    rates = {expect.rate for _, expect, _ in results if expect.win_start > 0xF000_0000}
+    assert rates == {RATE_10G, RATE_1G}, "both rates did not come before the wrap"
+
+
+@cocotb.test()
+async def test_strobe_order_two_leads(dut):
+    """burst_rate, and a strobe due before the previous one fires in the cycle after it."""
+    dog, bench, params = await setup(dut, burst_lead=20, burst_lead_1g=400, sync=1, sync_1g=1,
+                                     rx_delay_1g=0)
+    await bench.write_ltim(1, 100, 1, 1, RATE_10G)
+    await bench.write_ltim(2, 100, 1, 1, RATE_1G)
+    for llid in (1, 2, 1, 2, 1, 2, 1, 2):
+        await bench.grant(llid, 0, 30)
+    await bench.settle()
+    model = PlacementModel(params)
+    results = bench.check(model)
+    await wait_for_clock(bench, results[-1][1].rx_select)
+    check_pulses(bench, results)
+    forced = sum(1 for (_, a, _), (_, b, _) in zip(results, results[1:])
+                 if b.strobe == (a.strobe + 1) % CLOCK_MOD)
+    assert forced >= 3, f"only {forced} strobes were forced behind the previous one"
+    dut._log.info("%d strobes in window order, %d of them forced one cycle behind", len(results),
+                  forced)
     dog.stop()
