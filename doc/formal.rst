@@ -23,10 +23,10 @@ The four invariants of the requirements map onto the proofs as follows.
      - kind
    * - No two upstream windows overlap at the OLT, guards included
      - ``formal/usched/place.sby``
-     - bounded, depth 10
+     - bounded, depth 14
    * - Every GATE leaves before its deadline
      - ``formal/usched/place.sby``
-     - bounded, depth 10
+     - bounded, depth 14
    * - No grant exceeds the LLID's report or peak allowance
      - ``formal/dba/grant.sby``
      - unbounded, k-induction of 8
@@ -43,7 +43,13 @@ The grant limit is proved on ``gep_dba_grant`` and the timeline invariants on
 The placement harness starts from any local time, so windows that cross the
 2^32 wrap are included. Local time moves one TQ every five clocks, the
 allocator grants only while ``next_free`` is less than 2^19 TQ ahead, and
-grants start two clocks after reset.
+grants start four clocks after reset, once the receive delays have been split
+and their gaps derived. The rate of every window and both receive delays are
+free, the delays held for the run, and the rate-change gap comes from the
+unit's own ``gep_usched_delay``, so the proof covers every mix of rates, guards
+and delays. Besides non-overlap it checks the second placement invariant of
+the dual-rate upstream, that a window's start plus its D in clocks is no
+earlier than the previous window's end plus its D.
 
 An induction of the placement does not close as the harness stands, because
 the pipeline registers and ``next_free`` are free in its first step. It needs
@@ -62,18 +68,20 @@ to 30 of the lead of ``next_free``. The bounded run was also tried with ABC's
 BMC and with boolector in place of yices, and both were slower (ABC finished
 step 8 after 5 minutes, and boolector was still on step 8 after 6). The
 harness therefore leaves the extra invariants out, and the placement proof is
-bounded at 10 clocks.
+bounded at 14 clocks.
 
-Those 10 clocks cover a full pass of the unit's longest sequence, from a
+Those 14 clocks cover a full pass of the unit's longest sequence, from a
 request to its GATE. A request at clock n is sized and given its earliest
 arrival from the sampled time in stage 1 at n + 1, placed against
-``next_free`` (which is written in the same clock) at the end of n + 1, and
-leaves with its GATE start and deadline on ``out_valid`` at n + 3. Grants
-start at clock 3, so the first GATE leaves at clock 6, and the depth (clocks 0
-to 9) holds four back-to-back requests through the whole pipeline, each
-placed against the end of the window before it. Local time moves at clock 6,
-while the windows granted at clocks 3 to 5 are in flight, and ``next_free``
-leaves its reset value for local time at the end of clock 1.
+``next_free`` plus its gap (which is written in the same clock) at the end of
+n + 1, and leaves with its GATE start and deadline on ``out_valid`` at n + 3.
+Grants start at clock 5, so the first GATE leaves at clock 8, and the depth
+(clocks 0 to 13) holds six back-to-back requests through the whole pipeline,
+each placed against the end of the window before it and each free to change
+the rate. Local time moves at clocks 5 and 10, the second time while windows
+are in flight, and ``next_free`` leaves its reset value for local time at the
+end of clock 1. Of the four clocks added to the depth of release 1.1, two
+wait for the split of D after reset and two take two more requests through.
 
 .. list-table::
    :header-rows: 1

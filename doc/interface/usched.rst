@@ -240,8 +240,6 @@ Ports
 Dual-rate upstream
 ------------------
 
-The RTL of this release does not yet implement window rates in gep_usched.
-
 Every window has a rate. A normal window takes the rate of its link from bit
 48 of the link-timing entry, which ``ltim.rate`` writes at registration, and a
 discovery window takes ``grant.rate``. The rate chooses the sync time and the
@@ -267,7 +265,10 @@ Receive delay
 gep_usched holds the receive delay D of both rates in clocks. It splits each
 into whole TQ and the remaining clocks by a multiply by a constant, which is
 exact below 16,384 and takes three clocks after a write, and it sends both
-forms to gep_mpcp and gep_usmon on ``rx_delay``. Change D only while the ring
+forms to gep_mpcp and gep_usmon on ``rx_delay``. The split is reset to zero
+with the unit and carries the reset values of D from the third clock after
+reset, long before ``core_ready``. The gaps below follow one clock after the
+split. Change D only while the ring
 is empty and both enables of gep_dba are clear, because windows placed
 before the change keep the old values in their gap and their receive-select
 time.
@@ -300,8 +301,9 @@ rates and guards included, and the RTL must assert both.
   end plus its D, in clocks.
 
 The second makes the receive-select times and the window closes of gep_usmon
-come in ring order. The formal harness of the placement stage does not yet
-check it.
+come in ring order. The gap is taken off the candidate ``now + LEAD_TQ + RTT``
+in the stage before the comparison with next_free, so placement keeps its
+timing and its rate of one grant every 8 cycles.
 
 Receive select
 ~~~~~~~~~~~~~~
@@ -312,6 +314,15 @@ which ``5 x now.tq + now.phase`` equals ``5 x A + D`` of the window's rate,
 modulo ``5 x 2^32``, where A is the window's start before laser-on. By the
 second invariant no two pulses fall in one clock. A is at least LEAD_TQ
 ahead of local time when the window is placed, so the pulse is never late.
+The pulse does not depend on ``ring_head``, so a window whose slot the monitor
+has already freed still gets its pulse.
+
+The receive select and the strobe each follow the ring with a read pointer of
+their own. They share a table of window starts, written with the ring, whose
+read port they take in turns. Each keeps the next two windows counted down in
+parallel. The table holds A modulo 2^31 beside the rate, so after a load of
+local time by 2^30 TQ or more the pulses of windows placed before the load
+come at no defined time, which adds to the note on loads above.
 
 The switch is safe while every window keeps these bounds. The margins count
 the 0 to 3.5 clocks of the 1 Gb/s path and its Terminate word.
@@ -338,7 +349,9 @@ the window's rate in the cycle of the pulse and keeps it until the next one.
 Strobes come in window order, at least one cycle apart. When the strobe time
 of a window falls before that of the previous window, because the two leads
 differ by more than the windows are apart, it fires in the cycle after the
-previous strobe. Keep the two leads within five times the shortest window of
+previous strobe. When the window after it is also due by then, that one
+fires up to six cycles after the forced strobe, because only two windows are
+counted ahead. Keep the two leads within five times the shortest window of
 each other, in clocks, to avoid this. The reset values are equal.
 
 Tables, ports and registers
@@ -410,10 +423,37 @@ entry is compared exactly with the model.
        placement
    * - ``test_usched.test_reset_values``, ``test_usched.test_reset_mid_traffic``
      - Reset values, and a reset during placements
+   * - ``test_usched.test_read_only_writes``
+     - Writes to read-only registers and outside the register map
+   * - ``test_usched.test_dual_rate_registers``
+     - Reset values and read-back of SYNC_1G_TQ, BURST_LEAD_1G_CYC and both
+       receive delays, bit 48 of the link timing from reset, ``ltim.rate``
+       and software, ``burst_rate`` and ``rx_delay`` after reset
+   * - ``test_usched.test_rx_delay_split``
+     - Whole TQ and remaining clocks of D for a sweep that includes 0, 4, 5,
+       653 and 16,383, and the update after a write
+   * - ``test_usched.test_rate_change_gap``
+     - Per-rate sync time in the GATE length, ring arrival and next free
+       time, ring rate, 131 TQ after a 1 Gb/s window at reset, and the gap
+       moved to the other change when the 10 Gb/s D is the larger
+   * - ``test_usched.test_dual_rate_mix``
+     - 160 windows of both rates with random guards, discovery windows of
+       both rates, both invariants, and every receive select and strobe with
+       its rate, in ring order, with the ring slots freed ahead of them
+   * - ``test_usched.test_dual_rate_invariants``
+     - The same with a 10 Gb/s D of 1,203 clocks against 17
+   * - ``test_usched.test_dual_rate_wrap``
+     - Windows of both rates, receive selects and strobes across the 2^32 TQ
+       wrap
+   * - ``test_usched.test_strobe_order_two_leads``
+     - ``burst_rate``, and strobes forced one cycle behind the previous one
+       by a 1 Gb/s lead 380 cycles longer
 
-Non-overlap, the deadline room and the guard offset of the first data TQ are
-checked on the placement stage by a bounded proof (``formal/usched/place.sby``)
-of 10 cycles from reset, from any start time, so windows that straddle the
-wrap are included. An induction proof has not closed, so the result is
+Non-overlap, the second invariant of the dual-rate upstream, the deadline room
+and the guard offset of the first data TQ are checked on the placement stage
+by a bounded proof (``formal/usched/place.sby``) of 14 cycles from reset, from
+any start time, so windows that straddle the wrap are included. The harness
+leaves the rate of every window, both receive delays and every guard free, and
+derives the gap with the unit's own split of D. An induction proof has not closed, so the result is
 bounded, and ``doc/formal.rst`` gives the reason for the depth. The same
 properties are concurrent assertions in the RTL.

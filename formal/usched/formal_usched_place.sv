@@ -14,20 +14,25 @@ module formal_usched_place
     input logic      [LEN_W:0] in_guard,
     input logic      [LEN_W:0] in_body,
     input gep_len_t            in_length,
-    input gep_len_t            in_off
+    input gep_len_t            in_off,
+    input gep_rate_e           in_rate,
+    input logic [RATES-1:0][RX_DELAY_W-1:0] delay
 );
 
-  // Reset in the first cycle only, grants from the third, as after table initialisation
+  // Reset in the first cycle only, grants once the gaps are derived, as after
+  // table initialisation
+  localparam logic [2:0] AGE_READY = 3'd5;
+
   logic       rst_n;
-  logic [1:0] age;
+  logic [2:0] age;
   logic       grant_ok;
 
   initial age = '0;
 
-  always_ff @(posedge clk) if (age != 2'd3) age <= age + 1'b1;
+  always_ff @(posedge clk) if (age != AGE_READY) age <= age + 1'b1;
 
-  assign rst_n = (age != 2'd0);
-  assign grant_ok = (age == 2'd3);
+  assign rst_n = (age != 3'd0);
+  assign grant_ok = (age == AGE_READY);
 
   // Local time, one TQ every five clocks, from any start
   gep_time_t now_tq;
@@ -36,7 +41,7 @@ module formal_usched_place
   initial phase = '0;
 
   always_ff @(posedge clk) begin
-    if (age == 2'd0) begin
+    if (age == 3'd0) begin
       now_tq <= start_tq;
     end else if (phase == 3'd4) begin
       phase  <= '0;
@@ -55,6 +60,30 @@ module formal_usched_place
   logic      [LEN_W+1:0] out_gate_len;
   gep_time_t             next_free;
 
+  // Derive the gap from the receive delays as the unit does
+  gep_rx_delays_t              rx_delay;
+  logic [RATES-1:0][LEN_W-1:0] gap_before;
+  gep_rate_e                   prev_rate;
+  gep_len_t                    in_gap;
+  gep_rate_e                   rate_s1;
+  gep_rate_e                   rate_s2;
+  gep_rate_e                   rate_s3;
+
+  gep_usched_delay u_delay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .delay     (delay),
+      .rx_delay  (rx_delay),
+      .gap_before(gap_before)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) prev_rate <= RATE_10G;
+    else if (in_valid && grant_ok) prev_rate <= in_rate;
+  end
+
+  assign in_gap = (in_rate != prev_rate) ? gap_before[in_rate] : '0;
+
   gep_usched_place u_place (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -67,6 +96,7 @@ module formal_usched_place
       .in_body      (in_body),
       .in_length    (in_length),
       .in_off       (in_off),
+      .in_gap       (in_gap),
       .out_valid    (out_valid),
       .out_win_start(out_win_start),
       .out_win_end  (out_win_end),
@@ -78,16 +108,18 @@ module formal_usched_place
   );
 
   // Hold the registers constant for the run
-  gep_len_t           lead_q;
-  logic     [LEN_W:0] proc_gate_q;
+  gep_len_t                          lead_q;
+  logic     [LEN_W:0]                proc_gate_q;
+  logic     [RATES-1:0][RX_DELAY_W-1:0] delay_q;
 
   always_ff @(posedge clk) begin
     lead_q      <= lead;
     proc_gate_q <= proc_gate;
+    delay_q     <= delay;
   end
 
   always_comb begin
-    if (age != 2'd0) assume ((lead == lead_q) && (proc_gate == proc_gate_q));
+    if (age != 3'd0) assume ((lead == lead_q) && (proc_gate == proc_gate_q) && (delay == delay_q));
   end
 
   // The allocator issues no grant while the timeline runs far ahead
@@ -101,6 +133,7 @@ module formal_usched_place
 
   // Remember the end of the previous window
   gep_time_t last_end;
+  gep_rate_e last_rate;
   logic      have_last;
 
   gep_time_t since_last;
@@ -112,9 +145,11 @@ module formal_usched_place
     if (!rst_n) begin
       have_last <= 1'b0;
       last_end  <= '0;
+      last_rate <= RATE_10G;
     end else if (out_valid) begin
       have_last <= 1'b1;
       last_end  <= out_win_end;
+      last_rate <= rate_s3;
     end else if (!since_last[TIME_W-1] && since_last[TIME_W-2]) begin
       have_last <= 1'b0;
     end
@@ -171,6 +206,20 @@ module formal_usched_place
     guard_s1 <= in_guard;
     guard_s2 <= guard_s1;
     guard_s3 <= guard_s2;
+    rate_s1  <= in_rate;
+    rate_s2  <= rate_s1;
+    rate_s3  <= rate_s2;
+  end
+
+  // The start plus its D is no earlier than the previous end plus its D
+  logic signed [TIME_W+3:0] drain_room;
+
+  assign drain_room = 5 * $signed((TIME_W + 4)'($signed(gap))) +
+                      $signed((TIME_W + 4)'(delay[rate_s3])) -
+                      $signed((TIME_W + 4)'(delay[last_rate]));
+
+  always_ff @(posedge clk) begin
+    if (rst_n && out_valid && have_last) assert (drain_room >= 0);
   end
 
   always_ff @(posedge clk) begin
