@@ -39,6 +39,7 @@ module tb_dba
     input  logic [14:0] reg_llid,
     input  logic [ 3:0] reg_gen,
     input  logic        reg_registered,
+    input  logic        reg_rate,
     output logic        retired_valid,
     output logic [14:0] retired_llid,
     input  logic        wclose_valid,
@@ -52,6 +53,7 @@ module tb_dba
     output logic [ 3:0] grant_gen,
     output logic [15:0] grant_length,
     output logic [ 1:0] grant_kind,
+    output logic        grant_rate,
     input  logic [31:0] timeline_end
 );
 
@@ -112,7 +114,8 @@ module tb_dba
           valid: reg_valid,
           llid: reg_llid,
           gen: reg_gen,
-          registered: reg_registered
+          registered: reg_registered,
+          rate: gep_rate_e'(reg_rate)
       };
   assign wclose = '{valid: wclose_valid, llid: wclose_llid, gen: wclose_gen};
   assign retired_valid = retired.valid;
@@ -121,6 +124,7 @@ module tb_dba
   assign grant_gen = grant.gen;
   assign grant_length = grant.length;
   assign grant_kind = grant.kind;
+  assign grant_rate = grant.rate;
 
   gep_dba #(
       .CFG(CFG)

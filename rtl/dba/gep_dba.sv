@@ -44,18 +44,19 @@ module gep_dba
   assign cnt_evt = '0;
 
   // Registers
-  logic               poll_en;
-  logic               disc_en;
-  gep_time_t          disc_period;
-  gep_len_t           disc_len;
-  gep_len_t           report_len;
-  gep_len_t           max_frame;
-  gep_time_t          ahead_limit;
-  gep_time_t          cycle_len;
-  gep_time_t          excess_len;
+  logic                  poll_en;
+  logic                  disc_en;
+  logic      [RATES-1:0] disc_rates;
+  gep_time_t             disc_period;
+  gep_len_t  [RATES-1:0] disc_lens;
+  gep_len_t  [RATES-1:0] report_lens;
+  gep_len_t  [RATES-1:0] max_frames;
+  gep_time_t             ahead_limit;
+  gep_time_t             cycle_len;
+  gep_time_t             excess_len;
 
   // Initialise the tables
-  logic      [AW-1:0] init_index;
+  logic      [   AW-1:0] init_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,20 +94,21 @@ module gep_dba
     OP_DEREG
   } op_e;
 
-  state_e            state;
-  op_e               op_kind;
-  logic     [AW-1:0] op_llid;
-  gep_gen_t          op_gen;
+  state_e             state;
+  op_e                op_kind;
+  logic      [AW-1:0] op_llid;
+  gep_gen_t           op_gen;
+  gep_rate_e          op_rate;
 
   // Track the polling list
-  logic     [AW-1:0] cur;
-  logic     [AW-1:0] prev;
-  logic     [  AW:0] count;
-  logic     [AW-1:0] link_next;
+  logic      [AW-1:0] cur;
+  logic      [AW-1:0] prev;
+  logic      [  AW:0] count;
+  logic      [AW-1:0] link_next;
 
   // Queue the messages
   localparam int unsigned WCLOSE_W = LLID_W + GEN_W;
-  localparam int unsigned REGMSG_W = LLID_W + GEN_W + 1;
+  localparam int unsigned REGMSG_W = LLID_W + GEN_W + 2;
 
   logic                wc_empty;
   logic                wc_full;
@@ -141,7 +143,7 @@ module gep_dba
       .clk  (clk),
       .rst_n(rst_n),
       .push (reg_msg.valid && init_done),
-      .wdata({reg_msg.llid, reg_msg.gen, reg_msg.registered}),
+      .wdata({reg_msg.llid, reg_msg.gen, reg_msg.rate, reg_msg.registered}),
       .pop  (rm_pop),
       .rdata(rm_data),
       .empty(rm_empty),
@@ -159,11 +161,16 @@ module gep_dba
   gep_time_t cycle_start;
   logic      cycle_reload;
   gep_time_t excess_left;
+  logic      disc_on;
   logic      disc_issue;
+  logic      disc_second;
+
+  // A discovery needs at least one rate, so an empty mask holds the timer as DISC_EN clear does
+  assign disc_on = disc_en && (disc_rates != '0);
 
   // Add timeline_end, ~now, ~ahead_limit and one in carry-save form, as both times are ports.
   // With a limit under 2^31, a lead with bit 31 clear exceeds it exactly when the sum carries out.
-  assign lead_sum   = timeline_end ^ ~now.tq ^ ~ahead_limit;
+  assign lead_sum = timeline_end ^ ~now.tq ^ ~ahead_limit;
   assign lead_carry = (timeline_end & ~now.tq) | ((timeline_end ^ ~now.tq) & ~ahead_limit);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,15 +184,15 @@ module gep_dba
       ahead_stop <= !ahead_limit[TIME_W-1] && (lead_sum >= ~(lead_carry << 1)) &&
           (timeline_end[TIME_W-1] ^ now.tq[TIME_W-1] ^
            (timeline_end[TIME_W-2:0] >= now.tq[TIME_W-2:0]));
-      disc_due <= disc_en && !disc_issue && (!disc_started || !disc_period[TIME_W-1] && time_in(
+      disc_due <= disc_on && !disc_issue && (!disc_started || !disc_period[TIME_W-1] && time_in(
           now.tq, (TIME_W + 1)'(disc_last) + disc_period, (TIME_W + 1)'(disc_last) + HALF_RANGE
       ));
       cycle_reload <= !cycle_reload && !cycle_len[TIME_W-1] && time_in(
           now.tq, (TIME_W + 1)'(cycle_start) + cycle_len, (TIME_W + 1)'(cycle_start) + HALF_RANGE
       );
-      if (!disc_en || disc_issue) begin
+      if (!disc_on || disc_issue) begin
         disc_last    <= now.tq;
-        disc_started <= disc_en;
+        disc_started <= disc_on;
       end
     end
   end
@@ -301,10 +308,11 @@ module gep_dba
       .rpt_rdata    (rpt_rdata),
       .poll_en      (poll_en),
       .disc_en      (disc_en),
+      .disc_rates   (disc_rates),
       .disc_period  (disc_period),
-      .disc_len     (disc_len),
-      .report_len   (report_len),
-      .max_frame    (max_frame),
+      .disc_lens    (disc_lens),
+      .report_lens  (report_lens),
+      .max_frames   (max_frames),
       .ahead_limit  (ahead_limit),
       .cycle_len    (cycle_len),
       .excess_len   (excess_len)
@@ -314,35 +322,40 @@ module gep_dba
   logic     [TOK_W-1:0] gtok_new;
   logic     [TOK_W-1:0] ptok_new;
   logic                 size_done;
+  gep_len_t             size_length;
   gep_len_t             size_data;
   gep_len_t             size_gused;
   gep_len_t             size_pused;
   gep_len_t             size_allow;
   gep_len_t             size_report;
+  gep_len_t             size_report_len;
 
   assign vis_unlink = svc_q.leaving && !svc_q.outstanding;
 
   gep_dba_refill u_refill (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now        (now),
-      .step_decide(state == E_VIS_DECIDE),
-      .step_mul   (state == E_VIS_MUL),
-      .step_add   (state == E_VIS_ADD),
-      .step_size  (state == E_VIS_SIZE),
-      .svc_q      (svc_q),
-      .rpt_q      (rpt_q),
-      .alw_q      (alw_q),
-      .excess_left(excess_left),
-      .max_frame  (max_frame),
-      .gtok_new   (gtok_new),
-      .ptok_new   (ptok_new),
-      .size_done  (size_done),
-      .size_data  (size_data),
-      .size_gused (size_gused),
-      .size_pused (size_pused),
-      .size_allow (size_allow),
-      .size_report(size_report)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .step_decide    (state == E_VIS_DECIDE),
+      .step_mul       (state == E_VIS_MUL),
+      .step_add       (state == E_VIS_ADD),
+      .step_size      (state == E_VIS_SIZE),
+      .svc_q          (svc_q),
+      .rpt_q          (rpt_q),
+      .alw_q          (alw_q),
+      .excess_left    (excess_left),
+      .max_frames     (max_frames),
+      .report_lens    (report_lens),
+      .gtok_new       (gtok_new),
+      .ptok_new       (ptok_new),
+      .size_done      (size_done),
+      .size_length    (size_length),
+      .size_data      (size_data),
+      .size_gused     (size_gused),
+      .size_pused     (size_pused),
+      .size_allow     (size_allow),
+      .size_report    (size_report),
+      .size_report_len(size_report_len)
   );
 
   // Share the table ports
@@ -433,6 +446,7 @@ module gep_dba
             if (svc_q.linked && (svc_q.gen == op_gen)) svc_next.outstanding = 1'b0;
           end
           OP_REG: begin
+            svc_next.rate        = op_rate;
             svc_next.gen         = op_gen;
             svc_next.outstanding = 1'b0;
             svc_next.leaving     = 1'b0;
@@ -471,7 +485,7 @@ module gep_dba
   assign wc_pop = (state == E_IDLE) && init_done && !wc_empty;
   assign rm_pop = (state == E_IDLE) && init_done && wc_empty && !rm_empty;
   assign disc_issue = (state == E_IDLE) && init_done && core_ready && wc_empty && rm_empty &&
-                      disc_due && !ahead_stop;
+                      disc_due && (disc_rates != '0) && !ahead_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,6 +493,8 @@ module gep_dba
       op_kind     <= OP_WCLOSE;
       op_llid     <= '0;
       op_gen      <= '0;
+      op_rate     <= RATE_10G;
+      disc_second <= 1'b0;
       cur         <= '0;
       prev        <= '0;
       count       <= '0;
@@ -507,16 +523,25 @@ module gep_dba
             state   <= E_MSG_RD;
           end else if (rm_pop) begin
             op_kind <= rm_data[0] ? OP_REG : OP_DEREG;
-            op_llid <= rm_data[GEN_W+1+:AW];
-            op_gen  <= rm_data[GEN_W:1];
+            op_rate <= gep_rate_e'(rm_data[1]);
+            op_llid <= rm_data[GEN_W+2+:AW];
+            op_gen  <= rm_data[GEN_W+1:2];
             state   <= E_MSG_RD;
           end else if (disc_issue) begin
-            grant.llid   <= LLID_BCAST;
-            grant.gen    <= '0;
-            grant.length <= disc_len;
-            grant.kind   <= WIN_DISCOVERY;
-            grant_valid  <= 1'b1;
-            state        <= E_GRANT_OUT;
+            grant.llid  <= LLID_BCAST;
+            grant.gen   <= '0;
+            grant.kind  <= WIN_DISCOVERY;
+            grant_valid <= 1'b1;
+            state       <= E_GRANT_OUT;
+            if (disc_rates[RATE_10G]) begin
+              grant.length <= disc_lens[RATE_10G];
+              grant.rate   <= RATE_10G;
+              disc_second  <= disc_rates[RATE_1G];
+            end else begin
+              grant.length <= disc_lens[RATE_1G];
+              grant.rate   <= RATE_1G;
+              disc_second  <= 1'b0;
+            end
           end else if (init_done && core_ready && poll_en && (count != '0) && !ahead_stop) begin
             state <= E_VIS_RD;
           end
@@ -592,8 +617,9 @@ module gep_dba
         E_VIS_WRITE: begin
           grant.llid   <= LLID_W'(cur);
           grant.gen    <= svc_q.gen;
-          grant.length <= size_data + report_len;
+          grant.length <= size_length;
           grant.kind   <= WIN_NORMAL;
+          grant.rate   <= svc_q.rate;
           grant_valid  <= 1'b1;
           excess_left  <= cycle_reload ? excess_len : excess_left - TIME_W'(size_pused);
           prev         <= cur;
@@ -601,8 +627,13 @@ module gep_dba
           state        <= E_GRANT_OUT;
         end
 
+        // Follow a 10 Gb/s discovery grant with the 1 Gb/s one, before any visit or message
         E_GRANT_OUT: begin
-          if (grant_ready) begin
+          if (grant_ready && disc_second) begin
+            grant.length <= disc_lens[RATE_1G];
+            grant.rate   <= RATE_1G;
+            disc_second  <= 1'b0;
+          end else if (grant_ready) begin
             grant_valid <= 1'b0;
             state       <= E_IDLE;
           end
@@ -647,23 +678,119 @@ module gep_dba
   // Carry the bounds with the grant
   gep_len_t grant_allow_q;
   gep_len_t grant_report_q;
+  gep_len_t grant_report_len_q;
 
   always_ff @(posedge clk) begin
     if (state == E_VIS_WRITE) begin
-      grant_allow_q  <= size_allow;
-      grant_report_q <= size_report;
+      grant_allow_q      <= size_allow;
+      grant_report_q     <= size_report;
+      grant_report_len_q <= size_report_len;
     end
   end
 
   a_grant_within_report :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     grant_valid && (grant.kind == WIN_NORMAL) |->
-      (LEN_W + 1)'(grant.length) <= (LEN_W + 1)'(grant_report_q) + (LEN_W + 1)'(report_len));
+      (LEN_W + 1)'(grant.length) <= (LEN_W + 1)'(grant_report_q) +
+                                    (LEN_W + 1)'(grant_report_len_q));
 
   a_grant_within_allowance :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     grant_valid && (grant.kind == WIN_NORMAL) |->
-      (LEN_W + 1)'(grant.length) <= (LEN_W + 1)'(grant_allow_q) + (LEN_W + 1)'(report_len));
+      (LEN_W + 1)'(grant.length) <= (LEN_W + 1)'(grant_allow_q) +
+                                    (LEN_W + 1)'(grant_report_len_q));
+
+  // Take the per-rate registers as the sizing stage saw them
+  gep_len_t [RATES-1:0] visit_report_lens;
+  gep_len_t [RATES-1:0] visit_max_frames;
+  logic     [      2:0] visit_sets;
+  logic                 visit_reported;
+
+  always_ff @(posedge clk) begin
+    if (state == E_VIS_SIZE) begin
+      visit_report_lens <= report_lens;
+      visit_max_frames  <= max_frames;
+    end
+  end
+
+  always_comb begin
+    visit_sets = (rpt_q.gen == svc_q.gen) ? rpt_q.sets : 3'd0;
+    visit_reported = 1'b0;
+    for (int set = 0; set < 4; set++) begin
+      if ((3'(set) < visit_sets) && (rpt_q.total[set] == size_data)) visit_reported = 1'b1;
+    end
+  end
+
+  a_report_len_of_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    (state == E_VIS_WRITE) |->
+      size_report_len == visit_report_lens[svc_q.rate] &&
+      size_length == size_data + visit_report_lens[svc_q.rate]);
+
+  // A data part that is no reported total comes from the backlog rule of the link's rate
+  a_backlog_of_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    (state == E_VIS_WRITE) && (size_data != '0) && !visit_reported |->
+      size_data == size_allow && size_allow >= visit_max_frames[svc_q.rate]);
+
+  // Only a registration message writes the rate of a link
+  a_rate_from_registration :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    init_done && svc_we && !((state == E_MSG_APPLY) && (op_kind == OP_REG)) |->
+      svc_wdata.rate == svc_q.rate);
+
+  a_registration_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    init_done && svc_we && (state == E_MSG_APPLY) && (op_kind == OP_REG) |->
+      svc_wdata.rate == op_rate);
+
+  // Check the order and lengths of the discovery grants
+  logic grant_held;
+  logic grant_fresh;
+  logic disc_10g_taken;
+  logic disc_1g_alone;
+  logic disc_issued;
+  gep_len_t [RATES-1:0] disc_lens_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_held     <= 1'b0;
+      disc_10g_taken <= 1'b0;
+      disc_1g_alone  <= 1'b0;
+      disc_issued    <= 1'b0;
+    end else begin
+      grant_held <= grant_valid && !grant_ready;
+      disc_10g_taken <= grant_valid && grant_ready && (grant.kind == WIN_DISCOVERY) &&
+          (grant.rate == RATE_10G);
+      disc_1g_alone <= disc_issue && !disc_rates[RATE_10G];
+      disc_issued <= disc_issue;
+    end
+  end
+
+  always_ff @(posedge clk) disc_lens_q <= disc_lens;
+
+  assign grant_fresh = grant_valid && !grant_held;
+
+  a_disc_pair_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    grant_valid && grant_ready && (grant.kind == WIN_DISCOVERY) && (grant.rate == RATE_10G) &&
+      disc_second |=>
+      grant_valid && (grant.kind == WIN_DISCOVERY) && (grant.rate == RATE_1G) &&
+      (grant.llid == LLID_BCAST) && (grant.gen == '0));
+
+  a_disc_10g_issued :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    grant_fresh && (grant.kind == WIN_DISCOVERY) && (grant.rate == RATE_10G) |->
+      disc_issued);
+
+  a_disc_1g_after_10g :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    grant_fresh && (grant.kind == WIN_DISCOVERY) && (grant.rate == RATE_1G) |->
+      disc_10g_taken || disc_1g_alone);
+
+  a_disc_len_of_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    grant_fresh && (grant.kind == WIN_DISCOVERY) |-> grant.length == disc_lens_q[grant.rate]);
 
   a_grant_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
@@ -706,7 +833,7 @@ module gep_dba
 
   always_ff @(posedge clk) begin
     stop_plain <= !lead_plain[TIME_W-1] && (lead_plain > ahead_limit);
-    due_plain <= disc_en && !disc_issue && (!disc_started ||
+    due_plain <= disc_on && !disc_issue && (!disc_started ||
                                             !disc_plain[TIME_W-1] && (disc_plain >= disc_period));
     reload_plain <= !cycle_reload && !cycle_plain[TIME_W-1] && (cycle_plain >= cycle_len);
   end

@@ -6,21 +6,25 @@ module gep_dba_grant
     input logic clk,
     input logic rst_n,
 
-    input logic                             in_valid,
-    input gep_len_t                         in_gtok,       // whole guaranteed tokens
-    input gep_len_t                         in_ptok,       // whole peak tokens
-    input logic     [TIME_W-1:0]            in_excess,     // excess left in this cycle
-    input gep_len_t                         in_max_grant,
-    input gep_len_t                         in_max_frame,
-    input logic     [       2:0]            in_sets,       // zero for a stale report
-    input logic     [       3:0][LEN_W-1:0] in_total,
+    input logic                              in_valid,
+    input gep_len_t                          in_gtok,        // whole guaranteed tokens
+    input gep_len_t                          in_ptok,        // whole peak tokens
+    input logic      [TIME_W-1:0]            in_excess,      // excess left in this cycle
+    input gep_len_t                          in_max_grant,
+    input gep_rate_e                         in_rate,
+    input gep_len_t  [ RATES-1:0]            in_max_frame,
+    input gep_len_t  [ RATES-1:0]            in_report_len,
+    input logic      [       2:0]            in_sets,        // zero for a stale report
+    input logic      [       3:0][LEN_W-1:0] in_total,
 
     output logic     out_valid,
-    output gep_len_t out_data,   // granted TQ, REPORT allowance excluded
-    output gep_len_t out_gused,  // charged to guaranteed tokens
-    output gep_len_t out_pused,  // charged to peak tokens and excess
+    output gep_len_t out_length,     // granted TQ, REPORT allowance included
+    output gep_len_t out_data,       // granted TQ, REPORT allowance excluded
+    output gep_len_t out_gused,      // charged to guaranteed tokens
+    output gep_len_t out_pused,      // charged to peak tokens and excess
     output gep_len_t out_allow,
-    output gep_len_t out_report  // largest reported total
+    output gep_len_t out_report,     // largest reported total
+    output gep_len_t out_report_len  // REPORT allowance of the rate
 );
 
   localparam int unsigned LATENCY = 5;
@@ -35,21 +39,23 @@ module gep_dba_grant
 
   assign out_valid = valid_pipe[LATENCY-1];
 
-  // Form the raw allowance, drop absent sets
+  // Form the raw allowance, drop absent sets, pick the constants of the rate
   gep_len_t                      s1_gtok;
   logic     [LEN_W:0]            s1_allow_raw;
   gep_len_t                      s1_max_grant;
   gep_len_t                      s1_max_frame;
+  gep_len_t                      s1_report_len;
   logic     [    3:0][LEN_W-1:0] s1_total;
   gep_len_t                      peak_part;
 
   assign peak_part = (TIME_W'(in_ptok) <= in_excess) ? in_ptok : in_excess[LEN_W-1:0];
 
   always_ff @(posedge clk) begin
-    s1_gtok      <= in_gtok;
-    s1_allow_raw <= (LEN_W + 1)'(in_gtok) + (LEN_W + 1)'(peak_part);
-    s1_max_grant <= in_max_grant;
-    s1_max_frame <= in_max_frame;
+    s1_gtok       <= in_gtok;
+    s1_allow_raw  <= (LEN_W + 1)'(in_gtok) + (LEN_W + 1)'(peak_part);
+    s1_max_grant  <= in_max_grant;
+    s1_max_frame  <= in_max_frame[in_rate];
+    s1_report_len <= in_report_len[in_rate];
     for (int set = 0; set < 4; set++) begin
       s1_total[set] <= (3'(set) < in_sets) ? in_total[set] : '0;
     end
@@ -63,16 +69,18 @@ module gep_dba_grant
   logic     [3:0][LEN_W-1:0] s2_total;
   logic                      s2_nonzero;
   gep_len_t                  s2_max_frame;
+  gep_len_t                  s2_report_len;
 
   assign allow_capped = (s1_allow_raw <= (LEN_W + 1)'(s1_max_grant)) ?
                         s1_allow_raw[LEN_W-1:0] : s1_max_grant;
 
   always_ff @(posedge clk) begin
-    s2_gtok      <= s1_gtok;
-    s2_allow     <= allow_capped;
-    s2_total     <= s1_total;
-    s2_nonzero   <= (s1_total != '0);
-    s2_max_frame <= s1_max_frame;
+    s2_gtok       <= s1_gtok;
+    s2_allow      <= allow_capped;
+    s2_total      <= s1_total;
+    s2_nonzero    <= (s1_total != '0);
+    s2_max_frame  <= s1_max_frame;
+    s2_report_len <= s1_report_len;
     for (int set = 0; set < 4; set++) begin
       s2_fits[set] <= (s1_total[set] != '0) && (s1_total[set] <= allow_capped);
     end
@@ -90,6 +98,7 @@ module gep_dba_grant
   logic     s3_allow_frame;
   gep_len_t s3_allow;
   gep_len_t s3_gtok;
+  gep_len_t s3_report_len;
 
   function automatic gep_len_t larger(gep_len_t a, gep_len_t b);
     return (a >= b) ? a : b;
@@ -108,6 +117,7 @@ module gep_dba_grant
     s3_allow_frame <= (s2_allow >= s2_max_frame);
     s3_allow       <= s2_allow;
     s3_gtok        <= s2_gtok;
+    s3_report_len  <= s2_report_len;
   end
 
   // Pick the data part
@@ -117,6 +127,7 @@ module gep_dba_grant
   gep_len_t s4_gtok;
   gep_len_t s4_allow;
   gep_len_t s4_report;
+  gep_len_t s4_report_len;
 
   // A backlog whose smallest set exceeds the allowance gets the allowance
   // itself, once it covers a maximum frame, so the link is never starved.
@@ -127,20 +138,23 @@ module gep_dba_grant
   end
 
   always_ff @(posedge clk) begin
-    s4_data     <= data;
-    s4_within_g <= (data <= s3_gtok);
-    s4_gtok     <= s3_gtok;
-    s4_allow    <= s3_allow;
-    s4_report   <= s3_report;
+    s4_data       <= data;
+    s4_within_g   <= (data <= s3_gtok);
+    s4_gtok       <= s3_gtok;
+    s4_allow      <= s3_allow;
+    s4_report     <= s3_report;
+    s4_report_len <= s3_report_len;
   end
 
-  // Split the charge
+  // Split the charge, add the REPORT allowance
   always_ff @(posedge clk) begin
-    out_data   <= s4_data;
-    out_gused  <= s4_within_g ? s4_data : s4_gtok;
-    out_pused  <= s4_within_g ? '0 : s4_data - s4_gtok;
-    out_allow  <= s4_allow;
+    out_length <= s4_data + s4_report_len;
+    out_data <= s4_data;
+    out_gused <= s4_within_g ? s4_data : s4_gtok;
+    out_pused <= s4_within_g ? '0 : s4_data - s4_gtok;
+    out_allow <= s4_allow;
     out_report <= s4_report;
+    out_report_len <= s4_report_len;
   end
 
 `ifndef SYNTHESIS

@@ -10,6 +10,7 @@ package gep_dba_pkg;
 
   // Table entries
   typedef struct packed {
+    gep_rate_e         rate;
     logic              leaving;
     logic              linked;
     logic [NEXT_W-1:0] next;

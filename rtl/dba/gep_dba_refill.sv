@@ -16,20 +16,23 @@ module gep_dba_refill
     input logic step_size,
 
     // Entry being visited
-    input svc_t      svc_q,
-    input rpt_t      rpt_q,
-    input alw_t      alw_q,
-    input gep_time_t excess_left,
-    input gep_len_t  max_frame,
+    input svc_t                  svc_q,
+    input rpt_t                  rpt_q,
+    input alw_t                  alw_q,
+    input gep_time_t             excess_left,
+    input gep_len_t  [RATES-1:0] max_frames,
+    input gep_len_t  [RATES-1:0] report_lens,
 
     output logic     [TOK_W-1:0] gtok_new,
     output logic     [TOK_W-1:0] ptok_new,
     output logic                 size_done,
+    output gep_len_t             size_length,
     output gep_len_t             size_data,
     output gep_len_t             size_gused,
     output gep_len_t             size_pused,
     output gep_len_t             size_allow,
-    output gep_len_t             size_report
+    output gep_len_t             size_report,
+    output gep_len_t             size_report_len
 );
 
   localparam logic [15:0] ELAPSED_MAX = 16'hffff;
@@ -53,22 +56,26 @@ module gep_dba_refill
   assign psum = (TOK_W + 1)'(svc_q.ptok) + (TOK_W + 1)'(pref);
 
   gep_dba_grant u_grant (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (step_size),
-      .in_gtok     (gtok_new[TOK_W-1:FRAC_W]),
-      .in_ptok     (ptok_new[TOK_W-1:FRAC_W]),
-      .in_excess   (excess_left),
-      .in_max_grant(alw_q.max_grant),
-      .in_max_frame(max_frame),
-      .in_sets     (sets_q),
-      .in_total    (rpt_q.total),
-      .out_valid   (size_done),
-      .out_data    (size_data),
-      .out_gused   (size_gused),
-      .out_pused   (size_pused),
-      .out_allow   (size_allow),
-      .out_report  (size_report)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (step_size),
+      .in_gtok       (gtok_new[TOK_W-1:FRAC_W]),
+      .in_ptok       (ptok_new[TOK_W-1:FRAC_W]),
+      .in_excess     (excess_left),
+      .in_max_grant  (alw_q.max_grant),
+      .in_rate       (svc_q.rate),
+      .in_max_frame  (max_frames),
+      .in_report_len (report_lens),
+      .in_sets       (sets_q),
+      .in_total      (rpt_q.total),
+      .out_valid     (size_done),
+      .out_length    (size_length),
+      .out_data      (size_data),
+      .out_gused     (size_gused),
+      .out_pused     (size_pused),
+      .out_allow     (size_allow),
+      .out_report    (size_report),
+      .out_report_len(size_report_len)
   );
 
   // Clamp the elapsed time, then refill tokens in one multiply and one add stage

@@ -23,29 +23,45 @@ module gep_dba_regs
     input alw_t alw_rdata,
     input rpt_t rpt_rdata,
 
-    // Registers
-    output logic      poll_en,
-    output logic      disc_en,
-    output gep_time_t disc_period,
-    output gep_len_t  disc_len,
-    output gep_len_t  report_len,
-    output gep_len_t  max_frame,
-    output gep_time_t ahead_limit,
-    output gep_time_t cycle_len,
-    output gep_time_t excess_len
+    // Registers, the per-rate ones indexed by gep_rate_e
+    output logic                  poll_en,
+    output logic                  disc_en,
+    output logic      [RATES-1:0] disc_rates,
+    output gep_time_t             disc_period,
+    output gep_len_t  [RATES-1:0] disc_lens,
+    output gep_len_t  [RATES-1:0] report_lens,
+    output gep_len_t  [RATES-1:0] max_frames,
+    output gep_time_t             ahead_limit,
+    output gep_time_t             cycle_len,
+    output gep_time_t             excess_len
 );
+
+  gep_len_t disc_len;
+  gep_len_t report_len;
+  gep_len_t max_frame;
+  gep_len_t disc_len_1g;
+  gep_len_t report_len_1g;
+  gep_len_t max_frame_1g;
+
+  assign disc_lens   = {disc_len_1g, disc_len};
+  assign report_lens = {report_len_1g, report_len};
+  assign max_frames  = {max_frame_1g, max_frame};
 
   // Name the registers
   typedef enum logic [15:0] {
-    REG_CTRL        = 16'd0,
-    REG_DISC_PERIOD = 16'd1,
-    REG_DISC_LEN    = 16'd2,
-    REG_REPORT      = 16'd3,
-    REG_MAX_FRAME   = 16'd4,
-    REG_AHEAD_LIMIT = 16'd5,
-    REG_CYCLE       = 16'd6,
-    REG_EXCESS      = 16'd7,
-    REG_STATUS      = 16'd8
+    REG_CTRL         = 16'd0,
+    REG_DISC_PERIOD  = 16'd1,
+    REG_DISC_LEN     = 16'd2,
+    REG_REPORT       = 16'd3,
+    REG_MAX_FRAME    = 16'd4,
+    REG_AHEAD_LIMIT  = 16'd5,
+    REG_CYCLE        = 16'd6,
+    REG_EXCESS       = 16'd7,
+    REG_STATUS       = 16'd8,
+    REG_DISC_RATES   = 16'd9,
+    REG_DISC_LEN_1G  = 16'd10,
+    REG_REPORT_1G    = 16'd11,
+    REG_MAX_FRAME_1G = 16'd12
   } reg_e;
 
   // Decode configuration access
@@ -79,19 +95,23 @@ module gep_dba_regs
     reg_known    = 1'b1;
     reg_writable = 1'b1;
     case (cfg_req.index)
-      REG_CTRL:        reg_rdata = {30'd0, disc_en, poll_en};
-      REG_DISC_PERIOD: reg_rdata = disc_period;
-      REG_DISC_LEN:    reg_rdata = 32'(disc_len);
-      REG_REPORT:      reg_rdata = 32'(report_len);
-      REG_MAX_FRAME:   reg_rdata = 32'(max_frame);
-      REG_AHEAD_LIMIT: reg_rdata = ahead_limit;
-      REG_CYCLE:       reg_rdata = cycle_len;
-      REG_EXCESS:      reg_rdata = excess_len;
+      REG_CTRL:         reg_rdata = {30'd0, disc_en, poll_en};
+      REG_DISC_PERIOD:  reg_rdata = disc_period;
+      REG_DISC_LEN:     reg_rdata = 32'(disc_len);
+      REG_REPORT:       reg_rdata = 32'(report_len);
+      REG_MAX_FRAME:    reg_rdata = 32'(max_frame);
+      REG_AHEAD_LIMIT:  reg_rdata = ahead_limit;
+      REG_CYCLE:        reg_rdata = cycle_len;
+      REG_EXCESS:       reg_rdata = excess_len;
       REG_STATUS: begin
         reg_rdata    = {init_done, 21'd0, 10'(count)};
         reg_writable = 1'b0;
       end
-      default:         reg_known = 1'b0;
+      REG_DISC_RATES:   reg_rdata = 32'(disc_rates);
+      REG_DISC_LEN_1G:  reg_rdata = 32'(disc_len_1g);
+      REG_REPORT_1G:    reg_rdata = 32'(report_len_1g);
+      REG_MAX_FRAME_1G: reg_rdata = 32'(max_frame_1g);
+      default:          reg_known = 1'b0;
     endcase
   end
 
@@ -120,6 +140,24 @@ module gep_dba_regs
         REG_CYCLE:       cycle_len <= cfg_req.wdata[31:0];
         REG_EXCESS:      excess_len <= cfg_req.wdata[31:0];
         default:         ;
+      endcase
+    end
+  end
+
+  // Hold the dual-rate registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disc_rates    <= RATES'(1 << RATE_10G);
+      disc_len_1g   <= 16'd1024;
+      report_len_1g <= 16'd52;
+      max_frame_1g  <= 16'd825;
+    end else if (cfg_reg_hit && cfg_req.write) begin
+      case (cfg_req.index)
+        REG_DISC_RATES:   disc_rates <= cfg_req.wdata[RATES-1:0];
+        REG_DISC_LEN_1G:  disc_len_1g <= cfg_req.wdata[15:0];
+        REG_REPORT_1G:    report_len_1g <= cfg_req.wdata[15:0];
+        REG_MAX_FRAME_1G: max_frame_1g <= cfg_req.wdata[15:0];
+        default:          ;
       endcase
     end
   end

@@ -1,24 +1,32 @@
 """Unit tests of the allocator (gep_dba) at 512 LLIDs."""
 
 import random
+from collections import namedtuple
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from timeline_bench import (UNIT_DBA, cfg_access, load_time, reg_read, reg_write, reset_again,
-                            start, val)
+from timeline_bench import (UNIT_DBA, cfg_access, load_time, now_tq, reg_read, reg_write,
+                            reset_again, start, val)
 from model.dba import Allocator, Allowance, DbaRegisters
 from model.mpcp import BCAST_LLID, TIME_MOD, tq_diff
+from model.rates import RATE_1G, RATE_10G
 from model.timeline import KIND_DISCOVERY, KIND_NORMAL
 
 IDLE_INPUTS = ["report_valid", "report_llid", "report_gen", "report_sets", "report_totals",
-               "reg_valid", "reg_llid", "reg_gen", "reg_registered", "wclose_valid",
+               "reg_valid", "reg_llid", "reg_gen", "reg_registered", "reg_rate", "wclose_valid",
                "wclose_llid", "wclose_gen", "grant_ready", "timeline_end"]
 
 REG_CTRL, REG_DISC_PERIOD, REG_DISC_LEN, REG_REPORT, REG_MAX_FRAME = range(5)
 REG_AHEAD_LIMIT, REG_CYCLE, REG_EXCESS, REG_STATUS = range(5, 9)
+REG_DISC_RATES, REG_DISC_LEN_1G, REG_REPORT_1G, REG_MAX_FRAME_1G = range(9, 13)
 TBL_ALLOWANCE, TBL_SERVICE, TBL_REPORT = range(3)
+SVC_RATE_BIT = 112
 MESSAGE_SPACING = 8
+
+# A grant as taken by the timeline, with the local time and clock cycle of the handshake and
+# the local time of the cycle in which the unit decided to offer it
+Seen = namedtuple("Seen", "llid gen length kind now rate cycle offered")
 
 
 class Bench:
@@ -29,17 +37,28 @@ class Bench:
         self.grants = []
         self.disc = []
         self.retired = []
+        self.order = []
+        self.cycle = 0
         cocotb.start_soon(self._monitor())
 
     async def _monitor(self):
         dut = self.dut
+        held = False
+        offered = now = 0
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            if val(dut.grant_valid) and val(dut.grant_ready):
-                grant = (val(dut.grant_llid), val(dut.grant_gen), val(dut.grant_length),
-                         val(dut.grant_kind), val(dut.now_tq))
-                (self.disc if grant[3] == KIND_DISCOVERY else self.grants).append(grant)
+            self.cycle += 1
+            valid, ready = val(dut.grant_valid), val(dut.grant_ready)
+            before, now = now, val(dut.now_tq)
+            if valid and not held:
+                offered = before
+            held = valid and not ready
+            if valid and ready:
+                grant = Seen(val(dut.grant_llid), val(dut.grant_gen), val(dut.grant_length),
+                             val(dut.grant_kind), now, val(dut.grant_rate), self.cycle, offered)
+                (self.disc if grant.kind == KIND_DISCOVERY else self.grants).append(grant)
+                self.order.append(grant)
             if val(dut.retired_valid):
                 self.retired.append(val(dut.retired_llid))
 
@@ -54,9 +73,9 @@ class Bench:
         for _ in range(spacing - 1):
             await RisingEdge(dut.clk)
 
-    async def register(self, llid, gen, registered=1):
+    async def register(self, llid, gen, registered=1, rate=RATE_10G):
         await self.pulse({"reg_valid": 1, "reg_llid": llid, "reg_gen": gen,
-                          "reg_registered": registered})
+                          "reg_registered": registered, "reg_rate": rate})
 
     async def report(self, llid, gen, totals):
         packed = sum(t << (16 * i) for i, t in enumerate(totals))
@@ -84,7 +103,8 @@ async def setup(dut, ctrl=1, **regs):
     await reg_write(dut, UNIT_DBA, REG_CTRL, ctrl)
     names = {"disc_period": REG_DISC_PERIOD, "disc_len": REG_DISC_LEN, "report": REG_REPORT,
              "max_frame": REG_MAX_FRAME, "ahead_limit": REG_AHEAD_LIMIT, "cycle": REG_CYCLE,
-             "excess": REG_EXCESS}
+             "excess": REG_EXCESS, "disc_rates": REG_DISC_RATES, "disc_len_1g": REG_DISC_LEN_1G,
+             "report_1g": REG_REPORT_1G, "max_frame_1g": REG_MAX_FRAME_1G}
     for name, value in regs.items():
         await reg_write(dut, UNIT_DBA, names[name], value)
     dut.grant_ready.value = 1
@@ -97,17 +117,22 @@ async def freeze(dut, tq):
     await load_time(dut, tq)
 
 
-def check_grant(model, grant, now):
-    llid, gen, length, kind, _ = grant
+def check_grant(model, grant, now, visits=None):
+    """Compare a grant with the model's visit; returns the data part."""
+    llid = grant.llid
     link = model.links[llid]
-    assert kind == KIND_NORMAL and gen == link.gen, f"grant {grant} has the wrong kind or gen"
+    assert grant.kind == KIND_NORMAL and grant.gen == link.gen, \
+        f"grant {grant} has the wrong kind or gen"
     assert not link.outstanding, f"llid {llid} granted twice with a window outstanding"
     visit = model.visit(llid, now)
-    assert length == visit.length, \
-        f"llid {llid}: grant {length}, model {visit.length} (allowance {visit.allowance}, " \
-        f"report {visit.largest_report})"
+    assert grant.length == visit.length, \
+        f"llid {llid}: grant {grant.length}, model {visit.length} (allowance {visit.allowance}, " \
+        f"report {visit.largest_report}, rate {visit.rate})"
+    assert grant.rate == visit.rate, f"llid {llid}: grant rate {grant.rate}, link {visit.rate}"
     assert visit.data <= visit.allowance and visit.data <= visit.largest_report, \
         "model grant breaks its own limits"
+    if visits is not None:
+        visits.append(visit)
     return visit.data
 
 
@@ -143,7 +168,8 @@ async def test_reset_values(dut):
     """Registers and the allowance table reset to a working configuration."""
     dog, bench, model = await setup(dut, ctrl=3)
     expect = {REG_DISC_PERIOD: 62500, REG_DISC_LEN: 1024, REG_REPORT: 10, REG_MAX_FRAME: 88,
-              REG_AHEAD_LIMIT: 13304, REG_CYCLE: 15625, REG_EXCESS: 15625}
+              REG_AHEAD_LIMIT: 13304, REG_CYCLE: 15625, REG_EXCESS: 15625, REG_DISC_RATES: 0x1,
+              REG_DISC_LEN_1G: 1024, REG_REPORT_1G: 52, REG_MAX_FRAME_1G: 825}
     for index, value in expect.items():
         got = await reg_read(dut, UNIT_DBA, index)
         assert got == value, f"register {index} resets to {got}, expected {value}"
@@ -504,9 +530,9 @@ async def test_table_access(dut):
     dut._log.info("refused writes left every table unchanged")
 
     # Write the status register and an index outside the map
-    registers = range(REG_CTRL, REG_STATUS + 1)
+    registers = range(REG_CTRL, REG_MAX_FRAME_1G + 1)
     before = [await reg_read(dut, UNIT_DBA, index) for index in registers]
-    for index in (REG_STATUS, REG_STATUS + 1, 0x3FF):
+    for index in (REG_STATUS, REG_MAX_FRAME_1G + 1, 0x3FF):
         await cfg_access(dut, UNIT_DBA, index, write=True, wdata=0xFFFFFFFF)
     after = [await reg_read(dut, UNIT_DBA, index) for index in registers]
     assert after == before, f"registers {before} became {after} after refused writes"
@@ -526,4 +552,405 @@ async def test_table_access(dut):
     assert not err and generation == 3 and linked, \
         f"service entry {entry:#x}: generation {generation}, linked {linked}"
     dut._log.info("report and service entries of a registered link match its messages")
+    dog.stop()
+
+
+def backlog_kind(model, visit):
+    """Classify a visit whose reported totals all exceed its allowance: 'between' when the
+    allowance lies between the two maximum frames, so the backlog rule of one rate grants it and
+    that of the other does not, else 'backlog' when the rule granted the allowance."""
+    report = model.report_entry(visit.llid)
+    link = model.links[visit.llid]
+    totals = [t for t in report.totals if t > 0] if report.gen == link.gen else []
+    if not totals or min(totals) <= visit.allowance:
+        return None
+    low, high = sorted((model.p.max_frame, model.p.max_frame_1g))
+    if low <= visit.allowance < high:
+        return "between"
+    return "backlog" if visit.data else None
+
+
+@cocotb.test()
+async def test_dual_rate_grants(dut):
+    """512 links of both rates: every grant equals the model's, with its rate's REPORT allowance
+    and backlog rule."""
+    regs = {"cycle": 3000, "excess": 2500, "report": 13, "max_frame": 120, "report_1g": 61,
+            "max_frame_1g": 700}
+    dog, bench, model = await setup(dut, **regs)
+    rng = random.Random(6)
+
+    # Load a time past one excess cycle, so the first reload lines up with the model's
+    now = 5000
+    await freeze(dut, now)
+    model.time_moved(now)
+    await bench.cycles(3)
+    llids = list(range(512))
+    gens = {llid: rng.randrange(16) for llid in llids}
+    rates = {llid: RATE_1G if rng.random() < 0.4 else RATE_10G for llid in llids}
+    for llid in llids:
+        # Put half the maximum grants between the two maximum frames
+        if rng.random() < 0.5:
+            max_grant = rng.randrange(regs["max_frame"], regs["max_frame_1g"])
+        else:
+            max_grant = rng.randrange(60, 3000)
+        allowance = Allowance(crate=rng.randrange(0x100, 0x3000), prate=rng.randrange(0, 0x3000),
+                              gbucket=rng.randrange(50, 4000), pbucket=rng.randrange(0, 4000),
+                              max_grant=max_grant)
+        _, err, _ = await cfg_access(dut, UNIT_DBA, llid, write=True, wdata=allowance.pack(),
+                                     table=TBL_ALLOWANCE)
+        assert not err, f"allowance write of llid {llid} refused"
+        model.set_allowance(llid, allowance)
+    dut._log.info("programmed 512 allowances, %d links at 1 Gb/s",
+                  sum(rate == RATE_1G for rate in rates.values()))
+
+    visits = []
+    rules = []
+    for llid in llids:
+        model.register(llid, gens[llid], now, rates[llid])
+        await bench.register(llid, gens[llid], rate=rates[llid])
+    await bench.wait_grants(len(llids))
+    for grant in bench.grants:
+        check_grant(model, grant, now, visits)
+    first = {rate: {g.length for g in bench.grants if g.rate == rate} for rate in (0, 1)}
+    assert first == {RATE_10G: {13}, RATE_1G: {61}}, f"first grants carry lengths {first}"
+    dut._log.info("pass 0: %d first grants carry the REPORT allowance of their rate",
+                  len(bench.grants))
+
+    checked = len(bench.grants)
+    for round_index in range(1, 5):
+        for llid in llids:
+            entry = model.allowance(llid)
+            sets = rng.randrange(5)
+            if rng.random() < 0.3:
+                totals = sorted(rng.randrange(entry.max_grant + 1, entry.max_grant + 3000)
+                                for _ in range(max(sets, 1)))
+            else:
+                totals = sorted(rng.randrange(1, 3000) for _ in range(sets))
+            gen = gens[llid] if rng.random() > 0.1 else (gens[llid] + 1) % 16
+            model.report(llid, gen, totals)
+            await bench.report(llid, gen, totals)
+        now = (now + rng.randrange(200, 4000)) % TIME_MOD
+        await freeze(dut, now)
+        model.time_moved(now)
+        await bench.cycles(3)
+        stale = set(rng.sample(llids, 8))
+        for llid in llids:
+            gen = (gens[llid] + 3) % 16 if llid in stale else gens[llid]
+            model.window_closed(llid, gen)
+            await bench.wclose(llid, gen)
+        await bench.wait_grants(checked + len(llids) - len(stale))
+        await bench.cycles(200)
+        assert len(bench.grants) == checked + len(llids) - len(stale), \
+            "a link with a stale window-closed message was granted"
+        for llid in stale:
+            model.window_closed(llid, gens[llid])
+            await bench.wclose(llid, gens[llid])
+        await bench.wait_grants(checked + len(llids))
+        for grant in bench.grants[checked:]:
+            check_grant(model, grant, now, visits)
+            rules.append((visits[-1], backlog_kind(model, visits[-1])))
+        checked = len(bench.grants)
+        dut._log.info("pass %d at time %d: %d grants match the model", round_index, now, checked)
+
+    # Require the backlog rule of each rate, and allowances where the two rules differ
+    tally = {(rate, kind): sum(v.rate == rate and rule == kind for v, rule in rules)
+             for rate in (RATE_10G, RATE_1G) for kind in ("backlog", "between")}
+    dut._log.info("backlog and between-frame visits by rate: %s", tally)
+    assert all(count >= 3 for count in tally.values()), f"too few rule cases: {tally}"
+    between = {rate: {v.data == v.allowance for v, rule in rules if rule == "between" and
+                      v.rate == rate} for rate in (RATE_10G, RATE_1G)}
+    assert between == {RATE_10G: {True}, RATE_1G: {False}}, \
+        f"allowances between the maximum frames granted the allowance by rate: {between}"
+    dog.stop()
+
+
+@cocotb.test()
+async def test_registration_rates(dut):
+    """Registration messages set a link's rate, which its service entry and grants carry."""
+    dog, bench, model = await setup(dut)
+    now = 700
+    await freeze(dut, now)
+    links = {20: RATE_10G, 21: RATE_1G, 22: RATE_1G, 23: RATE_10G}
+
+    async def service_rate(llid):
+        entry, err, _ = await cfg_access(dut, UNIT_DBA, llid, table=TBL_SERVICE)
+        assert not err, f"service read of llid {llid} refused"
+        return entry >> SVC_RATE_BIT & 1, entry
+
+    for llid, rate in links.items():
+        model.register(llid, 1, now, rate)
+        await bench.register(llid, 1, rate=rate)
+    await bench.wait_grants(len(links))
+    for grant in bench.grants:
+        check_grant(model, grant, now)
+    seen = {g.llid: (g.rate, g.length) for g in bench.grants}
+    expect = {llid: (rate, 52 if rate == RATE_1G else 10) for llid, rate in links.items()}
+    assert seen == expect, f"first grants {seen}, expected {expect}"
+    for llid, rate in links.items():
+        got, entry = await service_rate(llid)
+        assert got == rate, f"llid {llid} service entry {entry:#x} holds rate {got}, sent {rate}"
+    dut._log.info("registrations at both rates set the service entry and the grant rate")
+
+    # Register two linked LLIDs again at the other rate
+    count = len(bench.grants)
+    for llid in (21, 23):
+        links[llid] ^= 1
+        model.register(llid, 2, now, links[llid])
+        await bench.register(llid, 2, rate=links[llid])
+    await bench.wait_grants(count + 2)
+    for grant in bench.grants[count:]:
+        check_grant(model, grant, now)
+    for llid in (21, 23):
+        got, _ = await service_rate(llid)
+        assert got == links[llid], f"llid {llid} kept rate {got} after registering again"
+    dut._log.info("registering again changed the rate of LLIDs 21 and 23")
+
+    # A deregistration carries a rate that must not change the entry
+    await bench.register(20, 1, registered=0, rate=RATE_1G)
+    await bench.cycles(20)
+    got, entry = await service_rate(20)
+    assert got == RATE_10G and entry >> 111 & 1, \
+        f"deregistration left service entry {entry:#x} (rate {got})"
+
+    # A reset clears the rate of every entry
+    await reset_again(dut)
+    for llid in (0, 21, 22, 511):
+        got, entry = await service_rate(llid)
+        assert entry == 0, f"llid {llid} service entry {entry:#x} after reset"
+    dut._log.info("deregistration kept the rate and reset cleared every entry")
+    dog.stop()
+
+
+@cocotb.test()
+async def test_dual_rate_registers(dut):
+    """The dual-rate registers read back what was written, within their fields."""
+    dog, bench, model = await setup(dut, ctrl=0)
+    rng = random.Random(11)
+    fields = {REG_DISC_RATES: 0x3, REG_DISC_LEN_1G: 0xFFFF, REG_REPORT_1G: 0xFFFF,
+              REG_MAX_FRAME_1G: 0xFFFF}
+    others = range(REG_CTRL, REG_STATUS + 1)
+    before = [await reg_read(dut, UNIT_DBA, index) for index in others]
+    for value in [0xFFFFFFFF, 0] + [rng.getrandbits(32) for _ in range(4)]:
+        for index in fields:
+            await reg_write(dut, UNIT_DBA, index, value)
+        for index, mask in fields.items():
+            got = await reg_read(dut, UNIT_DBA, index)
+            assert got == value & mask, \
+                f"register {index} reads {got:#x} after a write of {value:#x}"
+    after = [await reg_read(dut, UNIT_DBA, index) for index in others]
+    assert after == before, f"registers {before} became {after}"
+    _, err, _ = await cfg_access(dut, UNIT_DBA, REG_MAX_FRAME_1G + 1)
+    assert err, "a read past the register map was answered without an error"
+    dut._log.info("dual-rate registers read back within their fields")
+    dog.stop()
+
+
+def discovery_events(grants):
+    """Split discovery grants into the runs that one discovery gives, in consecutive cycles."""
+    events = []
+    for grant in grants:
+        if events and grant.cycle == events[-1][-1].cycle + 1:
+            events[-1].append(grant)
+        else:
+            events.append([grant])
+    return events
+
+
+def check_event(model, event, what):
+    """Compare one discovery's grants with the model's, in order."""
+    expect = [(g.llid, g.gen, g.length, g.rate) for g in model.discovery(event[0].offered)]
+    seen = [(g.llid, g.gen, g.length, g.rate) for g in event]
+    assert seen == expect, f"{what}: discovery at {event[0].offered} gave {seen}, model {expect}"
+
+
+@cocotb.test()
+async def test_discovery_rates(dut):
+    """Each DISC_RATES value gives its discovery grants in order and length every period."""
+    period = 400
+    dog, bench, model = await setup(dut, ctrl=0, disc_period=period, disc_len=700,
+                                    disc_len_1g=900)
+    for mask in (0, 1, 2, 3):
+        await reg_write(dut, UNIT_DBA, REG_DISC_RATES, mask)
+        model.p.disc_rates = mask
+        model.p.disc_en = False
+        model.discovery(now_tq(dut))
+        model.p.disc_en = True
+        seen = len(bench.disc)
+        start_tq = now_tq(dut)
+        await reg_write(dut, UNIT_DBA, REG_CTRL, 2)
+        await bench.cycles(3 * period * 5 + 100)
+        await reg_write(dut, UNIT_DBA, REG_CTRL, 0)
+        events = discovery_events(bench.disc[seen:])
+        if mask == 0:
+            assert not events, f"DISC_RATES 0 gave discovery grants {events}"
+            assert model.discovery(now_tq(dut)) == [], "the model opens windows for mask 0"
+            dut._log.info("DISC_RATES 0: no discovery grant in three periods")
+            continue
+        assert len(events) >= 3, f"DISC_RATES {mask}: {len(events)} discoveries in three periods"
+        assert tq_diff(events[0][0].offered, start_tq) <= 2, \
+            f"DISC_RATES {mask}: the first discovery did not follow the enable"
+        for event in events:
+            check_event(model, event, f"DISC_RATES {mask}")
+        gaps = [tq_diff(second[0].offered, first[0].offered)
+                for first, second in zip(events, events[1:])]
+        assert all(period <= gap <= period + 1 for gap in gaps), \
+            f"DISC_RATES {mask}: discoveries {gaps} TQ apart"
+        dut._log.info("DISC_RATES %d: %d discoveries of %s, %s TQ apart", mask, len(events),
+                      [(g.rate, g.length) for g in events[0]], gaps)
+    assert not bench.grants, "a normal grant appeared without registered links"
+    dog.stop()
+
+
+async def wait_offered(dut, bench, kind, rate, limit=20_000):
+    """Wait until the unit offers a grant of the kind and rate given."""
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if val(dut.grant_valid) and val(dut.grant_kind) == kind and val(dut.grant_rate) == rate:
+            await RisingEdge(dut.clk)
+            return
+    raise AssertionError(f"no grant of kind {kind} and rate {rate} in {limit} cycles")
+
+
+@cocotb.test()
+async def test_discovery_pair_run_ahead(dut):
+    """The two discovery grants go back to back, and only the first waits for the run-ahead
+    limit."""
+    limit = 500
+    period = 2000
+    dog, bench, model = await setup(dut, ctrl=1, ahead_limit=limit, disc_period=period,
+                                    disc_rates=3, disc_len=700, disc_len_1g=900)
+    now = 50000
+    await freeze(dut, now)
+    dut.timeline_end.value = now
+    for llid, rate in ((30, RATE_10G), (31, RATE_1G)):
+        model.register(llid, 1, now, rate)
+        await bench.register(llid, 1, rate=rate)
+    await bench.wait_grants(2)
+    for grant in bench.grants:
+        check_grant(model, grant, now)
+
+    # Hold the 10 Gb/s grant, then queue messages and run the timeline ahead meanwhile
+    dut.grant_ready.value = 0
+    model.p.disc_en = False
+    model.discovery(now)
+    model.p.disc_en = True
+    await reg_write(dut, UNIT_DBA, REG_CTRL, 3)
+    await wait_offered(dut, bench, KIND_DISCOVERY, RATE_10G)
+    for llid in (30, 31):
+        model.window_closed(llid, 1)
+        await bench.wclose(llid, 1)
+    model.register(32, 4, now, RATE_1G)
+    await bench.register(32, 4, rate=RATE_1G)
+    dut.timeline_end.value = now + limit + 100
+    await bench.cycles(20)
+    assert val(dut.grant_valid) and val(dut.grant_rate) == RATE_10G, \
+        "the held 10 Gb/s discovery grant was withdrawn"
+    taken = len(bench.order)
+    dut.grant_ready.value = 1
+    await bench.cycles(500)
+    after = bench.order[taken:]
+    assert [(g.kind, g.rate) for g in after] == [(KIND_DISCOVERY, RATE_10G),
+                                                 (KIND_DISCOVERY, RATE_1G)], \
+        f"grants after the held discovery grant: {after}"
+    assert after[1].cycle == after[0].cycle + 1, "the 1 Gb/s discovery grant did not follow at once"
+    check_event(model, after, "held pair")
+    dut._log.info("1 Gb/s discovery grant followed with the timeline %d TQ ahead", limit + 100)
+
+    # Let the visits run, then make the next discovery wait for the limit
+    dut.timeline_end.value = now
+    count = len(bench.grants)
+    await bench.wait_grants(count + 3)
+    for grant in bench.grants[count:]:
+        check_grant(model, grant, now)
+    assert sorted(g.llid for g in bench.grants[count:]) == [30, 31, 32], "messages were lost"
+    now += period
+    dut.timeline_end.value = now + limit + 1
+    await freeze(dut, now)
+    taken = len(bench.order)
+    await bench.cycles(2000)
+    assert len(bench.order) == taken, "a discovery grant ignored the run-ahead limit"
+    dut.timeline_end.value = now + limit
+    await bench.cycles(100)
+    after = bench.order[taken:]
+    assert [(g.kind, g.rate) for g in after] == [(KIND_DISCOVERY, RATE_10G),
+                                                 (KIND_DISCOVERY, RATE_1G)], \
+        f"grants once the timeline fell back: {after}"
+    check_event(model, after, "paced pair")
+    dut._log.info("the discovery pair waited for the run-ahead limit before its first grant")
+    dog.stop()
+
+
+@cocotb.test()
+async def test_disc_rates_mid_period(dut):
+    """A write to DISC_RATES takes effect at the next discovery."""
+    period = 400
+    dog, bench, model = await setup(dut, ctrl=0, disc_period=period, disc_len=700,
+                                    disc_len_1g=900)
+    model.p.disc_en = False
+    model.discovery(now_tq(dut))
+    model.p.disc_en = True
+
+    async def next_event(what, timeout=2 * period * 5):
+        seen = len(bench.disc)
+        for _ in range(timeout):
+            await RisingEdge(dut.clk)
+            if len(bench.disc) > seen:
+                break
+        else:
+            raise AssertionError(f"no discovery for {what}")
+        await bench.cycles(5)
+        event = discovery_events(bench.disc[seen:])
+        assert len(event) == 1, f"{what}: discoveries {event}"
+        check_event(model, event[0], what)
+        return event[0]
+
+    async def half_period_then_write(mask):
+        await bench.cycles(period * 5 // 2)
+        await reg_write(dut, UNIT_DBA, REG_DISC_RATES, mask)
+
+    await reg_write(dut, UNIT_DBA, REG_CTRL, 2)
+    events = [await next_event("enable")]
+    for mask in (3, 2, 1):
+        await half_period_then_write(mask)
+        model.p.disc_rates = mask
+        events.append(await next_event(f"write of {mask}"))
+    gaps = [tq_diff(second[0].offered, first[0].offered)
+            for first, second in zip(events, events[1:])]
+    assert all(period <= gap <= period + 1 for gap in gaps), f"discoveries {gaps} TQ apart"
+    shapes = [[g.rate for g in event] for event in events]
+    assert shapes[1:] == [[RATE_10G, RATE_1G], [RATE_1G], [RATE_10G]], \
+        f"discoveries after mid-period writes: {shapes}"
+    dut._log.info("mid-period writes took effect at the next discovery, period kept: %s", shapes)
+
+    # Clear the mask mid-period, then set it again: the held timer opens a window at once
+    await half_period_then_write(0)
+    seen = len(bench.disc)
+    await bench.cycles(3 * period * 5)
+    assert len(bench.disc) == seen, "a discovery opened with DISC_RATES 0"
+    model.p.disc_rates = 0
+    model.discovery(now_tq(dut))
+    model.p.disc_rates = 2
+    written = now_tq(dut)
+    await reg_write(dut, UNIT_DBA, REG_DISC_RATES, 2)
+    event = await next_event("mask set again")
+    assert tq_diff(event[0].offered, written) <= 2, "the held timer did not open a window at once"
+
+    # A write while the pair is held applies from the discovery after it
+    await half_period_then_write(3)
+    model.p.disc_rates = 3
+    dut.grant_ready.value = 0
+    await wait_offered(dut, bench, KIND_DISCOVERY, RATE_10G, limit=period * 5)
+    await reg_write(dut, UNIT_DBA, REG_DISC_RATES, 1)
+    seen = len(bench.disc)
+    dut.grant_ready.value = 1
+    await bench.cycles(10)
+    pair = discovery_events(bench.disc[seen:])
+    assert len(pair) == 1 and [g.rate for g in pair[0]] == [RATE_10G, RATE_1G], \
+        f"the held discovery became {pair}"
+    check_event(model, pair[0], "held pair")
+    model.p.disc_rates = 1
+    event = await next_event("after the held pair")
+    assert [g.rate for g in event] == [RATE_10G], f"the next discovery gave {event}"
+    dut._log.info("a write during a discovery pair took effect at the next discovery")
     dog.stop()
