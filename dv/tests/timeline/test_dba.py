@@ -891,8 +891,11 @@ async def test_disc_rates_mid_period(dut):
     model.discovery(now_tq(dut))
     model.p.disc_en = True
 
-    async def next_event(what, timeout=2 * period * 5):
-        seen = len(bench.disc)
+    # Let the discovery grant offered at reset, before CTRL was written, drain first
+    await bench.cycles(5)
+
+    async def next_event(what, seen=None, timeout=2 * period * 5):
+        seen = len(bench.disc) if seen is None else seen
         for _ in range(timeout):
             await RisingEdge(dut.clk)
             if len(bench.disc) > seen:
@@ -909,8 +912,9 @@ async def test_disc_rates_mid_period(dut):
         await bench.cycles(period * 5 // 2)
         await reg_write(dut, UNIT_DBA, REG_DISC_RATES, mask)
 
+    seen = len(bench.disc)
     await reg_write(dut, UNIT_DBA, REG_CTRL, 2)
-    events = [await next_event("enable")]
+    events = [await next_event("enable", seen)]
     for mask in (3, 2, 1):
         await half_period_then_write(mask)
         model.p.disc_rates = mask
@@ -932,9 +936,24 @@ async def test_disc_rates_mid_period(dut):
     model.discovery(now_tq(dut))
     model.p.disc_rates = 2
     written = now_tq(dut)
+    seen = len(bench.disc)
     await reg_write(dut, UNIT_DBA, REG_DISC_RATES, 2)
-    event = await next_event("mask set again")
+    event = await next_event("mask set again", seen)
     assert tq_diff(event[0].offered, written) <= 2, "the held timer did not open a window at once"
+
+    # Clear and set the mask within one period, which the held timer must not wait out
+    await bench.cycles(period * 5 // 4)
+    await reg_write(dut, UNIT_DBA, REG_DISC_RATES, 0)
+    model.p.disc_rates = 0
+    model.discovery(now_tq(dut))
+    await bench.cycles(period * 5 // 4)
+    model.p.disc_rates = 2
+    written = now_tq(dut)
+    seen = len(bench.disc)
+    await reg_write(dut, UNIT_DBA, REG_DISC_RATES, 2)
+    event = await next_event("mask set again within the period", seen)
+    assert tq_diff(event[0].offered, written) <= 2, \
+        "a discovery within the period waited for the timer that DISC_RATES 0 held"
 
     # A write while the pair is held applies from the discovery after it
     await half_period_then_write(3)
