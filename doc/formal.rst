@@ -40,6 +40,9 @@ Allocator and upstream timeline
 The grant limit is proved on ``gep_dba_grant`` and the timeline invariants on
 ``gep_usched_place``, each inside a harness in ``formal/dba`` and
 ``formal/usched`` that leaves every input free within the documented ranges.
+The rate of the link and the REPORT allowance and maximum frame of both rates
+are free inputs of the grant harness, so its proof covers both rates and any
+register values.
 The placement harness starts from any local time, so windows that cross the
 2^32 wrap are included. Local time moves one TQ every five clocks, the
 allocator grants only while ``next_free`` is less than 2^19 TQ ahead, and
@@ -85,16 +88,19 @@ leaves its reset value for local time at the end of clock 1.
      - result
      - run time
    * - No grant exceeds the reported total or the allowance, the charge adds
-       up, and a backlog that fits nowhere gets the allowance
+       up, a backlog that fits nowhere gets the allowance once it covers the
+       maximum frame of the link's rate, and the granted length is the data
+       part plus the REPORT allowance of that rate, within the report and the
+       allowance plus it
      - gep_dba
      - unbounded, k-induction of 8
      - pass
-     - 1 s CPU, 5 s
+     - 8 s CPU, 24 s
    * - The same, from reset
      - gep_dba
      - bounded, depth 12
      - pass
-     - 3 s CPU, 16 s
+     - 52 s CPU, 1 min 37 s
    * - No two windows overlap at the OLT, guards included
      - gep_usched
      - bounded, depth 10
@@ -111,6 +117,11 @@ leaves its reset value for local time at the end of clock 1.
      - bounded, depth 10
      - pass
      - 369 s CPU, 7 min 50 s
+
+The two gep_dba times come from ``sby -f grant.sby`` run alone. The grant
+harness fails in the base case of its induction on a sizing stage that takes
+the maximum frame of 10 Gb/s, or the REPORT allowance of 1 Gb/s, whatever the
+rate of the link.
 
 Downstream buffer and scheduler
 -------------------------------

@@ -214,7 +214,7 @@ with ``err=1``.
      - read only
      - 31:0 guaranteed tokens, 63:32 peak tokens (16.16 TQ), 95:64 last visit,
        96 outstanding, 100:97 generation, 109:101 next LLID, 110 linked,
-       111 leaving
+       111 leaving, 112 rate
      - 0
    * - 2
      - Report
@@ -254,19 +254,22 @@ Ports
 Dual-rate upstream
 ------------------
 
-The RTL of this release does not yet implement the link rate in gep_dba.
-
-Each service entry holds the rate of its link in bit 112 (0 for 10 Gb/s, 1
-for 1 Gb/s), written by the registration message from ``reg_msg.rate`` and 0
-after reset. Tokens, reports, grants and the pacing are in TQ at both rates,
-so a visit works as above. The rate selects only two values.
+Each service entry holds the rate of its link (0 for 10 Gb/s, 1 for 1 Gb/s),
+written by the registration message from ``reg_msg.rate`` and 0 after reset.
+A registration of a linked LLID replaces its rate, and the rate that a
+deregistration message carries is ignored. Tokens, reports, grants and the
+pacing are in TQ at both rates, so a visit works as above. The rate selects
+only two values.
 
 * The granted length is the data part plus REPORT_TQ at 10 Gb/s, or plus
   REPORT_1G_TQ at 1 Gb/s.
 * The rule for a backlog that fits no reported total compares the allowance
   with MAX_FRAME_TQ at 10 Gb/s, or with MAX_FRAME_1G_TQ at 1 Gb/s.
 
-Every grant carries the rate on ``grant.rate``. The reset values of the two
+Every grant carries the rate on ``grant.rate``. The visit reads the rate with
+the service entry and selects both values as the grant sizing starts, so a
+write to REPORT_TQ, REPORT_1G_TQ, MAX_FRAME_TQ or MAX_FRAME_1G_TQ during a
+visit applies from the next visit. The reset values of the two
 1 Gb/s registers assume the testbench's 1 Gb/s ONUs, which send a REPORT of
 64 bytes with its FCS, and FEC parity of 16 bytes for each started 239 bytes
 of a frame.
@@ -317,10 +320,17 @@ windows stay back to back on the timeline. The 10 Gb/s window goes first
 because its D is the smaller one, so no rate-change gap falls between the two
 windows at the reset values.
 
+The 1 Gb/s grant is offered in the cycle after ``grant_ready`` takes the
+10 Gb/s one, and it waits only for ``grant_ready``. Messages that arrive
+meanwhile stay in their FIFOs until both grants are taken.
+
 DISC_EN in CTRL still enables discovery as a whole. With DISC_RATES at 0 no
 discovery grant is issued, and the period timer is held as when DISC_EN is
-clear. A write to DISC_RATES takes effect at the next
-discovery. The reset value of 0x1 opens 10 Gb/s windows only, as release 1.1
+clear, so the first discovery grant follows at once when a rate is set again.
+A write to DISC_RATES takes effect at the next discovery and does not move
+the period timer. The mask is sampled when the 10 Gb/s grant is issued, so a
+write while that grant waits for ``grant_ready`` leaves its 1 Gb/s grant in
+place. The reset value of 0x1 opens 10 Gb/s windows only, as release 1.1
 did.
 
 The window that is largest with the reset values is now a 1 Gb/s one. A 1 Gb/s
@@ -371,9 +381,40 @@ visit sees a known time and every grant is compared exactly.
      - Retirement waits for the outstanding window and leaves the list whole
    * - ``test_dba.test_reset_values``, ``test_dba.test_reset_mid_traffic``
      - Reset values, and a reset during visits
+   * - ``test_dba.test_dual_rate_grants``
+     - 512 links of both rates over five passes with random reports,
+       allowances and stale generations, and REPORT_TQ, REPORT_1G_TQ,
+       MAX_FRAME_TQ and MAX_FRAME_1G_TQ away from their reset values: every
+       grant equals the model's with the rate of its link, and an allowance
+       between the two maximum frames with every total above it is granted
+       at 10 Gb/s and not at 1 Gb/s
+   * - ``test_dba.test_registration_rates``
+     - Registrations at each rate set the service entry and the grant rate,
+       a second registration changes the rate, a deregistration leaves it,
+       and a reset clears it
+   * - ``test_dba.test_dual_rate_registers``
+     - The four dual-rate registers read back within their fields and leave
+       the other registers alone
+   * - ``test_dba.test_discovery_rates``
+     - Discovery at DISC_RATES 0, 1, 2 and 3 against the model: the order,
+       rates and lengths of the grants of each discovery, back to back, at
+       the period
+   * - ``test_dba.test_discovery_pair_run_ahead``
+     - A 1 Gb/s discovery grant follows a held 10 Gb/s one with the timeline
+       past the run-ahead limit and messages waiting, and the next discovery
+       waits for the limit before its first grant
+   * - ``test_dba.test_disc_rates_mid_period``
+     - Writes to DISC_RATES in mid-period apply at the next discovery without
+       moving the period, a mask cleared and set again opens a window at
+       once, and a write during a held pair applies after it
 
 The grant limits are also proved on the grant sizing pipeline
-(``formal/dba/grant.sby``, by induction and by a bounded run of 12 cycles): the
-data part never exceeds the allowance or the largest reported total, its
-charge adds up, and a backlog that fits nowhere gets the allowance. The same
-properties are concurrent assertions in the RTL.
+(``formal/dba/grant.sby``, by induction and by a bounded run of 12 cycles),
+with the rate and the REPORT allowance and maximum frame of both rates left
+free: the data part never exceeds the allowance or the largest reported
+total, its charge adds up, a backlog that fits nowhere gets the allowance
+once it covers the maximum frame of the rate, and the granted length is the
+data part plus the REPORT allowance of the rate. The same properties are
+concurrent assertions in the RTL, beside assertions that only a registration
+writes the rate of a link and that the discovery grants of one period come
+in rate order, back to back, with the length of their rate.
