@@ -37,6 +37,11 @@ module tb_mpcp_olt
     input logic [14:0] rx_llid,
     input logic [31:0] rx_arrival,
     input logic [ 2:0] rx_phase,
+    input logic        rx_rate,
+    input logic [11:0] rx_delay_10g_tq,
+    input logic [ 2:0] rx_delay_10g_phase,
+    input logic [11:0] rx_delay_1g_tq,
+    input logic [ 2:0] rx_delay_1g_phase,
 
     output logic        tx_valid,
     input  logic        tx_ready,
@@ -65,6 +70,7 @@ module tb_mpcp_olt
     output logic [14:0] reg_msg_llid,
     output logic [ 3:0] reg_msg_gen,
     output logic        reg_msg_registered,
+    output logic        reg_msg_rate,
 
     input logic        dba_retired_valid,
     input logic [14:0] dba_retired_llid,
@@ -86,12 +92,14 @@ module tb_mpcp_olt
     input  logic [31:0] gate_deadline,
     input  logic        gate_discovery,
     input  logic [ 7:0] gate_slot,
+    input  logic        gate_rate,
 
     output logic        ltim_valid,
     output logic [14:0] ltim_llid,
     output logic [15:0] ltim_rtt,
     output logic [15:0] ltim_laser_on,
     output logic [15:0] ltim_laser_off,
+    output logic        ltim_rate,
     input  logic        ltim_ack
 );
 
@@ -102,6 +110,7 @@ module tb_mpcp_olt
   gep_cnt_evt_t    cnt_evt;
   gep_now_t        now;
   gep_rx_beat_t    rx_beat;
+  gep_rx_delays_t  rx_delay;
   gep_tx_beat_t    tx_beat;
   gep_lookup_req_t lookup_req;
   gep_lookup_rsp_t lookup_rsp;
@@ -149,6 +158,7 @@ module tb_mpcp_olt
     rx_beat.llid      = rx_llid;
     rx_beat.arrival   = rx_arrival;
     rx_beat.phase     = rx_phase;
+    rx_beat.rate      = gep_rate_e'(rx_rate);
 
     lookup_req.valid  = lookup_valid;
     lookup_req.llid   = lookup_llid;
@@ -160,6 +170,17 @@ module tb_mpcp_olt
     gate_req.deadline = gate_deadline;
     gate_req.kind     = gate_discovery ? WIN_DISCOVERY : WIN_NORMAL;
     gate_req.slot     = gate_slot;
+    gate_req.rate     = gep_rate_e'(gate_rate);
+  end
+
+  // Receive delays as gep_usched gives them, whole TQ and the clocks left
+  always_comb begin
+    rx_delay[RATE_10G].tq     = rx_delay_10g_tq;
+    rx_delay[RATE_10G].phase  = rx_delay_10g_phase;
+    rx_delay[RATE_10G].clocks = RX_DELAY_W'(rx_delay_10g_tq * CLOCKS_PER_TQ + rx_delay_10g_phase);
+    rx_delay[RATE_1G].tq      = rx_delay_1g_tq;
+    rx_delay[RATE_1G].phase   = rx_delay_1g_phase;
+    rx_delay[RATE_1G].clocks  = RX_DELAY_W'(rx_delay_1g_tq * CLOCKS_PER_TQ + rx_delay_1g_phase);
   end
 
   assign cnt_valid          = cnt_evt.valid;
@@ -187,6 +208,7 @@ module tb_mpcp_olt
   assign reg_msg_llid       = reg_msg.llid;
   assign reg_msg_gen        = reg_msg.gen;
   assign reg_msg_registered = reg_msg.registered;
+  assign reg_msg_rate       = reg_msg.rate;
   assign qctl_valid         = qctl.valid;
   assign qctl_llid          = qctl.llid;
   assign qctl_open          = qctl.open;
@@ -195,6 +217,7 @@ module tb_mpcp_olt
   assign ltim_rtt           = ltim.rtt;
   assign ltim_laser_on      = ltim.laser_on;
   assign ltim_laser_off     = ltim.laser_off;
+  assign ltim_rate          = ltim.rate;
 
   gep_mpcp #(
       .CFG(CFG)
@@ -211,6 +234,7 @@ module tb_mpcp_olt
       .time_set         ('0),
       .rx_beat          (rx_beat),
       .rx_valid         (rx_valid),
+      .rx_delay         (rx_delay),
       .tx_beat          (tx_beat),
       .tx_valid         (tx_valid),
       .tx_ready         (tx_ready),

@@ -156,6 +156,7 @@ module tb_mpcp_onu
       .time_set         (time_set),
       .rx_beat          (rx_beat),
       .rx_valid         (rx_valid),
+      .rx_delay         ('0),
       .tx_beat          (tx_beat),
       .tx_valid         (tx_valid),
       .tx_ready         (tx_ready),

@@ -25,11 +25,12 @@ module gep_mpcp
     input  gep_time_set_t time_set,
 
     // MPCPDUs
-    input  rx_beat_t rx_beat,
-    input  logic     rx_valid,
-    output tx_beat_t tx_beat,
-    output logic     tx_valid,
-    input  logic     tx_ready,
+    input  rx_beat_t       rx_beat,
+    input  logic           rx_valid,
+    input  gep_rx_delays_t rx_delay,
+    output tx_beat_t       tx_beat,
+    output logic           tx_valid,
+    input  logic           tx_ready,
 
     // OLT: RS filter lookup
     input  gep_lookup_req_t lookup_req,
@@ -78,6 +79,7 @@ module gep_mpcp
   gep_len_t         drift_guard;
   gep_time_t        quarantine;
   gep_len_t         sync_time;
+  gep_len_t         sync_time_1g;
   gep_len_t         disc_info;
   logic      [ 7:0] laser_on;
   logic      [ 7:0] laser_off;
@@ -95,7 +97,8 @@ module gep_mpcp
     cfgv.drift_guard    = drift_guard;
     cfgv.quarantine     = quarantine;
     cfgv.sync_time      = sync_time;
-    cfgv.disc_info      = disc_info;
+    cfgv.sync_time_1g   = sync_time_1g;
+    cfgv.disc_info      = OLT ? disc_info : ONU_DISC_INFO;
     cfgv.laser_on       = laser_on;
     cfgv.laser_off      = laser_off;
     cfgv.scan_interval  = scan_interval;
@@ -157,7 +160,10 @@ module gep_mpcp
       REG_DRIFT_GUARD:   reg_rdata = {16'd0, drift_guard};
       REG_QUARANTINE:    reg_rdata = quarantine;
       REG_SYNC_TIME:     reg_rdata = {16'd0, sync_time};
-      REG_DISC_INFO:     reg_rdata = {16'd0, disc_info};
+      REG_DISC_INFO: begin
+        reg_rdata    = {16'd0, cfgv.disc_info};
+        reg_writable = OLT;
+      end
       REG_LASER:         reg_rdata = {16'd0, laser_off, laser_on};
       REG_SCAN_INTERVAL: reg_rdata = {16'd0, scan_interval};
       REG_DEREG:         ;
@@ -168,6 +174,11 @@ module gep_mpcp
       end
       REG_SEED:          reg_rdata = {16'd0, seed};
       REG_REQ_LEN:       reg_rdata = {16'd0, req_len};
+      REG_SYNC_TIME_1G: begin
+        reg_rdata    = {16'd0, sync_time_1g};
+        reg_known    = OLT;
+        reg_writable = OLT;
+      end
       default: begin
         reg_known    = 1'b0;
         reg_writable = 1'b0;
@@ -186,7 +197,8 @@ module gep_mpcp
       drift_guard    <= 16'd16;
       quarantine     <= 32'd6_250_000;
       sync_time      <= 16'd32;
-      disc_info      <= 16'h0020;
+      sync_time_1g   <= 16'd53;
+      disc_info      <= 16'h0003;
       laser_on       <= 8'd8;
       laser_off      <= 8'd8;
       scan_interval  <= 16'd16;
@@ -206,6 +218,7 @@ module gep_mpcp
         REG_DRIFT_GUARD:   drift_guard <= reg_wdata[15:0];
         REG_QUARANTINE:    quarantine <= reg_wdata;
         REG_SYNC_TIME:     sync_time <= reg_wdata[15:0];
+        REG_SYNC_TIME_1G:  sync_time_1g <= reg_wdata[15:0];
         REG_DISC_INFO:     disc_info <= reg_wdata[15:0];
         REG_LASER: begin
           laser_on  <= reg_wdata[7:0];
@@ -286,6 +299,7 @@ module gep_mpcp
       .clk     (clk),
       .rst_n   (rst_n),
       .enable  (core_ready),
+      .rx_delay(rx_delay),
       .rx_beat (rx_beat),
       .rx_valid(rx_valid),
       .msg     (msg),
@@ -534,7 +548,7 @@ module gep_mpcp
     logic unused_olt;
     assign unused_olt = ^{lookup_req, dba_retired, dsq_flushed, gate_req, gate_req_valid,
                           ltim_ack, usmon_dereg, tbl_req, sw_dereg.llid, crypt_retire_ack,
-                          retire_full, retire_send, retire_wait};
+                          retire_full, retire_send, retire_wait, disc_info, sync_time_1g};
   end
 
 `ifndef SYNTHESIS

@@ -48,6 +48,7 @@ module gep_mpcp_build
     gate_desc.deadline = gate_req.deadline;
     gate_desc.slot     = gate_req.slot;
     gate_desc.da       = MAC_CONTROL_DA;
+    gate_desc.rate     = gate_req.rate;
   end
 
   // Take turns between GATE requests and REGISTERs
@@ -77,6 +78,17 @@ module gep_mpcp_build
       .count(fill)
   );
 
+  // Take the sync time and the window bit of the frame's rate
+  gep_len_t sync_time;
+  gep_len_t disc_info;
+
+  always_comb begin
+    disc_info = cfgv.disc_info;
+    disc_info[DISC_WINDOW_1G] = (head.rate == RATE_1G);
+    disc_info[DISC_WINDOW_10G] = (head.rate == RATE_10G);
+    sync_time = (head.rate == RATE_1G) ? cfgv.sync_time_1g : cfgv.sync_time;
+  end
+
   // Lay out the head frame
   logic [FRAME_BYTES-1:0][7:0] frame;
   logic [            2:0]      last_beat;
@@ -94,7 +106,7 @@ module gep_mpcp_build
       frame[15] = MPCP_OP_REGISTER[7:0];
       {frame[20], frame[21]} = 16'(head.llid);
       frame[22] = head.flags;
-      {frame[23], frame[24]} = cfgv.sync_time;
+      {frame[23], frame[24]} = sync_time;
       frame[25] = head.pending;
       frame[26] = head.laser_on;
       frame[27] = head.laser_off;
@@ -105,8 +117,8 @@ module gep_mpcp_build
       frame[20] = (head.kind == FRAME_DISCOVERY) ? 8'h09 : 8'h11;
       {frame[21], frame[22], frame[23], frame[24]} = head.start;
       {frame[25], frame[26]} = head.length;
-      {frame[27], frame[28]} = cfgv.sync_time;
-      {frame[29], frame[30]} = cfgv.disc_info;
+      {frame[27], frame[28]} = sync_time;
+      {frame[29], frame[30]} = disc_info;
       if (head.kind == FRAME_DISCOVERY) begin
         last_beat = 3'd7;
         last_keep = 4'b0111;

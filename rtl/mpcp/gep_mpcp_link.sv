@@ -160,6 +160,7 @@ module gep_mpcp_link
   logic        room;
   link_event_t src_event;
   logic        src_table;
+  logic        rate_drop;
 
   // The RS lookup takes the read port in its request cycle and no event
   // issues, so the lookup answer keeps its fixed latency.
@@ -187,7 +188,8 @@ module gep_mpcp_link
       .issue        (issue),
       .event_out    (src_event),
       .from_table   (src_table),
-      .drop_evt     (drop_evt)
+      .drop_evt     (drop_evt),
+      .rate_drop    (rate_drop)
   );
 
   assign table_pop = issue && src_table;
@@ -388,6 +390,7 @@ module gep_mpcp_link
     notify_next.gen  = entry.gen;
     notify_next.mac  = entry.mac;
     notify_next.rtt  = entry.rtt;
+    notify_next.rate = entry.rate;
 
     if (s2.valid) begin
       unique case (s2.event_q.kind)
@@ -402,6 +405,7 @@ module gep_mpcp_link
             next.gen = entry.gen + 1'b1;
             next.mac = req_mac;
             next.rtt = s2.event_q.rtt;
+            next.rate = s2.event_q.rate;
             next.last = now.tq;
             next.dba_done = 1'b0;
             next.dsq_done = 1'b0;
@@ -411,6 +415,7 @@ module gep_mpcp_link
             notify_next.gen = next.gen;
             notify_next.mac = req_mac;
             notify_next.rtt = s2.event_q.rtt;
+            notify_next.rate = s2.event_q.rate;
             notify_next.pending = req_pending;
             notify_next.laser_on = (req_laser_on > cfgv.laser_on) ? req_laser_on : cfgv.laser_on;
             notify_next.laser_off = (req_laser_off > cfgv.laser_off) ? req_laser_off
@@ -539,7 +544,7 @@ module gep_mpcp_link
       reg_evt.llid   <= gep_llid_t'(s2_llid);
       reg_evt.amount <= '0;
       irq_drift      <= flag_drift;
-      irq_reg_drop   <= flag_reg_drop;
+      irq_reg_drop   <= flag_reg_drop || rate_drop;
       ring_push      <= push_ring;
       ring_push_llid <= s2_llid;
     end
@@ -622,7 +627,8 @@ module gep_mpcp_link
 
   // Fields the link pipeline does not use
   logic unused_inputs;
-  assign unused_inputs = ^{cfgv.sa, cfgv.sync_time, cfgv.disc_info, cfgv.req_len, now.phase};
+  assign unused_inputs = ^{cfgv.sa, cfgv.sync_time, cfgv.sync_time_1g, cfgv.disc_info,
+                           cfgv.req_len, now.phase};
 
 `ifndef SYNTHESIS
   // Check from the first reset on

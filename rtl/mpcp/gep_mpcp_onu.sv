@@ -82,8 +82,10 @@ module gep_mpcp_onu
 
   assign gate_flags = msg.body[0];
   assign own_llid = onu_registered && (msg.llid == llid);
+
+  // Answer only a discovery GATE that opens a 10 Gb/s window
   assign discovery_gate = msg_ok && (msg.opcode == MPCP_OP_GATE) && gate_flags[3]
-                       && (msg.llid == LLID_BCAST)
+                       && (msg.llid == LLID_BCAST) && msg.body[10][DISC_WINDOW_10G]
                        && ((state == ONU_UNREG) || (state == ONU_WAIT));
   assign unicast_gate = msg_ok && (msg.opcode == MPCP_OP_GATE) && !gate_flags[3] && own_llid;
   assign to_me = msg_ok && (msg.opcode == MPCP_OP_REGISTER) && (msg.da == cfgv.sa);
@@ -493,9 +495,9 @@ module gep_mpcp_onu
   // Fields the ONU does not use
   logic unused_inputs;
   assign unused_inputs = ^{cfgv.drift_dereg_en, cfgv.drift_guard, cfgv.quarantine,
-                           cfgv.sync_time, cfgv.scan_interval, msg.sa, msg.rtt, msg.rtt_ok, msg.sets,
-                           msg.total, msg.body[27:25], grant_exec.force_report, product[32],
-                           product[15:0], onu_report.busy};
+                           cfgv.sync_time, cfgv.sync_time_1g, cfgv.scan_interval, msg.rate,
+                           msg.sa, msg.rtt, msg.rtt_ok, msg.sets, msg.total, msg.body[27:25],
+                           grant_exec.force_report, product[32], product[15:0], onu_report.busy};
 
 `ifndef SYNTHESIS
   // Check from the first reset on

@@ -7,14 +7,15 @@ module gep_mpcp_parse
     parameter bit  OLT       = 1'b1,
     parameter type rx_beat_t = gep_rx_beat_t
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         enable,
-    input  rx_beat_t     rx_beat,
-    input  logic         rx_valid,
-    output rx_msg_t      msg,       // every good MPCPDU
-    output logic         msg_ok,    // opcode parsed by this mode, well formed
-    output gep_cnt_evt_t cnt_evt
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           enable,
+    input  gep_rx_delays_t rx_delay,
+    input  rx_beat_t       rx_beat,
+    input  logic           rx_valid,
+    output rx_msg_t        msg,       // every good MPCPDU
+    output logic           msg_ok,    // opcode parsed by this mode, well formed
+    output gep_cnt_evt_t   cnt_evt
 );
 
   localparam int unsigned HDR_BYTES = 20 + BODY_BYTES;
@@ -49,6 +50,7 @@ module gep_mpcp_parse
   gep_llid_t                       llid;
   gep_time_t                       arrival;
   gep_phase_t                      phase;
+  gep_rate_e                       rate;
   rp_state_t                       report_state;
 
   // Register the input beat, so the REPORT walk starts from a flop
@@ -71,6 +73,36 @@ module gep_mpcp_parse
   assign take    = enable && valid_in && (in_frame || beat_in.beat.sof);
   assign idx_now = beat_in.beat.sof ? '0 : beat_idx;
 
+  // Move the OLT arrival back by the receive delay of its path, whole TQ
+  // first and then the clocks, borrowing a TQ where the phase goes below 0.
+  // It is done here, once per frame, to keep it off the link pipeline.
+  gep_time_t  moved_tq;
+  gep_phase_t moved_phase;
+
+  if (OLT) begin : g_delay
+    gep_rx_delays_t delay_q;
+    gep_rx_delay_t  delay;
+    logic           borrow;
+    logic           unused_clocks;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) delay_q <= '0;
+      else delay_q <= rx_delay;
+    end
+
+    assign delay = delay_q[beat_in.rate];
+    assign borrow = beat_in.phase < delay.phase;
+    assign moved_tq = beat_in.arrival - TIME_W'(delay.tq) - TIME_W'(borrow);
+    assign moved_phase = beat_in.phase - delay.phase + (borrow ? PHASE_W'(CLOCKS_PER_TQ) : '0);
+    assign unused_clocks = ^delay.clocks;
+  end else begin : g_no_delay
+    logic unused_delay;
+
+    assign moved_tq     = beat_in.arrival;
+    assign moved_phase  = beat_in.phase;
+    assign unused_delay = ^rx_delay;
+  end
+
   always_comb begin
     keep_bytes = '0;
     for (int lane = 0; lane < 4; lane++) keep_bytes += 3'(beat_in.beat.keep[lane]);
@@ -88,6 +120,7 @@ module gep_mpcp_parse
       llid      <= '0;
       arrival   <= '0;
       phase     <= '0;
+      rate      <= RATE_10G;
     end else begin
       done_beat <= take && beat_in.beat.eof;
       done      <= done_beat;
@@ -96,8 +129,9 @@ module gep_mpcp_parse
         if (beat_idx != '1 || beat_in.beat.sof) beat_idx <= idx_now + 1'b1;
         if (beat_in.beat.sof) begin
           llid    <= beat_in.llid;
-          arrival <= beat_in.arrival;
-          phase   <= beat_in.phase;
+          arrival <= moved_tq;
+          phase   <= moved_phase;
+          rate    <= beat_in.rate;
         end
         if (beat_in.beat.eof) begin
           done_err <= beat_in.beat.err;
@@ -301,6 +335,7 @@ module gep_mpcp_parse
   assign msg.timestamp = {hdr[16], hdr[17], hdr[18], hdr[19]};
   assign msg.arrival   = arrival;
   assign msg.phase     = phase;
+  assign msg.rate      = rate;
   assign msg.rtt       = rtt_delta[LEN_W-1:0];
   assign msg.rtt_ok    = (rtt_delta[TIME_W-1:LEN_W] == '0) && (rtt_delta[LEN_W-1:0] <= RTT_LIMIT);
   assign msg.sets      = report_state.sets;
@@ -316,10 +351,17 @@ module gep_mpcp_parse
 
   assign msg_ok = msg.valid && known && well_formed && (length >= (IDX_W + 2)'(min_length));
 
+  // The ONU build ignores a discovery GATE that opens no 10 Gb/s window, and
+  // counts it neither as received nor as bad
+  logic ignored;
+
+  assign ignored = !OLT && msg_ok && (opcode == MPCP_OP_GATE) && gate_flags[3]
+                && (llid == LLID_BCAST) && !hdr[30][DISC_WINDOW_10G];
+
   // Count good MPCPDUs and the ones this mode does not take
   always_comb begin
     cnt_evt        = '0;
-    cnt_evt.valid  = msg.valid;
+    cnt_evt.valid  = msg.valid && !ignored;
     cnt_evt.id     = msg_ok ? CNT_MPCP_RX : CNT_MPCP_BAD_OPCODE;
     cnt_evt.llid   = OLT ? llid : LLID_BCAST;
     cnt_evt.amount = '0;
@@ -342,6 +384,10 @@ module gep_mpcp_parse
     take && beat_in.beat.eof |=> !(valid_in && beat_in.beat.sof));
   a_msg_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) msg.valid |=> !msg.valid);
+  a_delay_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    rx_delay[RATE_10G].phase < PHASE_W'(CLOCKS_PER_TQ)
+    && rx_delay[RATE_1G].phase < PHASE_W'(CLOCKS_PER_TQ));
   a_report_sets :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) msg_ok && OLT && opcode == MPCP_OP_REPORT
     |-> msg.sets <= 3'd4);

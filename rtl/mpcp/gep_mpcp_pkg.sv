@@ -25,6 +25,7 @@ package gep_mpcp_pkg;
   localparam logic [15:0] REG_STATUS = 16'h0e;
   localparam logic [15:0] REG_SEED = 16'h0f;
   localparam logic [15:0] REG_REQ_LEN = 16'h10;
+  localparam logic [15:0] REG_SYNC_TIME_1G = 16'h11;
 
   localparam logic [3:0] TABLE_LINK = 4'd0;
   localparam logic [3:0] TABLE_FREE_RING = 4'd1;
@@ -33,6 +34,15 @@ package gep_mpcp_pkg;
 
   // Largest RTT in TQ that a received MPCPDU may measure (20 km)
   localparam gep_len_t RTT_LIMIT = 16'd12500;
+
+  // Discovery information bits, discovery GATE and REGISTER_REQ alike
+  localparam int unsigned DISC_CAP_1G = 0;
+  localparam int unsigned DISC_CAP_10G = 1;
+  localparam int unsigned DISC_WINDOW_1G = 4;
+  localparam int unsigned DISC_WINDOW_10G = 5;
+
+  // Discovery information of every ONU REGISTER_REQ, 10 Gb/s capability and attempt
+  localparam gep_len_t ONU_DISC_INFO = 16'h0022;
 
   // REGISTER flags
   localparam logic [7:0] REG_FLAG_REREGISTER = 8'd1;
@@ -49,6 +59,7 @@ package gep_mpcp_pkg;
     gep_len_t         drift_guard;
     gep_time_t        quarantine;
     gep_len_t         sync_time;
+    gep_len_t         sync_time_1g;
     gep_len_t         disc_info;
     logic [7:0]       laser_on;
     logic [7:0]       laser_off;
@@ -66,6 +77,7 @@ package gep_mpcp_pkg;
   } link_state_e;
 
   typedef struct packed {
+    gep_rate_e        rate;
     logic             dsq_done;
     logic             dba_done;
     link_state_e      state;
@@ -85,8 +97,9 @@ package gep_mpcp_pkg;
     logic [MAC_W-1:0]           da;
     logic [MAC_W-1:0]           sa;
     gep_time_t                  timestamp;
-    gep_time_t                  arrival;
+    gep_time_t                  arrival;    // OLT: moved back by the receive delay
     gep_phase_t                 phase;
+    gep_rate_e                  rate;       // receive path
     gep_len_t                   rtt;        // rounded to TQ, valid with rtt_ok
     logic                       rtt_ok;     // 0 to RTT_LIMIT
     logic [BODY_BYTES-1:0][7:0] body;       // body[0] is byte 20
@@ -116,6 +129,7 @@ package gep_mpcp_pkg;
     gep_llid_t            llid;
     gep_len_t             rtt;
     logic [2:0]           sets;
+    gep_rate_e            rate;
     logic [PAYLOAD_W-1:0] payload;
   } link_event_t;
 
@@ -129,6 +143,7 @@ package gep_mpcp_pkg;
     logic [7:0]       pending;
     logic [7:0]       laser_on;
     logic [7:0]       laser_off;
+    gep_rate_e        rate;
   } notify_t;
 
   // Frames queued towards the scheduler
@@ -150,6 +165,7 @@ package gep_mpcp_pkg;
     logic [7:0]       pending;
     logic [7:0]       laser_on;
     logic [7:0]       laser_off;
+    gep_rate_e        rate;       // sync time and window bit
   } frame_desc_t;
 
   // Table access from the register block

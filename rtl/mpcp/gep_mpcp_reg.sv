@@ -63,6 +63,7 @@ module gep_mpcp_reg
     reg_desc.pending   = head.dereg ? 8'd0 : head.pending;
     reg_desc.laser_on  = head.dereg ? 8'd0 : head.laser_on;
     reg_desc.laser_off = head.dereg ? 8'd0 : head.laser_off;
+    reg_desc.rate      = head.rate;
   end
 
   assign reg_desc_valid = !empty && !waiting;
@@ -85,6 +86,7 @@ module gep_mpcp_reg
       ltim.rtt           <= head.rtt;
       ltim.laser_on      <= 16'(head.laser_on);
       ltim.laser_off     <= 16'(head.laser_off);
+      ltim.rate          <= head.rate;
 
       qctl.valid         <= start;
       qctl.llid          <= head.llid;
@@ -94,6 +96,7 @@ module gep_mpcp_reg
       reg_msg.llid       <= head.llid;
       reg_msg.gen        <= head.gen;
       reg_msg.registered <= !head.dereg;
+      reg_msg.rate       <= head.rate;
 
       reg_done           <= waiting && ltim_ack;
 

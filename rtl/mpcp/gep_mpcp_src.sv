@@ -25,7 +25,8 @@ module gep_mpcp_src
     output logic         issue,
     output link_event_t  event_out,
     output logic         from_table,
-    output gep_cnt_evt_t drop_evt
+    output gep_cnt_evt_t drop_evt,
+    output logic         rate_drop
 );
 
   localparam int unsigned LLIDS = CFG.llids;
@@ -70,6 +71,7 @@ module gep_mpcp_src
     rx_event.llid = msg.llid;
     rx_event.rtt  = msg.rtt;
     rx_event.sets = msg.sets;
+    rx_event.rate = msg.rate;
     rx_take       = 1'b0;
     case (msg.opcode)
       MPCP_OP_REPORT: begin
@@ -92,10 +94,30 @@ module gep_mpcp_src
     rx_take = rx_take && msg_ok && enable;
   end
 
+  // Check a REGISTER_REQ against the rate of its path
+  logic [15:0] req_disc_info;
+  logic        rate_ok;
+  logic        rx_rate_drop;
+
+  assign req_disc_info = be16(msg.body[2], msg.body[3]);
+
+  always_comb begin
+    if (msg.rate == RATE_1G) begin
+      rate_ok = req_disc_info[DISC_CAP_1G] && req_disc_info[DISC_WINDOW_1G]
+             && !req_disc_info[DISC_WINDOW_10G];
+    end else begin
+      rate_ok = req_disc_info[DISC_CAP_10G] && req_disc_info[DISC_WINDOW_10G]
+             && !req_disc_info[DISC_WINDOW_1G];
+    end
+  end
+
+  assign rx_rate_drop = rx_take && (rx_event.kind == EV_REG_REQ) && !rate_ok;
+
   // Drop an MPCPDU whose RTT no fiber can give, such as one timestamped
-  // before the last time load, so it never places a window far ahead.
-  assign rx_far  = rx_take && !msg.rtt_ok;
-  assign rx_push = rx_take && msg.rtt_ok;
+  // before the last time load, so it never places a window far ahead. A rate
+  // drop is counted first and only once.
+  assign rx_far = rx_take && !rx_rate_drop && !msg.rtt_ok;
+  assign rx_push = rx_take && !rx_rate_drop && msg.rtt_ok;
 
   gep_fifo #(
       .WIDTH($bits(link_event_t)),
@@ -112,15 +134,17 @@ module gep_mpcp_src
       .count(unused_rx_count)
   );
 
-  // Count MPCPDUs out of range or lost to a full FIFO
+  // Count rate drops, MPCPDUs out of range and those lost to a full FIFO
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_evt <= '0;
+      drop_evt  <= '0;
+      rate_drop <= 1'b0;
     end else begin
-      drop_evt.valid  <= rx_far || (rx_push && rx_full);
-      drop_evt.id     <= CNT_MPCP_STALE;
-      drop_evt.llid   <= rx_event.llid;
+      drop_evt.valid  <= rx_rate_drop || rx_far || (rx_push && rx_full);
+      drop_evt.id     <= rx_rate_drop ? CNT_MPCP_RATE_DROP : CNT_MPCP_STALE;
+      drop_evt.llid   <= rx_rate_drop ? LLID_BCAST : rx_event.llid;
       drop_evt.amount <= '0;
+      rate_drop       <= rx_rate_drop;
     end
   end
 
@@ -284,7 +308,7 @@ module gep_mpcp_src
   // Fields the sources do not use
   logic unused_inputs;
   assign unused_inputs = ^{cfgv, msg.valid, msg.da, msg.timestamp, msg.arrival, msg.phase,
-                           msg.body[27:6], msg.body[3]};
+                           msg.body[27:6]};
 
 `ifndef SYNTHESIS
   a_one_grant :

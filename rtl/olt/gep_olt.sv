@@ -126,9 +126,13 @@ module gep_olt
   logic            rx_host_valid;
   logic            rx_data_valid;
   gep_burst_evt_t  burst_evt;
+  gep_rx_delays_t  rx_delay;
 
   assign xgmii_rx.data = xgmii_rxd;
   assign xgmii_rx.ctrl = xgmii_rxc;
+
+  // Tie the receive delays to zero until gep_usched drives them
+  assign rx_delay = '0;
 
   // RS filter lookup
 
@@ -383,6 +387,7 @@ module gep_olt
     .time_set         ('0),
     .rx_beat          (rx_beat),
     .rx_valid         (rx_mpcp_valid),
+    .rx_delay         (rx_delay),
     .tx_beat          (mpcp_tx_beat),
     .tx_valid         (mpcp_tx_valid),
     .tx_ready         (mpcp_tx_ready),

@@ -271,6 +271,7 @@ module gep_onu
     .time_set         (time_set),
     .rx_beat          (rx_beat),
     .rx_valid         (rx_mpcp_valid),
+    .rx_delay         ('0),
     .tx_beat          (mpcp_tx_beat),
     .tx_valid         (mpcp_tx_valid),
     .tx_ready         (mpcp_tx_ready),

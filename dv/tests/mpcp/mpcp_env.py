@@ -10,7 +10,7 @@ from env.unit_bench import cfg_handshake
 
 CNT = {
     "BAD_OPCODE": 14, "STALE": 15, "REG_DROP": 16, "DRIFT": 17, "TIMEOUT": 18,
-    "RX": 19, "TX": 20, "DEREG": 29, "REG": 30,
+    "RX": 19, "TX": 20, "DEREG": 29, "REG": 30, "RATE_DROP": 34,
 }
 IRQ_REGISTERED, IRQ_DEREGISTERED, IRQ_DRIFT, IRQ_REG_DROP = 0, 1, 2, 8
 
@@ -18,8 +18,11 @@ REG = {
     "CTRL": 0x00, "TIME_NOW": 0x01, "TIME_SET": 0x02, "TIME_LOAD": 0x03, "SA_HI": 0x04,
     "SA_LO": 0x05, "TIMEOUT": 0x06, "DRIFT_GUARD": 0x07, "QUARANTINE": 0x08,
     "SYNC_TIME": 0x09, "DISC_INFO": 0x0A, "LASER": 0x0B, "SCAN_INTERVAL": 0x0C,
-    "DEREG": 0x0D, "STATUS": 0x0E, "SEED": 0x0F, "REQ_LEN": 0x10,
+    "DEREG": 0x0D, "STATUS": 0x0E, "SEED": 0x0F, "REQ_LEN": 0x10, "SYNC_TIME_1G": 0x11,
 }
+
+RATE_10G, RATE_1G = 0, 1
+TQ_CLOCKS = 5
 
 
 def val(signal):
@@ -59,7 +62,9 @@ class Env:
                        "dba_retired_llid", "dsq_flushed_valid", "dsq_flushed_llid",
                        "usmon_dereg_valid", "usmon_dereg_llid", "gate_valid", "gate_llid",
                        "gate_start", "gate_length", "gate_deadline", "gate_discovery",
-                       "gate_slot", "ltim_ack", "crypt_any_enabled"]
+                       "gate_slot", "gate_rate", "ltim_ack", "crypt_any_enabled", "rx_rate",
+                       "rx_delay_10g_tq", "rx_delay_10g_phase", "rx_delay_1g_tq",
+                       "rx_delay_1g_phase"]
         else:
             inputs += ["time_set_valid", "time_set_tq", "time_set_phase", "exec_valid",
                        "exec_length", "exec_discovery", "exec_force_report", "report_qlen",
@@ -154,12 +159,16 @@ class Env:
         if val(dut.ltim_valid):
             self.events.append((cycle, "ltim", {
                 "llid": val(dut.ltim_llid), "rtt": val(dut.ltim_rtt),
-                "laser_on": val(dut.ltim_laser_on), "laser_off": val(dut.ltim_laser_off)}))
+                "laser_on": val(dut.ltim_laser_on), "laser_off": val(dut.ltim_laser_off),
+                "rate": val(dut.ltim_rate)}))
             self._ack_at.append(cycle + self.ltim_delay)
         if val(dut.reg_msg_valid):
-            self.events.append((cycle, "reg_msg", {
-                "llid": val(dut.reg_msg_llid), "gen": val(dut.reg_msg_gen),
-                "registered": val(dut.reg_msg_registered)}))
+            registered = val(dut.reg_msg_registered)
+            message = {"llid": val(dut.reg_msg_llid), "gen": val(dut.reg_msg_gen),
+                       "registered": registered}
+            if registered:
+                message["rate"] = val(dut.reg_msg_rate)
+            self.events.append((cycle, "reg_msg", message))
         if val(dut.qctl_valid):
             self.events.append((cycle, "qctl", {"llid": val(dut.qctl_llid),
                                                 "open": val(dut.qctl_open)}))
@@ -234,7 +243,16 @@ class Env:
 
     # Receive frames
 
-    async def send_frame(self, frame, llid, arrival=0, phase=0, err=False, gaps=False):
+    async def set_rx_delays(self, delay_10g, delay_1g):
+        """Program the receive delay D of each path, in clocks."""
+        dut = self.dut
+        for suffix, delay in (("10g", delay_10g), ("1g", delay_1g)):
+            tq, phase = divmod(delay, TQ_CLOCKS)
+            getattr(dut, f"rx_delay_{suffix}_tq").value = tq
+            getattr(dut, f"rx_delay_{suffix}_phase").value = phase
+        await RisingEdge(dut.clk)
+
+    async def send_frame(self, frame, llid, arrival=0, phase=0, err=False, gaps=False, rate=0):
         dut = self.dut
         words = [frame[i:i + 4] for i in range(0, len(frame), 4)]
         for index, word in enumerate(words):
@@ -250,6 +268,8 @@ class Env:
             dut.rx_llid.value = llid
             dut.rx_arrival.value = arrival & 0xFFFFFFFF
             dut.rx_phase.value = phase
+            if self.olt:
+                dut.rx_rate.value = rate
             await RisingEdge(dut.clk)
         dut.rx_valid.value = 0
         dut.rx_sof.value = 0

@@ -40,7 +40,7 @@ def register(da, sa, port, flags, sync_time, pending, laser_on, laser_off, times
     return header(da, sa, OP_REGISTER, timestamp) + body
 
 
-def register_req(sa, timestamp, pending=4, disc_info=0x0020, laser_on=8, laser_off=8, flags=1):
+def register_req(sa, timestamp, pending=4, disc_info=0x0022, laser_on=8, laser_off=8, flags=1):
     body = struct.pack(">BBHBB", flags, pending, disc_info, laser_on, laser_off)
     return header(MAC_CONTROL_DA, sa, OP_REGISTER_REQ, timestamp) + body
 

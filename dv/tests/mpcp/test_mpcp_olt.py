@@ -229,7 +229,7 @@ async def test_registration_sequence_r3(dut):
 
     await env.wait_for(lambda: env.of_kind("reg_msg", mark), what="reg_msg")
     reg_cycle, reg = env.of_kind("reg_msg", mark)[0]
-    assert reg == {"llid": llid, "gen": 1, "registered": 1}
+    assert reg == {"llid": llid, "gen": 1, "registered": 1, "rate": 0}
     assert reg_cycle >= ltim_cycle + env.ltim_delay, "reg_msg before ltim_ack"
     qctl_cycle, qctl = env.of_kind("qctl", mark)[0]
     assert qctl == {"llid": llid, "open": 1} and qctl_cycle < reg_cycle
@@ -614,7 +614,8 @@ async def test_table_read_from_reset(dut):
                  "lookup_llid", "dba_retired_valid", "dba_retired_llid", "dsq_flushed_valid",
                  "dsq_flushed_llid", "usmon_dereg_valid", "usmon_dereg_llid", "gate_valid",
                  "gate_llid", "gate_start", "gate_length", "gate_deadline", "gate_discovery",
-                 "gate_slot", "ltim_ack"):
+                 "gate_slot", "gate_rate", "ltim_ack", "crypt_any_enabled", "rx_rate",
+                 "rx_delay_10g_tq", "rx_delay_10g_phase", "rx_delay_1g_tq", "rx_delay_1g_phase"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     await Timer(20, unit="ns")

@@ -19,7 +19,6 @@ async def setup(dut):
     await env.write_reg("SA_HI", ONU_MAC >> 32)
     await env.write_reg("SA_LO", ONU_MAC & 0xFFFFFFFF)
     await env.write_reg("LASER", (5 << 8) | 9)
-    await env.write_reg("DISC_INFO", 0x0020)
     return env
 
 
@@ -56,7 +55,7 @@ async def discover_and_register(env, port=5, sync=40):
     exec_cycle = await grant_exec(env, 200, discovery=True)
     await env.wait_for(lambda: len(env.frames) > frames_before, limit=2000, what="REGISTER_REQ")
     sof_cycle, frame, hdr = env.frames[-1]
-    expected = mf.register_req(mf.mac_bytes(ONU_MAC), 0, pending=4, disc_info=0x20,
+    expected = mf.register_req(mf.mac_bytes(ONU_MAC), 0, pending=4, disc_info=0x22,
                                laser_on=9, laser_off=5)
     assert frame == expected, f"REGISTER_REQ {frame.hex()} != {expected.hex()}"
     assert hdr["llid"] == mf.LLID_BCAST and hdr["mpcpdu"] == 1
