@@ -212,7 +212,7 @@ class OnuEmulator:
             return
         self.sync_time = pdu.sync_time
         request = Mpcpdu(opcode=mpcp.OP_REGISTER_REQ, sa=self.mac, flags=mpcp.REQ_REGISTER,
-                         pending_grants=self.pending_grants, disc_info=mpcp.DISC_INFO_10G,
+                         pending_grants=self.pending_grants, disc_info=mpcp.ONU_DISC_INFO,
                          laser_on=self.laser_on, laser_off=self.laser_off)
         need = self.laser_on + self.sync_time + 5 + self.laser_off
         room = max(0, seen.length - need)

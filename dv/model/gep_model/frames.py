@@ -80,7 +80,7 @@ def mpcpdu(opcode, body, da=MAC_CONTROL_DA, sa="02:00:00:00:00:01", timestamp=0)
     return pad(frame)
 
 
-def register_req(sa, timestamp=0, flags=1, pending=4, disc_info=0x0020, laser_on=8,
+def register_req(sa, timestamp=0, flags=1, pending=4, disc_info=0x0022, laser_on=8,
                  laser_off=8):
     body = struct.pack(">BBHBB", flags, pending, disc_info, laser_on, laser_off)
     return mpcpdu(OP_REGISTER_REQ, body, sa=sa, timestamp=timestamp)
