@@ -7,6 +7,10 @@ ETHERTYPE_MPCP = 0x8808
 OP_GATE, OP_REPORT, OP_REGISTER_REQ, OP_REGISTER, OP_REGISTER_ACK = 2, 3, 4, 5, 6
 LLID_BCAST = 0x7FFF
 
+# Discovery information: capability bits 1 (10 Gb/s) and 0 (1 Gb/s), window or
+# attempt bits 5 (10 Gb/s) and 4 (1 Gb/s)
+WINDOW_BIT = {0: 1 << 5, 1: 1 << 4}
+
 
 def mac_bytes(value):
     return value.to_bytes(6, "big")
@@ -22,6 +26,11 @@ def gate(sa, start, length, discovery=False, sync_time=0, disc_info=0, timestamp
     if discovery:
         body += struct.pack(">HH", sync_time, disc_info)
     return header(MAC_CONTROL_DA, sa, OP_GATE, timestamp) + body
+
+
+def window_disc_info(programmed, rate):
+    """Discovery information of a discovery GATE that opens a window of the rate."""
+    return (programmed & ~(WINDOW_BIT[0] | WINDOW_BIT[1])) | WINDOW_BIT[rate]
 
 
 def unicast_gate(sa, grants, timestamp=0):
@@ -73,9 +82,9 @@ def pad(frame):
     return frame + bytes(max(0, 60 - len(frame)))
 
 
-def rtt_tq(arrival_tq, arrival_phase, timestamp):
-    """Nearest TQ to the round trip measured in clocks, 5 clocks a TQ."""
-    clocks = (5 * arrival_tq + arrival_phase - 5 * timestamp) % (5 << 32)
+def rtt_tq(arrival_tq, arrival_phase, timestamp, delay=0):
+    """Nearest TQ to the round trip measured in clocks, 5 clocks a TQ, less the receive delay."""
+    clocks = (5 * arrival_tq + arrival_phase - delay - 5 * timestamp) % (5 << 32)
     if clocks >= (5 << 31):
         return 0
     whole, rest = divmod(clocks, 5)

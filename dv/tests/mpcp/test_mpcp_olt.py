@@ -5,11 +5,15 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 import mpcp_frames as mf
-from mpcp_env import CNT, Env, IRQ_DEREGISTERED, IRQ_DRIFT, IRQ_REG_DROP, IRQ_REGISTERED, REG, val
+from mpcp_env import (CNT, Env, IRQ_DEREGISTERED, IRQ_DRIFT, IRQ_REG_DROP, IRQ_REGISTERED,
+                      RATE_10G, RATE_1G, REG, TQ_CLOCKS, val)
 
 OLT_MAC = 0x0A0B0C0D0E0F
 LLIDS = 16
 SYNC_TIME = 40
+
+# Discovery information of a REGISTER_REQ from an ONU of each rate
+REQ_DISC_INFO = {RATE_10G: 0x0022, RATE_1G: 0x0011}
 
 
 def onu_mac(index):
@@ -25,33 +29,46 @@ async def setup(dut, **kwargs):
     return env
 
 
-async def register_onu(env, index, rtt=100, laser=(8, 8), ack=True):
-    """Run one ONU through REGISTER_REQ and REGISTER_ACK; return its LLID and generation."""
+def timed_arrival(timestamp, clocks):
+    """Arrival TQ and phase of a DA that reaches the pins clocks after its timestamp."""
+    tq, phase = divmod(TQ_CLOCKS * timestamp + clocks, TQ_CLOCKS)
+    return tq & 0xFFFFFFFF, phase
+
+
+async def register_onu(env, index, rtt=100, laser=(8, 8), ack=True, rate=RATE_10G, delay=0):
+    """Run one ONU through REGISTER_REQ and REGISTER_ACK; return its LLID and generation.
+
+    The DA reaches the pins rtt TQ and the receive delay of the path after its timestamp.
+    """
     now = val(env.dut.now_tq)
     timestamp = now - rtt
+    arrival, phase = timed_arrival(timestamp, TQ_CLOCKS * rtt + delay)
     start = env.mark()
     frame = mf.pad(mf.register_req(mf.mac_bytes(onu_mac(index)), timestamp,
-                                   laser_on=laser[0], laser_off=laser[1]))
-    await env.send_frame(frame, mf.LLID_BCAST, arrival=now, phase=0)
+                                   disc_info=REQ_DISC_INFO[rate], laser_on=laser[0],
+                                   laser_off=laser[1]))
+    await env.send_frame(frame, mf.LLID_BCAST, arrival=arrival, phase=phase, rate=rate)
     registrations = lambda: [e for _, e in env.of_kind("reg_msg", start) if e["registered"]]
     await env.wait_for(registrations, what="reg_msg")
     msg = registrations()[0]
-    assert msg["registered"] == 1
+    assert msg["registered"] == 1 and msg["rate"] == rate, msg
     if ack:
         llid = msg["llid"]
         now = val(env.dut.now_tq)
+        arrival, phase = timed_arrival(now - rtt, TQ_CLOCKS * rtt + delay)
         ack_frame = mf.pad(mf.register_ack(mf.mac_bytes(onu_mac(index)), now - rtt, llid,
                                            SYNC_TIME))
         mark = env.mark()
-        await env.send_frame(ack_frame, llid, arrival=now)
+        await env.send_frame(ack_frame, llid, arrival=arrival, phase=phase, rate=rate)
         await env.wait_for(lambda: env.counted("REG", llid, mark), what="registration count")
     return msg["llid"], msg["gen"]
 
 
-async def send_report(env, llid, sets, rtt=100, phase=0, gaps=False):
+async def send_report(env, llid, sets, rtt=100, phase=0, gaps=False, rate=RATE_10G, delay=0):
     now = val(env.dut.now_tq)
+    arrival, phase = timed_arrival(now - rtt, TQ_CLOCKS * rtt + phase + delay)
     frame = mf.pad(mf.report(mf.mac_bytes(onu_mac(llid)), now - rtt, sets))
-    await env.send_frame(frame, llid, arrival=now, phase=phase, gaps=gaps)
+    await env.send_frame(frame, llid, arrival=arrival, phase=phase, gaps=gaps, rate=rate)
 
 
 @cocotb.test()
@@ -269,16 +286,17 @@ async def watch_issues(env, log):
             log.append((env.cycle, val(source.grant)))
 
 
-async def stale_case(env, offset, issues):
+async def stale_case(env, offset, issues, rate=RATE_10G, delay=0):
     """Register a link, then deregister it with the REPORT's last beat offset cycles later.
 
     Returns whether the REPORT passed, whether it was counted stale, and the
     cycles from the deregistration's issue to the REPORT's issue.
     """
-    llid, _ = await register_onu(env, 40 + offset)
+    llid, _ = await register_onu(env, 40 + offset, rate=rate, delay=delay)
     await env.clocks(20)
     mark = env.mark()
     now = val(env.dut.now_tq)
+    arrival, phase = timed_arrival(now - 100, TQ_CLOCKS * 100 + delay)
     frame = mf.pad(mf.report(mf.mac_bytes(onu_mac(llid)), now - 100, [(1, {0: 50})]))
     words = (len(frame) + 3) // 4
     dereg_at = words - 1 - offset
@@ -289,7 +307,7 @@ async def stale_case(env, offset, issues):
 
     if dereg_at >= 0:
         cocotb.start_soon(dereg())
-    await env.send_frame(frame, llid, arrival=now)
+    await env.send_frame(frame, llid, arrival=arrival, phase=phase, rate=rate)
     if dereg_at < 0:
         await env.clocks(-dereg_at - 2)
         await env.pulse({"usmon_dereg_valid": 1, "usmon_dereg_llid": llid})
@@ -447,9 +465,9 @@ async def test_timeout_and_drift(dut):
 RTT_LIMIT = 12500  # largest supported RTT in TQ (20 km)
 
 
-def signed_rtt(arrival_tq, arrival_phase, timestamp):
-    """RTT in clocks rounded to the nearest TQ, keeping the sign of the modular difference."""
-    clocks = (5 * arrival_tq + arrival_phase - 5 * timestamp) % (5 << 32)
+def signed_rtt(arrival_tq, arrival_phase, timestamp, delay=0):
+    """RTT in clocks less the receive delay, rounded to the nearest TQ, keeping the sign."""
+    clocks = (5 * arrival_tq + arrival_phase - delay - 5 * timestamp) % (5 << 32)
     if clocks >= (5 << 31):
         clocks -= 5 << 32
     return (clocks + 2) // 5
@@ -652,3 +670,348 @@ async def test_table_read_from_reset(dut):
     assert not err, "table read after reset flagged an error"
     assert data == 0, f"link entry 5 reads {data:#x} after reset, 0 expected"
     assert waited <= limit, f"table read answered after {waited} cycles, {limit} allowed"
+
+
+# Dual-rate upstream
+
+RESET_DELAY_1G = 653  # reset value of the 1 Gb/s receive delay in clocks
+FIBER_20KM = TQ_CLOCKS * RTT_LIMIT
+
+
+async def retire(env, llid):
+    """Deregister a link and give both retirement messages, so its LLID can return."""
+    await env.write_reg("DEREG", llid)
+    await env.pulse({"dba_retired_valid": 1, "dba_retired_llid": llid})
+    await env.pulse({"dsq_flushed_valid": 1, "dsq_flushed_llid": llid})
+
+
+async def wait_free_llid(env):
+    while (await env.read_reg("STATUS")) & 0x3FF == 0:
+        await env.clocks(20)
+
+
+async def issue_gate(env, llid=0, start=0, length=0, deadline=0, discovery=0, slot=0,
+                     rate=RATE_10G):
+    """Present one gate_req until it is taken."""
+    dut = env.dut
+    dut.gate_valid.value = 1
+    dut.gate_llid.value = llid
+    dut.gate_start.value = start
+    dut.gate_length.value = length
+    dut.gate_deadline.value = deadline
+    dut.gate_discovery.value = discovery
+    dut.gate_slot.value = slot
+    dut.gate_rate.value = rate
+    for _ in range(50):
+        await ReadOnly()
+        ready = val(dut.gate_ready)
+        await RisingEdge(dut.clk)
+        if ready:
+            break
+    else:
+        raise AssertionError("gate_req never taken")
+    dut.gate_valid.value = 0
+
+
+def drops(env, since):
+    """Every drop count of a REGISTER_REQ since a cycle, in order."""
+    names = ("RATE_DROP", "STALE", "REG_DROP")
+    return sorted((c, name) for name in names for c in env.counted(name, since=since))
+
+
+@cocotb.test()
+async def test_rtt_both_rates(dut):
+    """RTT of both paths less their receive delay, at 0 and 20 km and at the range limits."""
+    env = await setup(dut)
+    await env.write_reg("QUARANTINE", 1)
+    await env.write_reg("SCAN_INTERVAL", 4)
+
+    # (path, 10 Gb/s D, 1 Gb/s D), the reset values first
+    settings = [(RATE_10G, 0, RESET_DELAY_1G), (RATE_10G, 12, RESET_DELAY_1G),
+                (RATE_1G, 0, RESET_DELAY_1G), (RATE_1G, 7, 651), (RATE_1G, 0, 1004)]
+
+    # (fiber clocks, extra clocks) at 0 km and at 20 km, each side of both limits
+    spots = [(0, -3), (0, -2), (0, 0), (0, 2), (FIBER_20KM, 0), (FIBER_20KM, 2),
+             (FIBER_20KM, 3), (FIBER_20KM, 4)]
+    borrows = 0
+    index = 0
+    for rate, delay_10g, delay_1g in settings:
+        await env.set_rx_delays(delay_10g, delay_1g)
+        delay = delay_1g if rate == RATE_1G else delay_10g
+        for fiber, extra in spots:
+            await wait_free_llid(env)
+            timestamp = (val(dut.now_tq) - 13_000) & 0xFFFFFFFF
+            arrival, phase = timed_arrival(timestamp, fiber + delay + extra)
+            borrows += phase < delay % TQ_CLOCKS
+            rtt = signed_rtt(arrival, phase, timestamp, delay)
+            expected = mf.rtt_tq(arrival, phase, timestamp, delay)
+            accept = 0 <= rtt <= RTT_LIMIT
+            mark = env.mark()
+            frame = mf.pad(mf.register_req(mf.mac_bytes(onu_mac(index)), timestamp,
+                                           disc_info=REQ_DISC_INFO[rate]))
+            await env.send_frame(frame, mf.LLID_BCAST, arrival=arrival, phase=phase, rate=rate)
+            await env.clocks(30)
+            ltims = env.of_kind("ltim", mark)
+            dut._log.info(f"path {rate} D {delay} fiber {fiber} {extra:+d}: arrival "
+                          f"{arrival}.{phase}, RTT {rtt}, ltim {[e for _, e in ltims]}")
+            assert not env.counted("RATE_DROP", since=mark)
+            if accept:
+                assert len(ltims) == 1, ltims
+                assert ltims[0][1]["rtt"] == expected == rtt, (ltims, expected)
+                assert ltims[0][1]["rate"] == rate
+                assert not env.counted("STALE", since=mark)
+                llid = ltims[0][1]["llid"]
+                await env.wait_for(lambda: env.of_kind("reg_msg", mark), what="reg_msg")
+                assert env.of_kind("reg_msg", mark)[0][1]["rate"] == rate
+                await retire(env, llid)
+            else:
+                assert not ltims and len(env.counted("STALE", mf.LLID_BCAST, mark)) == 1
+            index += 1
+    assert borrows >= 10, f"only {borrows} arrivals borrowed a TQ"
+    dut._log.info("RTT checked at %d arrivals, %d of them with a phase borrow", index, borrows)
+
+
+# Every row of the REGISTER_REQ outcome table: (path, discovery information, accepted)
+RATE_CHECK_ROWS = [
+    (RATE_10G, 0x0022, True),
+    (RATE_10G, 0xFFEF, True),
+    (RATE_10G, 0x0023, True),
+    (RATE_1G, 0x0011, True),
+    (RATE_1G, 0x0013, True),
+    (RATE_10G, 0x0020, False),
+    (RATE_10G, 0x0021, False),
+    (RATE_10G, 0x0032, False),
+    (RATE_10G, 0x0011, False),
+    (RATE_1G, 0x0031, False),
+    (RATE_1G, 0x0033, False),
+    (RATE_1G, 0x0012, False),
+    (RATE_1G, 0x0003, False),
+    (RATE_1G, 0x0022, False),
+]
+
+
+@cocotb.test()
+async def test_register_req_rate_check(dut):
+    """Every outcome of the REGISTER_REQ rate check, with the rate kept in the link entry."""
+    env = await setup(dut)
+    await env.write_reg("QUARANTINE", 1)
+    await env.write_reg("SCAN_INTERVAL", 4)
+    await env.set_rx_delays(0, RESET_DELAY_1G)
+    delays = {RATE_10G: 0, RATE_1G: RESET_DELAY_1G}
+    for index, (rate, disc_info, accepted) in enumerate(RATE_CHECK_ROWS):
+        while (await env.read_reg("STATUS")) & 0x3FF != LLIDS:
+            await env.clocks(20)
+        timestamp = (val(dut.now_tq) - 300) & 0xFFFFFFFF
+        arrival, phase = timed_arrival(timestamp, 300 * TQ_CLOCKS + delays[rate])
+        mark = env.mark()
+        frame = mf.pad(mf.register_req(mf.mac_bytes(onu_mac(index)), timestamp,
+                                       disc_info=disc_info))
+        await env.send_frame(frame, mf.LLID_BCAST, arrival=arrival, phase=phase, rate=rate)
+        await env.clocks(40)
+        ltims = env.of_kind("ltim", mark)
+        sent = mf.mac_bytes(onu_mac(index))
+        registers = [f for c, f, _ in env.frames if c >= mark and f[:6] == sent]
+        dut._log.info(f"path {rate} DISC_INFO {disc_info:#06x}: {len(ltims)} ltim, "
+                      f"drops {drops(env, mark)}")
+        if accepted:
+            assert len(ltims) == 1 and ltims[0][1]["rtt"] == 300 and ltims[0][1]["rate"] == rate
+            assert not drops(env, mark) and not env.irq_cycles(IRQ_REG_DROP, mark)
+            assert len(registers) == 1 and registers[0][22] == 3, registers
+            llid = ltims[0][1]["llid"]
+            entry, err, _ = await env.cfg(llid, table=True, table_id=0)
+            assert not err and (entry >> 105) & 1 == rate, f"link entry {entry:#x}"
+            await retire(env, llid)
+        else:
+            assert not ltims, ltims
+            assert [name for _, name in drops(env, mark)] == ["RATE_DROP"]
+            assert env.counted("RATE_DROP", mf.LLID_BCAST, mark)
+            assert len(env.irq_cycles(IRQ_REG_DROP, mark)) == 1
+            assert not registers, "REGISTER sent for a rate drop"
+            assert (await env.read_reg("STATUS")) & 0x3FF == LLIDS, "rate drop took an LLID"
+    dut._log.info("%d rows of the REGISTER_REQ outcome table checked", len(RATE_CHECK_ROWS))
+
+
+@cocotb.test()
+async def test_rate_check_order(dut):
+    """Rate check, then RTT range, then free LLID: a REGISTER_REQ is counted once, by the first."""
+    env = await setup(dut)
+    await env.set_rx_delays(0, RESET_DELAY_1G)
+    delays = {RATE_10G: 0, RATE_1G: RESET_DELAY_1G}
+
+    async def request(index, rate, disc_info, rtt):
+        timestamp = (val(dut.now_tq) - 1000) & 0xFFFFFFFF
+        arrival, phase = timed_arrival(timestamp, rtt * TQ_CLOCKS + delays[rate])
+        mark = env.mark()
+        frame = mf.pad(mf.register_req(mf.mac_bytes(onu_mac(index)), timestamp,
+                                       disc_info=disc_info))
+        await env.send_frame(frame, mf.LLID_BCAST, arrival=arrival, phase=phase, rate=rate)
+        await env.clocks(40)
+        counted = [name for _, name in drops(env, mark)]
+        dut._log.info(f"path {rate} DISC_INFO {disc_info:#06x} RTT {rtt}: {counted}, "
+                      f"{len(env.of_kind('ltim', mark))} ltim")
+        return counted, env.of_kind("ltim", mark)
+
+    # Rate check and RTT range both failing
+    for rate, disc_info, rtt in ((RATE_10G, 0x0020, RTT_LIMIT + 1), (RATE_1G, 0x0022, -5),
+                                 (RATE_10G, 0x0013, 40_000)):
+        counted, ltims = await request(90, rate, disc_info, rtt)
+        assert counted == ["RATE_DROP"] and not ltims
+
+    # RTT range alone
+    counted, ltims = await request(91, RATE_1G, 0x0011, RTT_LIMIT + 1)
+    assert counted == ["STALE"] and not ltims
+
+    # Empty ring: each REGISTER_REQ is counted by its first failing check
+    for index in range(LLIDS):
+        await register_onu(env, index, ack=False, rate=index % 2, delay=delays[index % 2])
+    assert (await env.read_reg("STATUS")) & 0x3FF == 0
+    for rate, disc_info, rtt, expected in ((RATE_10G, 0x0020, 100, "RATE_DROP"),
+                                           (RATE_1G, 0x0031, -3, "RATE_DROP"),
+                                           (RATE_10G, 0x0022, RTT_LIMIT + 5, "STALE"),
+                                           (RATE_1G, 0x0011, 100, "REG_DROP"),
+                                           (RATE_10G, 0x0022, 100, "REG_DROP")):
+        mark = env.mark()
+        counted, ltims = await request(92, rate, disc_info, rtt)
+        assert counted == [expected] and not ltims, counted
+        irq = len(env.irq_cycles(IRQ_REG_DROP, mark))
+        assert irq == (0 if expected == "STALE" else 1), f"{irq} REG_DROP interrupts"
+    dut._log.info("check order confirmed with and without a free LLID")
+
+
+@cocotb.test()
+async def test_discovery_gate_rates(dut):
+    """Discovery GATEs carry the sync time and window bit of their rate, the rest as programmed."""
+    env = await setup(dut)
+    assert await env.read_reg("DISC_INFO") == 0x0003
+    assert await env.read_reg("SYNC_TIME_1G") == 53
+    sa = mf.mac_bytes(OLT_MAC)
+    expected = []
+
+    # Reset values: 0x0023 in a 10 Gb/s window, 0x0013 in a 1 Gb/s window
+    await issue_gate(env, start=0x1000, length=600, deadline=0x50, discovery=1, slot=1,
+                     rate=RATE_10G)
+    expected.append(mf.gate(sa, 0x1000, 600, discovery=True, sync_time=SYNC_TIME,
+                            disc_info=0x0023))
+    await issue_gate(env, start=0x1300, length=1024, deadline=0x60, discovery=1, slot=2,
+                     rate=RATE_1G)
+    expected.append(mf.gate(sa, 0x1300, 1024, discovery=True, sync_time=53, disc_info=0x0013))
+
+    # The registers are read as a frame leaves, so let these go first
+    await env.wait_for(lambda: len(env.frames) == len(expected), what="GATEs")
+
+    # Programmed values, with the window bits written set and written clear
+    await env.write_reg("SYNC_TIME_1G", 77)
+    assert await env.read_reg("SYNC_TIME_1G") == 77
+    for programmed, info_10g, info_1g in ((0x5A35, 0x5A25, 0x5A15), (0xA5CE, 0xA5EE, 0xA5DE)):
+        await env.write_reg("DISC_INFO", programmed)
+        assert await env.read_reg("DISC_INFO") == programmed
+        assert mf.window_disc_info(programmed, RATE_10G) == info_10g
+        assert mf.window_disc_info(programmed, RATE_1G) == info_1g
+        await issue_gate(env, start=7, length=8, deadline=9, discovery=1, slot=3, rate=RATE_1G)
+        expected.append(mf.gate(sa, 7, 8, discovery=True, sync_time=77, disc_info=info_1g))
+        await issue_gate(env, start=5, length=6, deadline=7, discovery=1, slot=4, rate=RATE_10G)
+        expected.append(mf.gate(sa, 5, 6, discovery=True, sync_time=SYNC_TIME,
+                                disc_info=info_10g))
+        await env.wait_for(lambda: len(env.frames) == len(expected), what="GATEs")
+
+    # A normal GATE does not change with the rate
+    await issue_gate(env, llid=3, start=0x2000, length=90, deadline=0x70, slot=5, rate=RATE_1G)
+    expected.append(mf.gate(sa, 0x2000, 90))
+    await env.wait_for(lambda: len(env.frames) == len(expected), what="GATEs")
+    await env.clocks(20)
+    assert len(env.frames) == len(expected)
+    for (_, frame, hdr), want in zip(env.frames, expected):
+        assert frame == want, f"GATE {frame.hex()} != {want.hex()}"
+        assert len(frame) == (31 if len(want) == 31 else 27)
+    dut._log.info("%d GATEs of both rates match the reference layout", len(expected))
+
+
+@cocotb.test()
+async def test_register_sync_time_per_rate(dut):
+    """REGISTER, ltim and reg_msg of a link carry its rate, and the sync time of that rate."""
+    env = await setup(dut)
+    await env.write_reg("SCAN_INTERVAL", 0xFFFF)
+    await env.write_reg("SYNC_TIME_1G", 61)
+    await env.set_rx_delays(0, RESET_DELAY_1G)
+    sync = {RATE_10G: SYNC_TIME, RATE_1G: 61}
+    links = {}
+    for index, rate in ((1, RATE_1G), (2, RATE_10G), (3, RATE_1G)):
+        mark = env.mark()
+        frames = len(env.frames)
+        llid, _ = await register_onu(env, index, rtt=250, rate=rate,
+                                     delay=RESET_DELAY_1G if rate else 0)
+        ltim = env.of_kind("ltim", mark)[0][1]
+        reg = [e for _, e in env.of_kind("reg_msg", mark) if e["registered"]][0]
+        assert ltim["llid"] == llid and ltim["rate"] == rate and ltim["rtt"] == 250, ltim
+        assert reg["rate"] == rate, reg
+        register = env.frames[frames][1]
+        assert register == mf.register(mf.mac_bytes(onu_mac(index)), mf.mac_bytes(OLT_MAC), llid,
+                                       3, sync[rate], 4, 8, 8), register.hex()
+        entry, err, _ = await env.cfg(llid, table=True, table_id=0)
+        assert not err and (entry >> 105) & 1 == rate and (entry >> 100) & 7 == 2
+        links[llid] = (index, rate)
+        dut._log.info("link %d at rate %d: REGISTER with sync time %d", llid, rate, sync[rate])
+
+    # Deregistering REGISTERs carry the sync time of the link too
+    for llid, (index, rate) in links.items():
+        frames = len(env.frames)
+        await env.write_reg("DEREG", llid)
+        await env.wait_for(lambda: len(env.frames) > frames, what="deregistering REGISTER")
+        register = env.frames[frames][1]
+        assert register == mf.register(mf.mac_bytes(onu_mac(index)), mf.mac_bytes(OLT_MAC), llid,
+                                       2, sync[rate], 0, 0, 0), register.hex()
+    dut._log.info("deregistering REGISTERs carry the sync time of each link's rate")
+
+
+@cocotb.test()
+async def test_stale_report_after_dereg_1g(dut):
+    """A REPORT from a 1 Gb/s link issued one cycle after its deregistration is stale."""
+    env = await setup(dut)
+    await env.write_reg("SCAN_INTERVAL", 0xFFFF)
+    await env.set_rx_delays(0, RESET_DELAY_1G)
+    issues = []
+    cocotb.start_soon(watch_issues(env, issues))
+    distances = set()
+    for offset in range(-4, 3):
+        passed, stale, distance = await stale_case(env, offset, issues, rate=RATE_1G,
+                                                   delay=RESET_DELAY_1G)
+        distances.add(distance)
+        dut._log.info("1 Gb/s REPORT issued %+d cycles from the deregistration: passed %s "
+                      "stale %s", distance, passed, stale)
+        if distance > 0:
+            assert not passed and stale, f"REPORT {distance} cycles after passed"
+        else:
+            assert passed and not stale, f"REPORT {-distance} cycles ahead was dropped"
+    assert 1 in distances and -1 in distances, distances
+
+
+@cocotb.test()
+async def test_drift_1g(dut):
+    """A 1 Gb/s link drifts against DRIFT_GUARD in fiber time, as a 10 Gb/s one does."""
+    env = await setup(dut)
+    await env.write_reg("SCAN_INTERVAL", 0xFFFF)
+    await env.write_reg("DRIFT_GUARD", 10)
+    await env.set_rx_delays(4, RESET_DELAY_1G)
+    llid, _ = await register_onu(env, 5, rtt=500, rate=RATE_1G, delay=RESET_DELAY_1G)
+    mark = env.mark()
+    await send_report(env, llid, [(1, {0: 10})], rtt=510, rate=RATE_1G, delay=RESET_DELAY_1G)
+    await send_report(env, llid, [(1, {0: 10})], rtt=490, rate=RATE_1G, delay=RESET_DELAY_1G)
+    await env.clocks(20)
+    assert len(env.of_kind("report", mark)) == 2 and not env.counted("DRIFT", llid, mark)
+    dut._log.info("1 Gb/s REPORTs 10 TQ either side of the stored RTT are no drift")
+
+    await env.write_reg("CTRL", 0x2)
+    await send_report(env, llid, [(1, {0: 10})], rtt=511, rate=RATE_1G, delay=RESET_DELAY_1G)
+    await env.clocks(20)
+    assert len(env.of_kind("report", mark)) == 3 and len(env.counted("DRIFT", llid, mark)) == 1
+    assert env.irq_cycles(IRQ_DRIFT, mark) and not env.of_kind("reg_msg", mark)
+    entry, _, _ = await env.cfg(llid, table=True, table_id=0)
+    assert (entry >> 32) & 0xFFFF == 500, "stored RTT changed on drift"
+    dut._log.info("1 Gb/s drift counted without deregistration")
+
+    await env.write_reg("CTRL", 0x3)
+    await send_report(env, llid, [(1, {0: 10})], rtt=489, rate=RATE_1G, delay=RESET_DELAY_1G)
+    await env.wait_for(lambda: env.of_kind("reg_msg", mark), what="drift deregistration")
+    assert env.of_kind("reg_msg", mark)[0][1]["registered"] == 0
+    assert len(env.of_kind("report", mark)) == 3 and len(env.counted("DRIFT", llid, mark)) == 2
+    dut._log.info("1 Gb/s drift deregistered the link")

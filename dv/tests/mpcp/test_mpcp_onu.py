@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import mpcp_frames as mf
-from mpcp_env import Env, IRQ_DEREGISTERED, IRQ_REGISTERED, val
+from mpcp_env import CNT, Env, IRQ_DEREGISTERED, IRQ_REGISTERED, REG, val
 
 ONU_MAC = 0x020000000042
 OLT_MAC = 0x0A0B0C0D0E0F
@@ -237,3 +237,71 @@ async def test_onu_short_window_and_nack(dut):
     data = await env.read_reg("STATUS")
     assert data & 0x7 == 0 and not val(dut.onu_registered)
     dut._log.info("short window skipped, NACK handled")
+
+
+@cocotb.test()
+async def test_onu_discovery_rates(dut):
+    """Only a discovery GATE that opens a 10 Gb/s window gives a grant or a count."""
+    env = await setup(dut)
+    olt = mf.mac_bytes(OLT_MAC)
+
+    # 1 Gb/s window, and discovery information with neither window bit
+    for disc_info in (0x0013, 0x0003, 0xFFDF):
+        mark = env.mark()
+        await deliver(env, mf.gate(olt, 0x1000, 200, discovery=True, sync_time=53,
+                                   disc_info=disc_info), mf.LLID_BCAST)
+        await env.clocks(20)
+        assert not env.of_kind("grant", mark), f"grant from DISC_INFO {disc_info:#06x}"
+        assert not [c for c, _, _ in env.counts if c >= mark], env.counts
+        assert len(env.of_kind("ts", mark)) == 1
+        dut._log.info("discovery GATE with DISC_INFO %#06x ignored", disc_info)
+
+    # 10 Gb/s window, also from an OLT that names both windows
+    for disc_info in (0x0023, 0x0033):
+        mark = env.mark()
+        await deliver(env, mf.gate(olt, 0x2000, 300, discovery=True, sync_time=32,
+                                   disc_info=disc_info), mf.LLID_BCAST)
+        await env.clocks(20)
+        grants = [e for _, e in env.of_kind("grant", mark)]
+        assert grants == [{"start": 0x2000, "length": 300, "discovery": 1, "force": 0}], grants
+        assert [ident for c, ident, _ in env.counts if c >= mark] == [CNT["RX"]]
+        dut._log.info("discovery GATE with DISC_INFO %#06x answered", disc_info)
+
+    # The REGISTER_REQ carries 0x0022
+    frames_before = len(env.frames)
+    await grant_exec(env, 300, discovery=True)
+    await env.wait_for(lambda: len(env.frames) > frames_before, limit=2000, what="REGISTER_REQ")
+    frame = env.frames[-1][1]
+    assert frame == mf.register_req(mf.mac_bytes(ONU_MAC), 0, pending=4, disc_info=0x0022,
+                                    laser_on=9, laser_off=5), frame.hex()
+
+    # Registered: 1 Gb/s discovery GATEs do not restart the timeout
+    olt_sync = 40
+    await deliver(env, mf.register(mf.mac_bytes(ONU_MAC), olt, 6, 3, olt_sync, 4, 9, 5),
+                  mf.LLID_BCAST)
+    await env.wait_for(lambda: val(dut.onu_registered), limit=10, what="registration")
+    await env.write_reg("TIMEOUT", 40)
+    mark = env.mark()
+    start_tq = val(dut.now_tq)
+    while val(dut.onu_registered):
+        await deliver(env, mf.gate(olt, 1, 2, discovery=True, disc_info=0x0013), mf.LLID_BCAST)
+        await env.clocks(20)
+        assert val(dut.now_tq) - start_tq < 80, "1 Gb/s discovery GATEs kept the link alive"
+    assert env.counted("TIMEOUT", since=mark) and not env.of_kind("grant", mark)
+    dut._log.info("timeout after %d TQ of 1 Gb/s discovery GATEs", val(dut.now_tq) - start_tq)
+
+
+@cocotb.test()
+async def test_onu_disc_info_read_only(dut):
+    """DISC_INFO reads 0x0022 and refuses writes, and SYNC_TIME_1G is unknown in the ONU."""
+    env = await setup(dut)
+    data, err, _ = await env.cfg(REG["DISC_INFO"])
+    assert not err and data == 0x0022, (data, err)
+    _, err, _ = await env.cfg(REG["DISC_INFO"], write=True, wdata=0x0013)
+    assert err, "DISC_INFO write accepted"
+    data, err, _ = await env.cfg(REG["DISC_INFO"])
+    assert not err and data == 0x0022, f"DISC_INFO {data:#x} after a refused write"
+    for write in (False, True):
+        _, err, _ = await env.cfg(REG["SYNC_TIME_1G"], write=write, wdata=53)
+        assert err, f"SYNC_TIME_1G {'write' if write else 'read'} answered without error"
+    dut._log.info("DISC_INFO read only at 0x0022, SYNC_TIME_1G unknown")
