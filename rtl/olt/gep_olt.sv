@@ -127,9 +127,13 @@ module gep_olt
   logic            rx_host_valid;
   logic            rx_data_valid;
   gep_burst_evt_t  burst_evt;
+  gep_rx_delays_t  rx_delay;
 
   assign xgmii_rx.data = xgmii_rxd;
   assign xgmii_rx.ctrl = xgmii_rxc;
+
+  // Tie the receive delays to zero until gep_usched drives them
+  assign rx_delay = '0;
 
   // RS filter lookup
 
@@ -171,6 +175,7 @@ module gep_olt
   logic            grant_ready;
   gep_time_t       timeline_end;
   gep_gate_req_t   gate_req;
+  gep_gate_req_t   mpcp_gate_req;
   logic            gate_req_valid;
   logic            gate_req_ready;
   gep_ltim_t       ltim;
@@ -193,6 +198,12 @@ module gep_olt
   gep_wclose_t     wclose;
   gep_llid_msg_t   usmon_dereg;
   gep_gate_late_t  gate_late;
+
+  // Take every window as 10 Gb/s until gep_usched drives the rate of its GATE requests
+  always_comb begin
+    mpcp_gate_req      = gate_req;
+    mpcp_gate_req.rate = RATE_10G;
+  end
 
   // Reconciliation sublayer
 
@@ -391,6 +402,7 @@ module gep_olt
     .time_set         ('0),
     .rx_beat          (rx_beat),
     .rx_valid         (rx_mpcp_valid),
+    .rx_delay         (rx_delay),
     .tx_beat          (mpcp_tx_beat),
     .tx_valid         (mpcp_tx_valid),
     .tx_ready         (mpcp_tx_ready),
@@ -401,7 +413,7 @@ module gep_olt
     .dba_retired      (dba_retired),
     .qctl             (qctl),
     .dsq_flushed      (dsq_flushed),
-    .gate_req         (gate_req),
+    .gate_req         (mpcp_gate_req),
     .gate_req_valid   (gate_req_valid),
     .gate_req_ready   (gate_req_ready),
     .ltim             (ltim),
