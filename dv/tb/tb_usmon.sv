@@ -36,6 +36,7 @@ module tb_usmon
     input  logic [14:0] win_llid,
     input  logic [ 3:0] win_gen,
     input  logic [ 1:0] win_kind,
+    input  logic        win_rate,
     output logic [ 7:0] ring_tail,
     output logic [ 7:0] ring_head,
 
@@ -43,6 +44,7 @@ module tb_usmon
     input logic        burst_valid,
     input logic [14:0] burst_llid,
     input logic [31:0] burst_arrival,
+    input logic [ 2:0] burst_phase,
     input logic        burst_first,
     input logic        reg_valid,
     input logic [14:0] reg_llid,
@@ -51,6 +53,10 @@ module tb_usmon
     input logic        late_valid,
     input logic [ 7:0] late_slot,
     input logic [14:0] late_llid,
+
+    // Receive delay of each rate in clocks
+    input logic [13:0] rx_delay_10g,
+    input logic [13:0] rx_delay_1g,
 
     // Results
     output logic        cnt_valid,
@@ -79,6 +85,19 @@ module tb_usmon
   logic                 ring_rd_en;
   logic           [7:0] ring_rd_slot;
   gep_window_t          ring_rd_data;
+  gep_rx_delays_t       rx_delay;
+
+  // Split each delay into whole TQ and remaining clocks
+  function automatic gep_rx_delay_t split_delay(logic [13:0] clocks);
+    return '{
+        clocks: clocks,
+        tq: RX_DELAY_TQ_W'(clocks / CLOCKS_PER_TQ),
+        phase: PHASE_W'(clocks % CLOCKS_PER_TQ)
+    };
+  endfunction
+
+  assign rx_delay[RATE_10G] = split_delay(rx_delay_10g);
+  assign rx_delay[RATE_1G]  = split_delay(rx_delay_1g);
 
   tb_usched_clock u_clock (
       .clk       (clk),
@@ -115,7 +134,8 @@ module tb_usmon
           length: win_length,
           llid: win_llid,
           gen: win_gen,
-          kind: gep_win_kind_e'(win_kind)
+          kind: gep_win_kind_e'(win_kind),
+          rate: gep_rate_e'(win_rate)
       };
     end
     if (ring_rd_en) ring_stage <= ring_mem[ring_rd_slot];
@@ -141,7 +161,7 @@ module tb_usmon
           valid: burst_valid,
           llid: burst_llid,
           arrival: burst_arrival,
-          phase: '0,
+          phase: burst_phase,
           burst_first: burst_first,
           accepted: 1'b1
       };
@@ -149,7 +169,8 @@ module tb_usmon
           valid: reg_valid,
           llid: reg_llid,
           gen: reg_gen,
-          registered: reg_registered
+          registered: reg_registered,
+          rate: RATE_10G
       };
   assign gate_late = '{valid: late_valid, slot: late_slot, llid: late_llid};
 
@@ -178,6 +199,7 @@ module tb_usmon
       .burst_evt   (burst_evt),
       .reg_msg     (reg_msg),
       .gate_late   (gate_late),
+      .rx_delay    (rx_delay),
       .ring_rd_en  (ring_rd_en),
       .ring_rd_slot(ring_rd_slot),
       .ring_rd_data(ring_rd_data),

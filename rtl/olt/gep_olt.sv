@@ -477,6 +477,11 @@ module gep_olt
 
   // Burst monitor
 
+  // Receive delays, zero until gep_usched drives them
+  gep_rx_delays_t rx_delay;
+
+  assign rx_delay = '0;
+
   gep_usmon #(
     .CFG      (CFG),
     .cfg_req_t(gep_cfg_req_t),
@@ -494,6 +499,7 @@ module gep_olt
     .burst_evt   (burst_evt),
     .reg_msg     (reg_msg),
     .gate_late   (gate_late),
+    .rx_delay    (rx_delay),
     .ring_rd_en  (ring_rd_en),
     .ring_rd_slot(ring_rd_slot),
     .ring_rd_data(ring_rd_data),

@@ -21,6 +21,7 @@ module gep_usmon
     input gep_burst_evt_t burst_evt,
     input gep_reg_msg_t   reg_msg,
     input gep_gate_late_t gate_late,
+    input gep_rx_delays_t rx_delay,
 
     // Window ring
     output logic              ring_rd_en,
@@ -44,12 +45,14 @@ module gep_usmon
     REG_STATUS     = 16'd3
   } reg_e;
 
-  // Describe a watched window
+  // Describe a watched window, its times moved forward by the whole TQ of
+  // its rate's receive delay
   typedef struct packed {
     logic [7:0]    slot;
     gep_llid_t     llid;
     gep_gen_t      gen;
     gep_win_kind_e kind;
+    gep_phase_t    delay_phase;
     gep_time_t     arrival;
     gep_time_t     hold_until;  // end plus tolerance
     gep_time_t     close_at;    // end plus close margin
@@ -198,20 +201,42 @@ module gep_usmon
     end
   end
 
+  // Add the whole TQ of each rate's delay to the tolerance and the margin
+  // ahead of time, so the landing window needs no more adds in series
+  localparam int unsigned OFFSET_W = LEN_W + 1;
+
+  logic [RATES-1:0][OFFSET_W-1:0] hold_offset;
+  logic [RATES-1:0][OFFSET_W-1:0] close_offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_offset  <= '0;
+      close_offset <= '0;
+    end else begin
+      for (int rate = 0; rate < RATES; rate++) begin
+        hold_offset[rate]  <= OFFSET_W'(tol) + OFFSET_W'(rx_delay[rate].tq);
+        close_offset[rate] <= OFFSET_W'(margin) + OFFSET_W'(rx_delay[rate].tq);
+      end
+    end
+  end
+
   // Build the landing window
   watch_t land;
   gep_time_t land_end;
+  gep_rx_delay_t land_delay;
 
   assign land_end = ring_rd_data.arrival + TIME_W'(ring_rd_data.length);
+  assign land_delay = rx_delay[ring_rd_data.rate];
 
   always_comb begin
-    land.slot       = fl2_slot;
-    land.llid       = ring_rd_data.llid;
-    land.gen        = ring_rd_data.gen;
-    land.kind       = ring_rd_data.kind;
-    land.arrival    = ring_rd_data.arrival;
-    land.hold_until = land_end + TIME_W'(tol);
-    land.close_at   = land_end + TIME_W'(margin);
+    land.slot        = fl2_slot;
+    land.llid        = ring_rd_data.llid;
+    land.gen         = ring_rd_data.gen;
+    land.kind        = ring_rd_data.kind;
+    land.delay_phase = land_delay.phase;
+    land.arrival     = ring_rd_data.arrival + TIME_W'(land_delay.tq);
+    land.hold_until  = land_end + TIME_W'(hold_offset[ring_rd_data.rate]);
+    land.close_at    = land_end + TIME_W'(close_offset[ring_rd_data.rate]);
     land.withdrawn  = wd_q || fl2_withdrawn || late_hit_fl2;
     land.served     = 1'b0;
   end
@@ -228,6 +253,8 @@ module gep_usmon
   logic      target_served;
   gep_time_t arrival_cur;
   gep_time_t arrival_nxt;
+  logic      borrow_cur;
+  logic      borrow_nxt;
 
   assign first_frame = burst_evt.valid && burst_evt.burst_first && core_ready;
   assign cur_disc = cur_valid && !cur.withdrawn && (cur.kind == WIN_DISCOVERY);
@@ -241,8 +268,13 @@ module gep_usmon
   assign foreign = !hit_cur && !hit_nxt && !accept_disc;
   assign target_gen = hit_cur ? cur.gen : nxt.gen;
   assign target_served = hit_cur ? cur.served : nxt.served;
-  assign arrival_cur = burst_evt.arrival - cur.arrival;
-  assign arrival_nxt = burst_evt.arrival - nxt.arrival;
+
+  // Move the arrival back by the window's delay, borrowing a TQ when the
+  // remaining clocks exceed the arrival's phase
+  assign borrow_cur = burst_evt.phase < cur.delay_phase;
+  assign borrow_nxt = burst_evt.phase < nxt.delay_phase;
+  assign arrival_cur = burst_evt.arrival - cur.arrival - TIME_W'(borrow_cur);
+  assign arrival_nxt = burst_evt.arrival - nxt.arrival - TIME_W'(borrow_nxt);
 
   logic      judge_valid;
   logic      judge_foreign;
@@ -299,9 +331,14 @@ module gep_usmon
   watch_t clo_upd;
   gep_time_t cur_left;
   gep_time_t clo_left;
+  logic      cur_borrow;
+  logic      clo_borrow;
 
-  assign cur_left  = now.tq - cur.hold_until;
-  assign clo_left  = now.tq - clo.close_at;
+  // Move local time back by each window's delay in the same way
+  assign cur_borrow = now.phase < cur.delay_phase;
+  assign clo_borrow = now.phase < clo.delay_phase;
+  assign cur_left  = now.tq - cur.hold_until - TIME_W'(cur_borrow);
+  assign clo_left  = now.tq - clo.close_at - TIME_W'(clo_borrow);
   assign cur_done  = cur_valid && !cur_left[TIME_W-1];
   assign clo_due   = clo_valid && !clo_left[TIME_W-1];
 
@@ -654,8 +691,8 @@ module gep_usmon
   // Mark unused input fields
   logic unused_inputs;
 
-  assign unused_inputs = ^{now.phase, burst_evt.phase, burst_evt.accepted, gate_late.llid,
-                           regq_full, missq_full, burstq_full, regq_data};
+  assign unused_inputs = ^{burst_evt.accepted, gate_late.llid, rx_delay[RATE_10G].clocks,
+                           rx_delay[RATE_1G].clocks, regq_full, missq_full, burstq_full, regq_data};
 
 `ifndef SYNTHESIS
   // Check from the first reset on
@@ -698,6 +735,10 @@ module gep_usmon
 
   a_cfg_read_return :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cfg_rd_wait == (mstate == M_CFG));
+
+  a_delay_phase_in_tq :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    32'(rx_delay[RATE_10G].phase) < CLOCKS_PER_TQ && 32'(rx_delay[RATE_1G].phase) < CLOCKS_PER_TQ);
 
   a_no_event_before_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !init_done |-> !cnt_evt.valid && !wclose.valid);

@@ -5,15 +5,17 @@ import random
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from timeline_bench import (UNIT_USMON, cfg_access, reg_read, reg_write, reset_again, start,
-                            val)
+from timeline_bench import (UNIT_USMON, cfg_access, load_time, reg_read, reg_write, reset_again,
+                            start, val)
 from model.monitor import MonitorModel, MonitorParams, RingWindow
-from model.mpcp import BCAST_LLID, tq_add, tq_diff
+from model.mpcp import BCAST_LLID, CLOCK_MOD, TQ_CLOCKS, clock_diff, tq_add, tq_diff
+from model.rates import RATE_10G, RATE_1G, rate_gap
 from model.timeline import KIND_DISCOVERY, KIND_NORMAL
 
 IDLE_INPUTS = ["win_push", "win_arrival", "win_length", "win_llid", "win_gen", "win_kind",
-               "burst_valid", "burst_llid", "burst_arrival", "burst_first", "reg_valid",
-               "reg_llid", "reg_gen", "reg_registered", "late_valid", "late_slot", "late_llid"]
+               "win_rate", "burst_valid", "burst_llid", "burst_arrival", "burst_phase",
+               "burst_first", "reg_valid", "reg_llid", "reg_gen", "reg_registered", "late_valid",
+               "late_slot", "late_llid", "rx_delay_10g", "rx_delay_1g"]
 
 REG_TOL, REG_MARGIN, REG_MISS_LIMIT, REG_STATUS = range(4)
 CNT_NAMES = {22: "early", 23: "late", 24: "missing", 25: "foreign"}
@@ -26,6 +28,7 @@ class Bench:
         self.dut = dut
         self.model = model
         self.windows = []
+        self.due = []
         self.closed = 0
         self.events = []
         self.closes = []
@@ -38,7 +41,7 @@ class Bench:
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            now = val(dut.now_tq)
+            now = TQ_CLOCKS * val(dut.now_tq) + val(dut.now_phase)
             if val(dut.cnt_valid):
                 name = CNT_NAMES.get(val(dut.cnt_id), f"id{val(dut.cnt_id)}")
                 self.events.append((name, val(dut.cnt_llid)))
@@ -50,11 +53,12 @@ class Bench:
             if val(dut.irq_burst_miss):
                 self.irqs += 1
 
-    async def push(self, llid, gen, arrival, length, kind=KIND_NORMAL):
+    async def push(self, llid, gen, arrival, length, kind=KIND_NORMAL, rate=RATE_10G):
         dut = self.dut
         window = RingWindow(slot=len(self.windows) % 256, llid=llid, gen=gen, kind=kind,
-                              arrival=arrival, length=length)
+                            arrival=arrival, length=length, rate=rate)
         self.windows.append(window)
+        self.due.append(self.model.close_clock(window))
         await RisingEdge(dut.clk)
         dut.win_push.value = 1
         dut.win_arrival.value = arrival
@@ -62,34 +66,59 @@ class Bench:
         dut.win_llid.value = llid
         dut.win_gen.value = gen
         dut.win_kind.value = kind
+        dut.win_rate.value = rate
         await RisingEdge(dut.clk)
         dut.win_push.value = 0
         return window
+
+    def clock(self):
+        return TQ_CLOCKS * val(self.dut.now_tq) + val(self.dut.now_phase)
 
     async def wait_until(self, tq):
         while tq_diff(val(self.dut.now_tq), tq) < 0:
             await RisingEdge(self.dut.clk)
 
-    async def burst(self, window, llid, arrival, first=1):
-        """Deliver a frame a few cycles after it arrived, and judge it in the model."""
+    async def wait_clock(self, clock):
+        while clock_diff(self.clock(), clock) < 0:
+            await RisingEdge(self.dut.clk)
+
+    async def set_delays(self, delay_10g, delay_1g):
+        """Program both receive delays while no window is watched."""
         dut = self.dut
-        await self.wait_until(tq_add(arrival, 1))
+        dut.rx_delay_10g.value = delay_10g
+        dut.rx_delay_1g.value = delay_1g
+        self.model.p.rx_delay_10g = delay_10g
+        self.model.p.rx_delay_1g = delay_1g
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut._log.info("receive delays %d and %d clocks", delay_10g, delay_1g)
+
+    async def burst(self, window, llid, arrival, first=1, phase=0):
+        """Deliver a frame a few cycles after it arrived, and judge it in the model."""
+        await self.burst_at(window, llid, TQ_CLOCKS * arrival + phase, first)
+
+    async def burst_at(self, window, llid, clock, first=1):
+        """Deliver a frame whose DA reached gep_rs at the clock given."""
+        dut = self.dut
+        clock %= CLOCK_MOD
+        arrival, phase = divmod(clock, TQ_CLOCKS)
+        await self.wait_clock(clock + TQ_CLOCKS)
         dut.burst_valid.value = 1
         dut.burst_llid.value = llid
         dut.burst_arrival.value = arrival
+        dut.burst_phase.value = phase
         dut.burst_first.value = first
         await RisingEdge(dut.clk)
         dut.burst_valid.value = 0
         if first:
-            self.close_before(arrival)
-            self.model.burst(window, llid, arrival)
+            self.close_before(self.clock())
+            self.model.burst(window, llid, arrival, phase)
 
-    def close_before(self, tq):
-        """Close in the model every window whose close time has passed by tq."""
-        p = self.model.p
+    def close_before(self, clock):
+        """Close in the model every window whose close time has passed by the clock."""
         while self.closed < len(self.windows):
             window = self.windows[self.closed]
-            if tq_diff(tq, tq_add(window.end, max(p.margin, p.tol))) <= 0:
+            if clock_diff(clock, self.model.close_clock(window)) <= 0:
                 break
             self.model.close(window)
             self.closed += 1
@@ -119,9 +148,8 @@ class Bench:
 
     async def finish(self):
         """Let every window close, then compare with the model."""
-        p = self.model.p
         for window in self.windows:
-            await self.wait_until(tq_add(window.end, max(p.margin, p.tol) + 2))
+            await self.wait_clock(self.model.close_clock(window) + 2 * TQ_CLOCKS)
         for _ in range(40):
             await RisingEdge(self.dut.clk)
         for window in self.windows[self.closed:]:
@@ -131,11 +159,11 @@ class Bench:
             f"counted {sorted(self.events)}, model {sorted(self.model.events)}"
         assert [c[:2] for c in self.closes] == self.model.closes, \
             f"closed {[c[:2] for c in self.closes]}, model {self.model.closes}"
-        normal = [w for w in self.windows if w.kind == KIND_NORMAL]
-        for window, close in zip(normal, self.closes):
-            due = tq_add(window.end, max(p.margin, p.tol))
-            late = tq_diff(close[2], due)
-            assert 0 <= late <= 1, f"window of llid {window.llid} closed {late} TQ after its due"
+        normal = [(w, due) for w, due in zip(self.windows, self.due) if w.kind == KIND_NORMAL]
+        for (window, due), close in zip(normal, self.closes):
+            late = clock_diff(close[2], due)
+            assert 0 <= late <= TQ_CLOCKS, \
+                f"window of llid {window.llid} closed {late} clocks after its due"
         assert self.deregs == self.model.deregs, f"deregistered {self.deregs}, model {self.model.deregs}"
         assert val(self.dut.ring_head) == val(self.dut.ring_tail), "ring slots left in use"
 
@@ -353,4 +381,234 @@ async def test_read_only_writes(dut):
     after = {index: await reg_read(dut, UNIT_USMON, index) for index in before}
     assert after == before, f"registers {before} became {after} after refused writes"
     dut._log.info("writes outside the writable registers changed nothing")
+    dog.stop()
+
+
+# Clocks from a window's moved arrival to the edges of its tolerance
+def tolerance_edges(tol):
+    """Offsets in clocks that are good at both ends and just outside them."""
+    span = TQ_CLOCKS * tol
+    return {"early": -span - 1, "good_first": -span, "good_last": span + TQ_CLOCKS - 1,
+            "late": span + TQ_CLOCKS}
+
+
+def distinct_run(rng, llids, count):
+    """LLIDs drawn at random with no LLID twice in a row."""
+    run = []
+    while len(run) < count:
+        llid = rng.choice(llids)
+        if not run or llid != run[-1]:
+            run.append(llid)
+    return run
+
+
+async def place(bench, plan, start, guard=60):
+    """Push windows back to back in ring order, with the rate-change gap where it applies.
+
+    plan holds (llid, gen, length, rate, kind) tuples.
+    """
+    windows = []
+    at = start
+    previous = None
+    for llid, gen, length, rate, kind in plan:
+        if previous is not None:
+            at = tq_add(previous.end, guard + rate_gap(previous.rate, rate, bench.model.p.delays))
+        window = await bench.push(llid, gen, at, length, kind, rate)
+        windows.append(window)
+        previous = window
+    return windows
+
+
+def receive_clock(bench, window, offset):
+    """Clock at which a burst whose moved arrival lies offset clocks from the window reaches gep_rs."""
+    return (TQ_CLOCKS * window.arrival + bench.model.delay(window) + offset) % CLOCK_MOD
+
+
+async def deliver(bench, bursts):
+    """Deliver (window, llid, clock) bursts in the order they reach gep_rs."""
+    base = bench.clock()
+    for window, llid, clock in sorted(bursts, key=lambda burst: clock_diff(burst[2], base)):
+        await bench.burst_at(window, llid, clock)
+
+
+@cocotb.test()
+async def test_rate_outcomes(dut):
+    """Each row of the outcome table with both rates, at the reset delays."""
+    dog, bench, model = await setup(dut)
+    await bench.set_delays(0, 653)
+    for llid in range(1, 10):
+        await bench.register(llid, 3)
+    edges = tolerance_edges(model.p.tol)
+    normal = KIND_NORMAL
+    plan = [
+        (1, 3, 100, RATE_1G, normal),             # 0 good on time
+        (2, 3, 100, RATE_1G, normal),             # 1 good at the early edge
+        (3, 3, 100, RATE_1G, normal),             # 2 early by one clock
+        (4, 3, 100, RATE_1G, normal),             # 3 good at the late edge
+        (5, 3, 100, RATE_1G, normal),             # 4 late by one clock
+        (6, 3, 100, RATE_1G, normal),             # 5 burst on the unselected path
+        (7, 3, 100, RATE_1G, normal),             # 6 burst at the wrong rate
+        (8, 3, 100, RATE_10G, normal),            # 7 10 Gb/s window among them
+        (1, 3, 100, RATE_1G, normal),             # 8 another LLID's burst
+        (BCAST_LLID, 0, 400, RATE_1G, KIND_DISCOVERY),  # 9 1 Gb/s discovery
+        (2, 3, 100, RATE_1G, normal),             # 10 overrunning 1 Gb/s burst
+        (3, 3, 100, RATE_10G, normal),            # 11 its first frames garbled
+        (4, 3, 100, RATE_10G, normal),            # 12 all of it garbled
+    ]
+    drift = [0, 3, 7, 9, 12, -9]
+    plan += [(9, 3, 100, RATE_1G, normal) for _ in drift]
+
+    # Judge a 1 Gb/s burst with no window in the ring as foreign
+    await bench.burst_at(None, 1, bench.clock() + 653)
+
+    windows = await place(bench, plan, val(dut.now_tq) + 300)
+    dut._log.info("pushed %d windows of both rates", len(windows))
+
+    bursts = [
+        (windows[0], 1, receive_clock(bench, windows[0], 0)),
+        (windows[1], 2, receive_clock(bench, windows[1], edges["good_first"])),
+        (windows[2], 3, receive_clock(bench, windows[2], edges["early"])),
+        (windows[3], 4, receive_clock(bench, windows[3], edges["good_last"])),
+        (windows[4], 5, receive_clock(bench, windows[4], edges["late"])),
+        (windows[7], 8, receive_clock(bench, windows[7], 2)),
+        (windows[8], 2, receive_clock(bench, windows[8], 0)),
+        (windows[10], 2, receive_clock(bench, windows[10], 7)),
+        (windows[11], 3, receive_clock(bench, windows[11], TQ_CLOCKS * 20 + 3)),
+    ]
+    for offset in (0, 101, 333, 1500):
+        bursts.append((windows[9], BCAST_LLID, receive_clock(bench, windows[9], offset)))
+    bursts.append((windows[9], 5, receive_clock(bench, windows[9], 1800)))
+    for window, offset in zip(windows[13:], drift):
+        bursts.append((window, 9, receive_clock(bench, window, TQ_CLOCKS * offset + 2)))
+
+    # Bursts that reach neither PCS give no outcome in the model and are not delivered
+    model.burst(windows[6], 7, windows[6].arrival, rate=RATE_10G)
+    await deliver(bench, bursts)
+    await bench.finish()
+
+    expected = {("foreign", 1), ("early", 3), ("late", 5), ("missing", 6), ("missing", 7),
+                ("foreign", 2), ("late", 3), ("missing", 4), ("foreign", 5)}
+    seen = set(bench.events)
+    for event in expected:
+        assert event in seen, f"outcome {event} not counted"
+    assert ("early", 2) not in seen and ("late", 4) not in seen, "tolerance edge misjudged"
+    assert bench.events.count(("late", 9)) == 2 and bench.events.count(("early", 9)) == 1, \
+        f"drifting link counted {[e for e in bench.events if e[1] == 9]}"
+    assert ("foreign", BCAST_LLID) not in seen, "a 1 Gb/s discovery burst was foreign"
+    dut._log.info("outcomes with both rates: %s", sorted(bench.events))
+    dog.stop()
+
+
+@cocotb.test()
+async def test_mixed_rate_close_order(dut):
+    """Windows of mixed rates, packed as the timeline places them, close in ring order."""
+    dog, bench, model = await setup(dut)
+    await bench.set_delays(0, 653)
+    rng = random.Random(11)
+    llids = rng.sample(range(512), 16)
+    for llid in llids:
+        await bench.register(llid, 1)
+    plan = []
+    for llid in distinct_run(rng, llids, 40):
+        plan.append((llid, 1, rng.randrange(40, 160), rng.choice((RATE_10G, RATE_1G)),
+                     KIND_NORMAL))
+    windows = await place(bench, plan, val(dut.now_tq) + 300, guard=4)
+    changes = sum(a.rate != b.rate for a, b in zip(windows, windows[1:]))
+    dut._log.info("%d windows with %d rate changes", len(windows), changes)
+    bursts = []
+    for window in windows:
+        if rng.random() < 0.8:
+            offset = rng.randrange(-TQ_CLOCKS * 12, TQ_CLOCKS * 12)
+            bursts.append((window, window.llid, receive_clock(bench, window, offset)))
+    await deliver(bench, bursts)
+    await bench.finish()
+    assert len(bench.closes) == len(windows), "not every window closed"
+    dog.stop()
+
+
+@cocotb.test()
+async def test_rate_delays_with_borrow(dut):
+    """Tolerance edges of both rates at delays whose remaining clocks take a borrow."""
+    dog, bench, model = await setup(dut)
+    llids = [100, 200, 300, 400, 511]
+    for llid in llids:
+        await bench.register(llid, 6)
+    edges = tolerance_edges(model.p.tol)
+    for delay_10g, delay_1g in ((0, 653), (3, 651), (9, 654), (4, 660), (1, 9)):
+        await bench.set_delays(delay_10g, delay_1g)
+        plan = []
+        for rate in (RATE_10G, RATE_1G):
+            for _ in edges:
+                plan.append((llids[len(plan) % len(llids)], 6, 80, rate, KIND_NORMAL))
+        windows = await place(bench, plan, val(dut.now_tq) + 300, guard=30)
+        bursts = []
+        for index, window in enumerate(windows):
+            name = list(edges)[index % len(edges)]
+            bursts.append((window, window.llid, receive_clock(bench, window, edges[name])))
+        await deliver(bench, bursts)
+        await bench.finish()
+        dut._log.info("delays %d and %d: %s so far", delay_10g, delay_1g,
+                      sorted(set(bench.events)))
+    kinds = [event[0] for event in bench.events]
+    assert kinds.count("early") == kinds.count("late") == 10, f"counted {sorted(bench.events)}"
+    dog.stop()
+
+
+@cocotb.test()
+async def test_rate_time_wrap(dut):
+    """Windows of both rates across the 2^32 TQ wrap are judged and closed."""
+    dog, bench, model = await setup(dut)
+    await bench.set_delays(7, 653)
+    for llid in (21, 22, 23):
+        await bench.register(llid, 2)
+    await load_time(dut, (1 << 32) - 700)
+    plan = [(21 + index % 3, 2, 120, (RATE_1G, RATE_10G)[index % 2], KIND_NORMAL)
+            for index in range(10)]
+    windows = await place(bench, plan, (1 << 32) - 450, guard=8)
+    assert any(w.arrival > w.end for w in windows) or \
+        windows[0].arrival > windows[-1].arrival, "no window spans the wrap"
+    edges = tolerance_edges(model.p.tol)
+    bursts = []
+    for index, window in enumerate(windows):
+        if index == 4:
+            continue
+        name = list(edges)[index % len(edges)]
+        bursts.append((window, window.llid, receive_clock(bench, window, edges[name])))
+    await deliver(bench, bursts)
+    await bench.finish()
+    assert ("missing", windows[4].llid) in bench.events
+    dut._log.info("across the wrap: %s", sorted(bench.events))
+    dog.stop()
+
+
+@cocotb.test()
+async def test_rate_random_traffic(dut):
+    """Random windows of both rates, random delays and arrival phases over 512 LLIDs."""
+    dog, bench, model = await setup(dut, tol=5, margin=12, miss_limit=4)
+    rng = random.Random(23)
+    await bench.set_delays(rng.randrange(10), rng.randrange(640, 670))
+    llids = rng.sample(range(512), 24)
+    for llid in llids:
+        await bench.register(llid, rng.randrange(16))
+    plan = []
+    for llid in distinct_run(rng, llids, 60):
+        gen = model.links[llid][1] if rng.random() > 0.1 else rng.randrange(16)
+        plan.append((llid, gen, rng.randrange(40, 200), rng.choice((RATE_10G, RATE_1G)),
+                     KIND_NORMAL))
+    windows = await place(bench, plan, val(dut.now_tq) + 300, guard=rng.randrange(40, 80))
+    bursts = []
+    for index, window in enumerate(windows):
+        choice = rng.random()
+        if choice < 0.15:
+            continue
+        # Keep a foreign burst off the LLID of the next window, which would judge it
+        following = windows[index + 1].llid if index + 1 < len(windows) else None
+        others = [llid for llid in llids if llid not in (window.llid, following)]
+        llid = rng.choice(others) if choice < 0.25 else window.llid
+        offset = rng.randrange(-TQ_CLOCKS * 30, TQ_CLOCKS * min(window.length, 30))
+        bursts.append((window, llid, receive_clock(bench, window, offset)))
+    await deliver(bench, bursts)
+    await bench.finish()
+    dut._log.info("%d windows, %d events, %d deregistrations", len(windows), len(bench.events),
+                  len(bench.deregs))
     dog.stop()
