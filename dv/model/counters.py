@@ -9,6 +9,8 @@ BYTES_BITS = 40
 EVENTS_MOD = 1 << EVENTS_BITS
 BYTES_MOD = 1 << BYTES_BITS
 COUNTER_IDS = 32
+GLOBAL_IDS = 64
+LAST_COUNTED_ID = 34
 GLOBAL_LLID = 0x7FFF
 EVENT_FIFO_DEPTH = 4
 OVERFLOW_DEPTH = 16
@@ -29,7 +31,7 @@ class Wrap:
 
     @staticmethod
     def decode(word):
-        return Wrap(word & 0x7FFF, word >> 16 & 0x1F, bool(word >> 24 & 1), bool(word >> 25 & 1))
+        return Wrap(word & 0x7FFF, word >> 16 & 0x3F, bool(word >> 24 & 1), bool(word >> 25 & 1))
 
 
 def pack(events, nbytes):
@@ -64,8 +66,9 @@ class CounterTable:
         self.lost_units = set()
 
     # Addressing
-    def row(self, llid):
-        return llid if llid < self.llids else self.llids
+    def row(self, llid, cnt_id=0):
+        """Row of an event: its LLID's, or the global row for other LLIDs and global ids."""
+        return llid if llid < self.llids and cnt_id < COUNTER_IDS else self.llids
 
     def report_llid(self, row):
         return row if row < self.llids else GLOBAL_LLID
@@ -73,14 +76,28 @@ class CounterTable:
     def index(self, row, cnt_id):
         return row * COUNTER_IDS + cnt_id
 
+    def index_limit(self):
+        return self.llids * COUNTER_IDS + GLOBAL_IDS
+
     def valid_index(self, index):
-        return 0 <= index < (self.llids + 1) * COUNTER_IDS
+        return 0 <= index < self.index_limit()
+
+    def key(self, index):
+        """(row, id) of a table index, the global row taking ids 0 to 63."""
+        if index < self.llids * COUNTER_IDS:
+            return divmod(index, COUNTER_IDS)
+        return self.llids, index - self.llids * COUNTER_IDS
+
+    def keys(self):
+        return [self.key(index) for index in range(self.index_limit())]
 
     def get(self, row, cnt_id):
         return self.words.get((row, cnt_id), (0, 0))
 
     # Event side
     def post(self, unit, llid, cnt_id, amount):
+        if cnt_id > LAST_COUNTED_ID:
+            return True
         fifo = self.fifos[unit]
         if len(fifo) >= EVENT_FIFO_DEPTH:
             self.lost_events += 1
@@ -118,7 +135,7 @@ class CounterTable:
             self.tick(self.phase)
 
     def count(self, unit, llid, cnt_id, amount):
-        row = self.row(llid)
+        row = self.row(llid, cnt_id)
         events, nbytes = self.get(row, cnt_id)
         events_wrap = events + 1 >= EVENTS_MOD
         bytes_wrap = nbytes + amount >= BYTES_MOD
@@ -138,15 +155,13 @@ class CounterTable:
     def table_write(self, index, word):
         if not self.valid_index(index):
             return False
-        row, cnt_id = divmod(index, COUNTER_IDS)
-        self.words[(row, cnt_id)] = unpack(word)
+        self.words[self.key(index)] = unpack(word)
         return True
 
     def table_read(self, index):
         if not self.valid_index(index):
             return None
-        row, cnt_id = divmod(index, COUNTER_IDS)
-        return pack(*self.get(row, cnt_id))
+        return pack(*self.get(*self.key(index)))
 
     def read_lost(self):
         word = min(self.lost_events, LOST_MAX)

@@ -40,8 +40,9 @@ module gep_host_counters
 
   localparam int unsigned ROWS = CFG.llids + 1;
   localparam int unsigned ROW_W = gep_clog2(ROWS);
-  localparam int unsigned INDEX_LIMIT = ROWS * CNT_IDS;
-  localparam int unsigned OVF_W = 2 + CNT_ID_W + LLID_W;
+  localparam int unsigned GLOBAL_BASE = CFG.llids * CNT_IDS;
+  localparam int unsigned INDEX_LIMIT = GLOBAL_BASE + CNT_GLOBAL_IDS;
+  localparam int unsigned OVF_W = 2 + CNT_GLOBAL_ID_W + LLID_W;
   localparam logic [ROW_W-1:0] GLOBAL_ROW = ROW_W'(CFG.llids);
 
   // LLID rows fill whole 2,048-word macros, the global row has its own store
@@ -58,10 +59,10 @@ module gep_host_counters
   } op_kind_e;
 
   typedef struct packed {
-    logic                is_global;
-    logic [ROW_W-1:0]    row;
-    logic [CNT_ID_W-1:0] id;
-    gep_len_t            amount;
+    logic                       is_global;
+    logic [ROW_W-1:0]           row;
+    logic [CNT_GLOBAL_ID_W-1:0] id;
+    gep_len_t                   amount;
   } entry_t;
 
   typedef struct packed {
@@ -113,19 +114,23 @@ module gep_host_counters
       cnt_evt_t                            source;
       entry_t                              entry;
       logic                                arrive;
+      logic                                spare_id;
       logic                                empty;
       logic                                full;
       logic     [$clog2(CNT_FIFO_DEPTH):0] unused_count;
 
       assign source = (unit == GEP_U_HOST) ? host_evt : cnt_evt[unit];
-      assign arrive = source.valid && init_done;
+
+      // Drop events of the spare global ids, which are never counted
+      assign spare_id = 32'(source.id) > 32'(CNT_MPCP_RATE_DROP);
+      assign arrive = source.valid && init_done && !spare_id;
       assign drop[unit] = arrive && full && !fifo_pop[unit];
 
-      // Map the LLID to its row
+      // Map the LLID to its row, and every id past the LLID rows to the global row
       always_comb begin
-        entry.is_global = !(32'(source.llid) < CFG.llids);
+        entry.is_global = !(32'(source.llid) < CFG.llids) || !(32'(source.id) < CNT_IDS);
         entry.row       = entry.is_global ? GLOBAL_ROW : ROW_W'(source.llid);
-        entry.id        = CNT_ID_W'(source.id);
+        entry.id        = CNT_GLOBAL_ID_W'(source.id);
         entry.amount    = source.amount;
       end
 
@@ -145,12 +150,6 @@ module gep_host_counters
       );
 
       assign fifo_valid[unit] = !empty;
-
-`ifndef SYNTHESIS
-      a_id_in_range :
-      assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-          source.valid |-> 32'(source.id) < CNT_IDS);
-`endif
     end else begin : g_absent
       assign fifo_valid[unit] = 1'b0;
       assign fifo_head[unit]  = '0;
@@ -238,11 +237,16 @@ module gep_host_counters
   entry_t granted;
   entry_t sw_entry;
 
+  logic [15:0] sw_global_id;
+
+  assign sw_global_id = sw_index - 16'(GLOBAL_BASE);
+
   always_comb begin
     sw_entry           = '0;
-    sw_entry.row       = ROW_W'(sw_index >> CNT_ID_W);
-    sw_entry.id        = CNT_ID_W'(sw_index);
-    sw_entry.is_global = (sw_entry.row == GLOBAL_ROW);
+    sw_entry.is_global = !(32'(sw_index) < GLOBAL_BASE);
+    sw_entry.row       = sw_entry.is_global ? GLOBAL_ROW : ROW_W'(sw_index >> CNT_ID_W);
+    sw_entry.id        = sw_entry.is_global ? CNT_GLOBAL_ID_W'(sw_global_id) :
+                                              CNT_GLOBAL_ID_W'(sw_index[CNT_ID_W-1:0]);
   end
 
   always_comb begin
@@ -286,8 +290,8 @@ module gep_host_counters
   logic [MAIN_AW-1:0] read_addr;
   logic [MAIN_AW-1:0] write_addr;
 
-  assign read_addr  = MAIN_AW'({read_op.entry.row, read_op.entry.id});
-  assign write_addr = MAIN_AW'({write_op.entry.row, write_op.entry.id});
+  assign read_addr  = MAIN_AW'({read_op.entry.row, read_op.entry.id[CNT_ID_W-1:0]});
+  assign write_addr = MAIN_AW'({write_op.entry.row, write_op.entry.id[CNT_ID_W-1:0]});
 
   // Keep the LLID rows in single-port macros and the global row in a small one
   logic                  main_read;
@@ -297,7 +301,7 @@ module gep_host_counters
   logic [    HALF_W-1:0] main_rdata_high;
   logic                  global_read;
   logic                  global_write;
-  logic [  CNT_ID_W-1:0] global_waddr;
+  logic [CNT_GLOBAL_ID_W-1:0] global_waddr;
   logic [CNT_WORD_W-1:0] global_rdata;
   logic [CNT_WORD_W-1:0] result_q;
   logic [CNT_WORD_W-1:0] table_wdata;
@@ -308,9 +312,9 @@ module gep_host_counters
   assign main_write = !init_done || (write_back && !write_op.entry.is_global);
   assign main_addr = init_done ? (main_read ? read_addr : write_addr) : init_addr;
   assign global_read = read_op.valid && read_op.entry.is_global;
-  assign global_write = (!init_done && init_addr < MAIN_AW'(CNT_IDS))
+  assign global_write = (!init_done && init_addr < MAIN_AW'(CNT_GLOBAL_IDS))
                         || (write_back && write_op.entry.is_global);
-  assign global_waddr = init_done ? write_op.entry.id : CNT_ID_W'(init_addr);
+  assign global_waddr = init_done ? write_op.entry.id : CNT_GLOBAL_ID_W'(init_addr);
   assign table_wdata = init_done ? result_q : '0;
 
   gep_ram_sp #(
@@ -338,7 +342,7 @@ module gep_host_counters
   );
 
   gep_ram_1r1w #(
-      .DEPTH(CNT_IDS),
+      .DEPTH(CNT_GLOBAL_IDS),
       .WIDTH(CNT_WORD_W)
   ) u_global (
       .clk  (clk),
@@ -354,7 +358,7 @@ module gep_host_counters
   logic [CNT_WORD_W-1:0] word_q;
   logic                  last_valid;
   logic [     ROW_W-1:0] last_row;
-  logic [  CNT_ID_W-1:0] last_id;
+  logic [CNT_GLOBAL_ID_W-1:0] last_id;
   logic                  forward;
 
   always_ff @(posedge clk) begin
@@ -469,7 +473,7 @@ module gep_host_counters
   );
 
   assign ovf_head = ovf_empty ? 32'd0 :
-      {1'b1, 5'd0, ovf_rdata[OVF_W-1-:2], 3'd0, ovf_rdata[LLID_W+:CNT_ID_W], 1'b0,
+      {1'b1, 5'd0, ovf_rdata[OVF_W-1-:2], 2'd0, ovf_rdata[LLID_W+:CNT_GLOBAL_ID_W], 1'b0,
        ovf_rdata[LLID_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -486,6 +490,9 @@ module gep_host_counters
   initial
     assert (CFG.llids * CNT_IDS <= MAIN_DEPTH && MAIN_DEPTH % MACRO_WORDS == 0)
     else $error("counter table depth %0d does not fill whole macros", MAIN_DEPTH);
+  initial
+    assert (MAIN_WORDS >= CNT_GLOBAL_IDS && INDEX_LIMIT <= 32'hffff)
+    else $error("init walk of %0d words cannot clear the global row", MAIN_WORDS);
 
   a_sw_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sw_start |-> !sw_pending);
@@ -503,6 +510,9 @@ module gep_host_counters
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(main_read && write_back));
   a_global_read_never_meets_write :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(global_read && write_back));
+  a_global_ids_in_global_row :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    chosen.valid && !(32'(chosen.entry.id) < CNT_IDS) |-> chosen.entry.is_global);
   a_lost_counted :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) |drop |=> evt_lost && lost_count != '0);
 `endif

@@ -9,7 +9,8 @@ from cocotb.utils import get_sim_time
 from host_env import (CLK_NS, CNT_LOST, CNT_OVF, CNT_OVF_LEVEL, HOST_BUILD, IRQ_CNT_EVT_LOST,
                       IRQ_CNT_OVF_LOST, IRQ_CNT_WRAP, IRQ_STATUS, TBL_CTRL, TBL_DATA, TBL_INDEX,
                       HostEnv)
-from model.counters import (COUNTER_IDS, EVENTS_MOD, BYTES_MOD, GLOBAL_LLID, LOST_MAX,
+from model.counters import (COUNTER_IDS, EVENTS_MOD, BYTES_MOD, GLOBAL_IDS, GLOBAL_LLID,
+                            LAST_COUNTED_ID, LOST_MAX,
                             OVERFLOW_DEPTH, SLOT_CYCLES, CounterTable, Wrap, access_outcomes, pack,
                             unpack)
 
@@ -85,7 +86,7 @@ class EventDriver:
             if unit != 0:
                 for model in self.models:
                     model.post(unit, llid, cnt_id, amount)
-                self.log.append((cycle, unit, self.model.row(llid), cnt_id, amount))
+                self.log.append((cycle, unit, self.model.row(llid, cnt_id), cnt_id, amount))
                 self.sent += 1
         self.dut.evt_valid.value = valid
         self.dut.evt_id.value = ids
@@ -131,11 +132,10 @@ async def compare_words(env, model, keys, what):
 
 
 async def compare_all(env, model):
-    rows = model.llids + 1
-    env.log(f"read back all {rows * COUNTER_IDS} counters")
+    env.log(f"read back all {model.index_limit()} counters")
     mismatches = []
-    for index in range(rows * COUNTER_IDS):
-        row, cnt_id = divmod(index, COUNTER_IDS)
+    for index in range(model.index_limit()):
+        row, cnt_id = model.key(index)
         err, word = await env.counter_word(index)
         expected = pack(*model.get(row, cnt_id))
         if err or word != expected:
@@ -422,7 +422,7 @@ async def test_counters_software_meets_events(dut):
         offset = random.choice([1, 2, 3, COUNTER_IDS, 2 * COUNTER_IDS, -1, -2])
         if not model.valid_index(index + offset):
             offset = -offset
-        neighbour = divmod(index + offset, COUNTER_IDS)
+        neighbour = model.key(index + offset)
 
         start_word = pack(random.randrange(1 << 20), random.randrange(1 << 36))
         assert await env.counter_load(index, start_word) == 0
@@ -605,13 +605,13 @@ async def test_counters_global_and_last_rows(dut):
     assert await env.read(TBL_DATA[2]) == 0 and await env.read(TBL_DATA[3]) == 0
 
     env.log("indexes past the global row fail and change nothing")
-    first_bad = (llids + 1) * COUNTER_IDS
+    first_bad = model.index_limit()
     for index in (first_bad, first_bad + 1, first_bad + 31, 0xFFFF):
         err, _ = await env.counter_word(index)
         assert err == 1, f"read of index {index:#x} did not fail"
         assert await env.counter_load(index, pack(0x123456, 0x9876543210)) == 1, \
             f"write of index {index:#x} did not fail"
-    assert await env.counter_word(first_bad - 1) == (0, pack(*model.get(llids, 31)))
+    assert await env.counter_word(first_bad - 1) == (0, pack(*model.get(llids, GLOBAL_IDS - 1)))
     await compare_words(env, model, [(row, cnt_id) for row in (0, llids - 1, llids)
                                      for cnt_id in range(COUNTER_IDS)], "rows after failed writes")
     await check_no_loss(env, driver)
@@ -846,3 +846,124 @@ async def test_counters_core_reset(dut):
     await driver.run(rounds(driver, 40, pick))
     await compare_words(env, driver.model, sorted(set(keys)), "after the reset")
     await check_no_loss(env, driver)
+
+
+GLOBAL_COUNTED = range(COUNTER_IDS, LAST_COUNTED_ID + 1)
+GLOBAL_SPARE = range(LAST_COUNTED_ID + 1, GLOBAL_IDS)
+
+
+@cocotb.test()
+async def test_counters_global_ids(dut):
+    """Ids 32 to 34 from any LLID count in the global row, and ids 35 to 63 read as written."""
+    env, driver = await start(dut, cycles=3_000_000)
+    model = driver.model
+    llids = env.llids
+    global_keys = [(llids, cnt_id) for cnt_id in range(GLOBAL_IDS)]
+
+    env.log("the global row reads zero after initialisation, ids 0 to 63")
+    await compare_words(env, model, global_keys, "global row after initialisation")
+
+    env.log("preload the spare ids 35 to 63 and read them back")
+    for cnt_id in GLOBAL_SPARE:
+        await preload(env, driver, llids, cnt_id, random.randrange(EVENTS_MOD),
+                      random.randrange(BYTES_MOD))
+    await compare_words(env, model, global_keys, "spare ids as written")
+
+    env.log("events of ids 32 to 63 from every kind of LLID")
+    sources = [0, 1, random.randrange(2, llids - 1), llids - 1, llids, GLOBAL_LLID]
+
+    def pick(unit):
+        cnt_id = random.choice(list(GLOBAL_COUNTED) * 3 + list(GLOBAL_SPARE)[:6])
+        return random.choice(sources), cnt_id, random_amount()
+
+    await driver.run(rounds(driver, 60, pick))
+    model = driver.model
+    counted = sum(1 for _, _, _, cnt_id, _ in driver.log if cnt_id in GLOBAL_COUNTED)
+    env.log(f"{driver.sent} events sent, {counted} of counted global ids")
+    assert {row for _, _, row, cnt_id, _ in driver.log if cnt_id >= COUNTER_IDS} == {llids}
+    await compare_words(env, model, global_keys, "global row after events")
+    for cnt_id in GLOBAL_COUNTED:
+        events, _ = model.get(llids, cnt_id)
+        assert events > 0, f"no event of id {cnt_id} was counted"
+
+    env.log("the LLID rows of the sending LLIDs are untouched")
+    await compare_words(env, model, [(row, cnt_id) for row in sources if row < llids
+                                     for cnt_id in (0, 1, 2, 31)], "LLID rows")
+
+    env.log("read and write back every global id through its table index")
+    for cnt_id in range(COUNTER_IDS, GLOBAL_IDS):
+        index = llids * COUNTER_IDS + cnt_id
+        assert model.key(index) == (llids, cnt_id)
+        word = pack(random.randrange(EVENTS_MOD), random.randrange(BYTES_MOD))
+        assert await env.counter_load(index, word) == 0, f"write of global id {cnt_id} failed"
+        driver.preload(index, word)
+        assert await env.counter_word(index) == (0, word), f"global id {cnt_id} read back wrong"
+
+    env.log("indexes past global id 63 fail")
+    for index in (llids * COUNTER_IDS + GLOBAL_IDS, llids * COUNTER_IDS + GLOBAL_IDS + 1, 0xFFFF):
+        assert not model.valid_index(index)
+        err, _ = await env.counter_word(index)
+        assert err == 1, f"read of index {index:#x} did not fail"
+        assert await env.counter_load(index, pack(1, 1)) == 1, f"write of index {index:#x} passed"
+    await compare_words(env, model, global_keys, "global row after failed accesses")
+    await check_no_loss(env, driver)
+
+
+@cocotb.test()
+async def test_counters_global_id_wraps(dut):
+    """Wraps of counters with ids 32 to 34 post their 6-bit id and the global LLID."""
+    env, driver = await start(dut, cycles=2_000_000)
+    llids = env.llids
+    units = driver.units
+    await preload(env, driver, llids, 32, EVENTS_MOD - 1, 10)
+    await preload(env, driver, llids, 33, 5, BYTES_MOD - 3)
+    await preload(env, driver, llids, 34, EVENTS_MOD - 2, BYTES_MOD - 70000)
+    await preload(env, driver, llids, 40, EVENTS_MOD - 1, BYTES_MOD - 1)
+    events = [(random.randrange(llids), 32, 0), (llids - 1, 33, 3), (GLOBAL_LLID, 34, 65535),
+              (random.randrange(llids), 34, 65535), (0, 40, 5)]
+    order = random.sample(units, len(events))
+    schedule = [[(unit, *event) for unit, event in zip(order, events)]]
+    await driver.run(schedule)
+    model = driver.model
+    env.log(f"{model.overflow_level()} wraps expected")
+    assert model.overflow_level() == 3
+    wraps = list(model.overflow)
+    assert all(wrap.llid == GLOBAL_LLID and wrap.cnt_id >= COUNTER_IDS for wrap in wraps)
+    assert {wrap.cnt_id for wrap in wraps} == {32, 33, 34}
+    status = await env.read(IRQ_STATUS)
+    assert status >> IRQ_CNT_WRAP & 1, "CNT_WRAP not set"
+    await compare_overflow(env, driver)
+    await compare_words(env, driver.model, [(llids, cnt_id) for cnt_id in (32, 33, 34, 40)],
+                        "wrapped global counters")
+    await check_no_loss(env, driver)
+
+
+@cocotb.test()
+async def test_counters_global_row_init(dut):
+    """A core reset clears all 64 words of the global row."""
+    env, driver = await start(dut, cycles=2_000_000)
+    llids = env.llids
+    for cnt_id in range(GLOBAL_IDS):
+        await preload(env, driver, llids, cnt_id, random.randrange(1, EVENTS_MOD),
+                      random.randrange(BYTES_MOD))
+    await compare_words(env, driver.model, [(llids, cnt_id) for cnt_id in range(GLOBAL_IDS)],
+                        "global row preloaded")
+
+    env.log("core reset, then the walk")
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 8)
+    dut.rst_n.value = 1
+    released = clk_cycle()
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.init_done.value):
+            break
+    walk = clk_cycle() - released
+    env.log(f"init_done {walk} clk after the reset")
+    assert walk >= GLOBAL_IDS, "the walk ended before it could clear the global row"
+    await env.wait_ready()
+    models = [CounterTable(llids, driver.units, phase) for phase in range(SLOT_CYCLES)]
+    driver.models[:] = models
+    await compare_words(env, driver.model, [(llids, cnt_id) for cnt_id in range(GLOBAL_IDS)],
+                        "global row after the walk")

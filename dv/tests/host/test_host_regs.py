@@ -265,3 +265,39 @@ async def test_event_wins_over_clear(dut):
         status = await env.read(IRQ_STATUS)
         assert status & 1 == (1 if trial % 2 == 0 else 0), f"status {status:#x}"
         await env.write(IRQ_STATUS, 0xFFFF)
+
+
+# Registers of the dual-rate upstream as (unit, byte offset, name), from the register table
+DUAL_RATE_REGS = [(1, 0x008, "RS_BURST_GAP_1G"), (1, 0x00C, "RS_RX_PATH"), (5, 0x028, "DISC_INFO"),
+                  (5, 0x044, "SYNC_TIME_1G"), (6, 0x024, "DISC_RATES"),
+                  (6, 0x028, "DISC_LEN_1G_TQ"), (6, 0x02C, "REPORT_1G_TQ"),
+                  (6, 0x030, "MAX_FRAME_1G_TQ"), (7, 0x024, "SYNC_1G_TQ"),
+                  (7, 0x028, "BURST_LEAD_1G_CYC"), (7, 0x02C, "RX_DELAY_10G"),
+                  (7, 0x030, "RX_DELAY_1G")]
+
+
+@cocotb.test()
+async def test_dual_rate_offsets(dut):
+    """The bridge routes every dual-rate register to its unit, and refuses units 6 and 7 on the ONU."""
+    env = HostEnv(dut)
+    await env.reset()
+    olt_only = {6, 7}
+    for unit, offset, name in DUAL_RATE_REGS:
+        addr = unit_addr(unit, offset)
+        value = random.getrandbits(16)
+        before = len(env.cfg.requests)
+        if env.variant == 1 and unit in olt_only:
+            env.log(f"{name}: unit {unit} is absent in the ONU build")
+            await env.write(addr, value, error=True)
+            await env.read(addr, error=True)
+            assert len(env.cfg.requests) == before, f"{name} reached the configuration bus"
+            continue
+        env.log(f"{name}: unit {unit} word {offset // 4:#x}")
+        await env.write(addr, value)
+        assert await env.read(addr) == value, f"{name} did not read back through the bridge"
+        write_req, read_req = env.cfg.requests[before:before + 2]
+        assert write_req == dict(unit=unit, is_table=0, table=0, index=offset // 4, write=1,
+                                 wdata=value), f"{name} write routed as {write_req}"
+        assert read_req["unit"] == unit and read_req["index"] == offset // 4 \
+            and read_req["write"] == 0, f"{name} read routed as {read_req}"
+    env.log("every dual-rate offset routed as the register table gives")
