@@ -87,6 +87,12 @@
 #define GEP_CNT_MPCP_REG           30u
 #define GEP_CNT_OGATE_GRANT_DROP   31u
 #define GEP_CNT_IDS                32u
+
+/* Global-row counter ids, counted in the global row whatever the LLID */
+#define GEP_CNT_RS_RX_CUT          32u
+#define GEP_CNT_RS_FALSE_CARRIER   33u
+#define GEP_CNT_MPCP_RATE_DROP     34u
+#define GEP_CNT_GLOBAL_IDS         64u
 /* GEP_CNT_CRYPT_BLANKED (OLT) and GEP_CNT_CRYPT_DISCARD (ONU) share ids 27
  * and 21 with units the same build does not contain, see regs/gep_crypt.h */
 
@@ -96,10 +102,55 @@
  * A counter word is read into TBL_DATA0 (bits 31:0) and TBL_DATA1 (63:32).
  */
 #define GEP_CNT_INDEX(row, id)     ((unsigned)(row) * GEP_CNT_IDS + (unsigned)(id))
+#define GEP_CNT_GLOBAL_INDEX(llids, id) GEP_CNT_INDEX((llids), (id))
+#define GEP_CNT_INDEX_LIMIT(llids) \
+  ((unsigned)(llids) * GEP_CNT_IDS + GEP_CNT_GLOBAL_IDS)
 #define GEP_CNT_EVENTS_BITS        24u
 #define GEP_CNT_BYTES_BITS         40u
 #define GEP_CNT_EVENTS(word)       ((unsigned)((word) & 0xffffffull))
 #define GEP_CNT_BYTES(word)        ((unsigned long long)(word) >> GEP_CNT_EVENTS_BITS)
+
+/*
+ * Dual-rate upstream registers, byte offsets in the unit windows. Units 6
+ * and 7 exist in the OLT build only, and in the ONU build the offsets of
+ * RS_BURST_GAP_1G, RS_RX_PATH and SYNC_TIME_1G answer as unknown.
+ */
+#define GEP_RS_BURST_GAP_1G           0x008u
+#define GEP_RS_BURST_GAP_1G_MASK      0x0000ffffu
+#define GEP_RS_BURST_GAP_1G_RESET     32u
+#define GEP_RS_RX_PATH                0x00Cu
+#define GEP_RS_RX_PATH_1G             (1u << 0)
+#define GEP_RS_RX_PATH_GMII_RESET     (1u << 1)
+
+#define GEP_MPCP_DISC_INFO_MASK       0x0000ffffu
+#define GEP_MPCP_DISC_INFO_OLT_RESET  0x0003u
+#define GEP_MPCP_DISC_INFO_ONU_RESET  0x0022u
+#define GEP_MPCP_SYNC_TIME_1G         0x44u
+#define GEP_MPCP_SYNC_TIME_1G_MASK    0x0000ffffu
+#define GEP_MPCP_SYNC_TIME_1G_RESET   53u
+
+#define GEP_DBA_DISC_RATES            0x024u
+#define GEP_DBA_DISC_RATE_10G         (1u << 0)
+#define GEP_DBA_DISC_RATE_1G          (1u << 1)
+#define GEP_DBA_DISC_RATES_RESET      0x1u
+#define GEP_DBA_DISC_LEN_1G_TQ        0x028u
+#define GEP_DBA_DISC_LEN_1G_RESET     1024u
+#define GEP_DBA_REPORT_1G_TQ          0x02Cu
+#define GEP_DBA_REPORT_1G_RESET       52u
+#define GEP_DBA_MAX_FRAME_1G_TQ       0x030u
+#define GEP_DBA_MAX_FRAME_1G_RESET    825u
+#define GEP_DBA_1G_TQ_MASK            0x0000ffffu
+
+#define GEP_USCHED_SYNC_1G_TQ         0x24u
+#define GEP_USCHED_SYNC_1G_RESET      53u
+#define GEP_USCHED_BURST_LEAD_1G_CYC  0x28u
+#define GEP_USCHED_BURST_LEAD_1G_RESET 64u
+#define GEP_USCHED_1G_MASK            0x0000ffffu
+#define GEP_USCHED_RX_DELAY_10G       0x2Cu
+#define GEP_USCHED_RX_DELAY_10G_RESET 0u
+#define GEP_USCHED_RX_DELAY_1G        0x30u
+#define GEP_USCHED_RX_DELAY_1G_RESET  653u
+#define GEP_USCHED_RX_DELAY_MASK      0x00003fffu
 
 #include "regs/gep_host.h"
 #include "regs/gep_rs.h"

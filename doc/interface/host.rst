@@ -215,10 +215,11 @@ Counters
 --------
 
 The counter table holds 32 counters (``gep_cnt_e``) for each LLID row and
-one global row. An event with ``llid`` below the build's LLID count goes to
-that LLID's row. Any other LLID (0x7FFF, for example) goes to the global row,
-whose row number equals the LLID count (HOST_BUILD bits 31:16). The table
-index of a counter is ``row * 32 + id``, and a higher index fails.
+64 in one global row. An event with ``llid`` below the build's LLID count and
+an id below 32 goes to that LLID's row. Any other LLID (0x7FFF, for example)
+goes to the global row, whose row number equals the LLID count (HOST_BUILD
+bits 31:16). The table index of a counter is ``row * 32 + id``, which for the
+global row runs to id 63 (see Dual-rate upstream), and a higher index fails.
 
 Every counter is one 64-bit word. Events are counted in bits 23:0 and the
 event amounts (bytes) are summed in bits 63:24. Ids that carry no amount
@@ -250,8 +251,8 @@ bits, split into a low and a high half of 32 bits. Each half is one
 ``gep_ram_sp`` of 2,048-word macros (fakeram7_2048x39), so the 512-LLID
 build uses 16 macros (8 deep, 2 wide) and the 64-LLID build 2. The 32 words
 of the global row would add a ninth row of large macros, so they are held
-instead in one small register-file macro (fakeregfile_64x64, 32 of its 64
-words used, 229 um\ :sup:`2` in the kit against 6,708 um\ :sup:`2` for a row
+instead in one small register-file macro (fakeregfile_64x64, which holds
+all 64 global counters, 229 um\ :sup:`2` in the kit against 6,708 um\ :sup:`2` for a row
 of two large macros). Both stores are driven by the same pipeline and the
 split is not visible to software.
 
@@ -314,7 +315,8 @@ that wraps a written value posts as usual.
 
 After a core reset the table is cleared by a walk that writes one word of
 the LLID rows per clk cycle, LLID count times 32 cycles (16,384 at 512
-LLIDs, 2,048 at 64), and clears the global row in its first 32 cycles.
+LLIDs, 2,048 at 64), and clears the 64 words of the global row in its first
+64 cycles.
 ``init_done`` then rises. Events that arrive before ``init_done`` are
 ignored and are not counted as lost.
 
@@ -422,7 +424,7 @@ bits     field
 31       entry valid (0 when the FIFO was empty)
 25       bytes field wrapped
 24       events field wrapped
-20:16    counter id
+21:16    counter id
 14:0     LLID (0x7FFF for the global row)
 =======  ===========================================
 
@@ -499,9 +501,6 @@ between frames.
 Dual-rate upstream
 ------------------
 
-The RTL of this release does not yet implement the registers and counters of
-the dual-rate upstream.
-
 The dual-rate upstream adds no unit and no interrupt bit. Its registers sit in
 free offsets of the unit windows of gep_rs, gep_mpcp, gep_dba and gep_usched,
 and its three counters use spare words of the counter table's global row, so
@@ -576,7 +575,20 @@ id   counter               event
 ===  ====================  ====================================================
 
 The counter id field of CNT_OVF widens to bits 21:16, so ids below 32 read as
-before.
+before. A wrap of a global-row counter posts LLID 0x7FFF whatever the LLID
+of the event that wrapped it.
+
+An event that arrives with an id from 35 to 63 is discarded as it reaches
+its unit's FIFO. It is not counted and not counted as lost, so those words
+keep what software wrote. The walk of the global row cannot be seen at the
+ports, because no table access is taken before ``init_done``, which rises
+after the LLID rows, at least 2,048 cycles later.
+
+gep_host passes the new offsets of units 1, 5, 6 and 7 to their units as it
+passes every other offset, so the unit decides how an offset answers. In the
+ONU build the offsets of units 1 and 5 therefore reach gep_rs and gep_mpcp,
+which answer them as unknown offsets, and every offset of units 6 and 7 ends
+with PSLVERR at the host, because those units are absent.
 
 A false-carrier run lasts at least one GMII byte and is followed by at least
 one other, so gep_rs gives at most one CNT_RS_FALSE_CARRIER event in five clk
@@ -624,3 +636,22 @@ test_host_frameq       receive queue with errored, oversized and cut frames, dro
 test_host_mdio         Clause 45 frames decoded by a Python MMD model, read and
                        post-read-increment data, MDC period and its clamp
 =====================  ============================================================
+
+The dual-rate upstream adds these test cases to the modules above:
+
+===============================================  ===============================================
+test case                                        what it checks
+===============================================  ===============================================
+test_host_counters.test_counters_global_ids      ids 32 to 34 from LLID rows and global LLIDs
+                                                 land in the global row, spare ids 35 to 63
+                                                 read as written and are never counted, every
+                                                 global id 32 to 63 reads back through
+                                                 ``LLIDS * 32 + id``, indexes past 63 fail
+test_host_counters.test_counters_global_id_wraps wraps of ids 32 to 34 post their 6-bit id with
+                                                 LLID 0x7FFF to CNT_OVF
+test_host_counters.test_counters_global_row_init a core reset clears all 64 preloaded words of
+                                                 the global row
+test_host_regs.test_dual_rate_offsets            every dual-rate register offset reaches its unit
+                                                 at its word index, and units 6 and 7 end with
+                                                 PSLVERR in the ONU build
+===============================================  ===============================================

@@ -139,11 +139,13 @@ Ports
    * - ``gate_late``
      - in
      - One-cycle withdrawal of a window slot
+   * - ``rx_delay``
+     - in
+     - Receive delay D of each rate from gep_usched, as whole TQ and
+       remaining clocks
 
 Dual-rate upstream
 ------------------
-
-The RTL of this release does not yet implement window rates in gep_usmon.
 
 Every ring entry carries the rate of its window, and ``rx_delay`` from
 gep_usched gives the D of both rates. Window times are in fiber time at the
@@ -160,6 +162,19 @@ of the window's end plus its D, at both rates, inside the reset
 CLOSE_MARGIN_TQ of 16 TQ. gep_usched keeps each window's start plus its D no
 earlier than the previous window's end plus its D, so windows of mixed rates
 become current and close in ring order.
+
+The monitor takes a window's D from ``rx_delay`` when it fetches the window
+from the ring and keeps it until the window closes. A change of
+RX_DELAY_10G or RX_DELAY_1G therefore applies to the windows fetched after
+it, and you should change either only while no window is outstanding. The
+remaining clocks of D must be below 5.
+
+With D moved out of both sides, a window stays current until local time
+reaches 5 x (end + ``TOL_TQ``) + D clocks, and it closes when local time
+reaches 5 x (end + the larger of ``CLOSE_MARGIN_TQ`` and ``TOL_TQ``) + D
+clocks. ``wclose`` follows one cycle later. A burst whose DA reached gep_rs
+at clock c is judged by the whole TQ of c - D, so at D = 653 a burst at
+5 x (A - ``TOL_TQ``) + 653 is good and one a clock earlier is early.
 
 Outcomes with both rates
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -222,3 +237,17 @@ independent Python model. The LLID count is 512.
      - 60 random windows over 24 links
    * - ``test_usmon.test_reset_values``, ``test_usmon.test_reset_mid_traffic``
      - Reset values, and a reset with windows open
+   * - ``test_usmon.test_rate_outcomes``
+     - Every row of the outcome table with both rates that the monitor can
+       see, at D of 0 and 653 clocks, with both tolerance edges to the clock
+   * - ``test_usmon.test_mixed_rate_close_order``
+     - 40 windows of random rates, packed with the rate-change gap, close
+       in ring order at their due clock
+   * - ``test_usmon.test_rate_delays_with_borrow``
+     - Tolerance edges of both rates at five pairs of D whose remaining
+       clocks take a borrow
+   * - ``test_usmon.test_rate_time_wrap``
+     - Windows of both rates across the 2\ :sup:`32` TQ wrap
+   * - ``test_usmon.test_rate_random_traffic``
+     - 60 random windows of both rates, random D and arrival phases, over
+       24 links

@@ -237,15 +237,15 @@ module gep_host_counters
   entry_t granted;
   entry_t sw_entry;
 
-  logic [15:0] sw_global_id;
+  logic [CNT_GLOBAL_ID_W-1:0] sw_global_id;
 
-  assign sw_global_id = sw_index - 16'(GLOBAL_BASE);
+  assign sw_global_id = CNT_GLOBAL_ID_W'(sw_index - 16'(GLOBAL_BASE));
 
   always_comb begin
     sw_entry           = '0;
     sw_entry.is_global = !(32'(sw_index) < GLOBAL_BASE);
     sw_entry.row       = sw_entry.is_global ? GLOBAL_ROW : ROW_W'(sw_index >> CNT_ID_W);
-    sw_entry.id        = sw_entry.is_global ? CNT_GLOBAL_ID_W'(sw_global_id) :
+    sw_entry.id        = sw_entry.is_global ? sw_global_id :
                                               CNT_GLOBAL_ID_W'(sw_index[CNT_ID_W-1:0]);
   end
 

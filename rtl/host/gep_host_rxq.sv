@@ -74,7 +74,7 @@ module gep_host_rxq
   logic                   release_frame;
 
   logic                   unused_arrival;
-  assign unused_arrival = ^{beat_q.arrival, beat_q.phase};
+  assign unused_arrival = ^{beat_q.arrival, beat_q.phase, beat_q.rate};
 
   assign beat_in = valid_q;
   assign has_room = (used + (beat_q.beat.sof ? '0 : frame_words)) < (AW + 1)'(DEPTH);

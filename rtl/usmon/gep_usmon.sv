@@ -691,8 +691,8 @@ module gep_usmon
   // Mark unused input fields
   logic unused_inputs;
 
-  assign unused_inputs = ^{burst_evt.accepted, gate_late.llid, rx_delay[RATE_10G].clocks,
-                           rx_delay[RATE_1G].clocks, regq_full, missq_full, burstq_full, regq_data};
+  assign unused_inputs = ^{burst_evt.accepted, gate_late.llid, reg_msg.rate, land_delay.clocks,
+                           regq_full, missq_full, burstq_full, regq_data};
 
 `ifndef SYNTHESIS
   // Check from the first reset on
