@@ -1,5 +1,7 @@
 -F common.f
 rs/gep_crc8.sv
+rs/gep_rs_gmii.sv
+rs/gep_rs_rx_select.sv
 rs/gep_rs.sv
 mac/gep_crc32.sv
 mac/gep_mac_tx.sv

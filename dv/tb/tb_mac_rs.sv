@@ -58,9 +58,20 @@ module tb_mac_rs
     input  logic [31:0] xgmii_rxd,
     input  logic [ 3:0] xgmii_rxc,
 
+    // GMII receive and the receive select, ignored by the ONU build
+    input logic       gmii_rx_clk,
+    input logic       gmii_rx_rst_n,
+    input logic [7:0] gmii_rxd,
+    input logic       gmii_rx_dv,
+    input logic       gmii_rx_er,
+    input logic       rx_sel_valid,
+    input logic       rx_sel_rate,
+
     // RS to MAC receive words, for preamble checks
     output logic [31:0] mac_rxd,
     output logic [ 3:0] mac_rxc,
+    output logic        mac_rx_valid,
+    output logic        meta_rate,
     output logic [14:0] meta_llid,
     output logic        meta_mode,
     output logic        meta_burst_first,
@@ -119,7 +130,9 @@ module tb_mac_rs
   gep_xgmii_t      xgmii_tx;
   gep_xgmii_t      xgmii_rx;
   gep_xgmii_t      rs_to_mac;
+  logic            rs_to_mac_valid;
   gep_rs_rx_meta_t meta;
+  gep_rx_sel_t     rx_sel;
   gep_rx_beat_t    rx_beat;
   gep_burst_evt_t  burst_evt;
   gep_lookup_req_t lookup_req;
@@ -192,6 +205,8 @@ module tb_mac_rs
     tx_beat.mpcpdu    = tx_mpcpdu;
   end
 
+  assign rx_sel.valid  = rx_sel_valid;
+  assign rx_sel.rate   = gep_rate_e'(rx_sel_rate);
   assign xgmii_rx.data = xgmii_rxd;
   assign xgmii_rx.ctrl = xgmii_rxc;
   assign xgmii_txd     = xgmii_tx.data;
@@ -212,7 +227,14 @@ module tb_mac_rs
       .xgmii_tx      (xgmii_tx),
       .xgmii_rx      (xgmii_rx),
       .mac_rx        (rs_to_mac),
+      .mac_rx_valid  (rs_to_mac_valid),
       .mac_rx_meta   (meta),
+      .gmii_rx_clk   (gmii_rx_clk),
+      .gmii_rx_rst_n (gmii_rx_rst_n),
+      .gmii_rxd      (gmii_rxd),
+      .gmii_rx_dv    (gmii_rx_dv),
+      .gmii_rx_er    (gmii_rx_er),
+      .rx_sel        (rx_sel),
       .lookup_req    (lookup_req),
       .lookup_rsp    (lookup_rsp),
       .onu_llid      (onu_llid),
@@ -239,6 +261,7 @@ module tb_mac_rs
       .rs_tx          (mac_to_rs),
       .rs_tx_meta     (mac_to_rs_meta),
       .rs_rx          (rs_to_mac),
+      .rs_rx_valid    (rs_to_mac_valid),
       .rs_rx_meta     (meta),
       .rx_beat        (rx_beat),
       .rx_mpcp_valid  (rx_mpcp_valid),
@@ -257,6 +280,8 @@ module tb_mac_rs
   assign mac_irq_error    = mac_irq[IRQ_MAC_ERROR];
   assign mac_rxd          = rs_to_mac.data;
   assign mac_rxc          = rs_to_mac.ctrl;
+  assign mac_rx_valid     = rs_to_mac_valid;
+  assign meta_rate        = meta.rate;
   assign meta_llid        = meta.llid;
   assign meta_mode        = meta.mode;
   assign meta_burst_first = meta.burst_first;

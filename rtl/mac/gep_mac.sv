@@ -34,6 +34,7 @@ module gep_mac
 
     // Receive frames
     input  gep_xgmii_t      rs_rx,
+    input  logic            rs_rx_valid,
     input  gep_rs_rx_meta_t rs_rx_meta,
     output rx_beat_t        rx_beat,
     output logic            rx_mpcp_valid,
@@ -153,6 +154,7 @@ module gep_mac
       .now          (now),
       .max_frame    (max_frame),
       .rs_rx        (rs_rx),
+      .rs_rx_valid  (rs_rx_valid),
       .rs_rx_meta   (rs_rx_meta),
       .rx_beat      (rx_beat),
       .rx_mpcp_valid(rx_mpcp_valid),

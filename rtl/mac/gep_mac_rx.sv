@@ -13,6 +13,7 @@ module gep_mac_rx
     input logic [15:0] max_frame,
 
     input  gep_xgmii_t      rs_rx,
+    input  logic            rs_rx_valid,
     input  gep_rs_rx_meta_t rs_rx_meta,
     output rx_beat_t        rx_beat,
     output logic            rx_mpcp_valid,
@@ -26,12 +27,12 @@ module gep_mac_rx
   // fixed-latency unit placed between gep_rs and gep_mac
   localparam int unsigned RsRxLatency = LOOKUP_LATENCY + 5 + PATH_CLOCKS;
 
-  // From the Start word on rs_rx to the Start tag at the output stage
-  localparam int unsigned LineClocks = 4;
+  // From the pins to the input register, for every word but a Start word
+  localparam int unsigned WordBack = RsRxLatency + 1;
 
-  // The DA is two words after the Start word at the pins
-  localparam int unsigned ArrivalBack = RsRxLatency + LineClocks - 2;
-  localparam int unsigned EarlyBack = ArrivalBack + 1;
+  // A realigned 1 Gb/s frame has its DA in lane 3, 7.5 clocks after lane 0
+  localparam int unsigned LateLaneClocks = 8;
+  localparam int unsigned LateBack = WordBack - LateLaneClocks;
 
   localparam logic [31:0] CrcResidue = 32'hdebb20e3;
   localparam logic [15:0] MinFrameBytes = 16'd64;
@@ -87,15 +88,18 @@ module gep_mac_rx
   // Register the input
 
   gep_xgmii_t      in_q;
+  logic            in_valid;
   gep_rs_rx_meta_t meta_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_q   <= XGMII_IDLE_WORD;
-      meta_q <= '0;
+      in_q     <= XGMII_IDLE_WORD;
+      in_valid <= 1'b0;
+      meta_q   <= '0;
     end else begin
-      in_q   <= rs_rx;
-      meta_q <= rs_rx_meta;
+      in_q     <= rs_rx;
+      in_valid <= rs_rx_valid;
+      meta_q   <= rs_rx_meta;
     end
   end
 
@@ -115,7 +119,7 @@ module gep_mac_rx
   tag_t             tag_next;
   rx_state_e        state_next;
 
-  assign in_start   = in_q.ctrl[0] && (in_q.data[7:0] == XGMII_START);
+  assign in_start   = in_valid && in_q.ctrl[0] && (in_q.data[7:0] == XGMII_START);
   assign in_sfd_at4 = !in_q.ctrl[3] && (in_q.data[31:24] == SFD_BYTE);
 
   always_comb begin
@@ -141,7 +145,9 @@ module gep_mac_rx
   always_comb begin
     tag_next   = '0;
     state_next = rx_state;
-    if (in_start) begin
+    if (!in_valid) begin
+      state_next = rx_state;
+    end else if (in_start) begin
       // A Start inside a frame cuts the frame short
       if (rx_state == R_PRE || rx_state == R_DATA) begin
         tag_next.close   = 1'b1;
@@ -204,7 +210,7 @@ module gep_mac_rx
       word_index <= '0;
       length_q   <= '0;
       crc_q      <= '1;
-    end else begin
+    end else if (in_valid) begin
       rx_state <= state_next;
       if (in_start) begin
         word_index <= '0;
@@ -229,7 +235,7 @@ module gep_mac_rx
       line1 <= '0;
       line2 <= '0;
       line3 <= '0;
-    end else begin
+    end else if (in_valid) begin
       line1 <= '{data: in_q.data, tag: tag_next};
       line2 <= line1;
       line3 <= line2;
@@ -268,7 +274,7 @@ module gep_mac_rx
     emit_eof  = 1'b0;
     emit_keep = 4'b1111;
     emit_err  = 1'b0;
-    if (line3.tag.data) begin
+    if (in_valid && line3.tag.data) begin
       if (line2.tag.close && line2.tag.tail == 2'd0) begin
         emit = 1'b0;
       end else if (line2.tag.close) begin
@@ -288,23 +294,54 @@ module gep_mac_rx
     end
   end
 
-  gep_now_t  arrival_now;
+  // Take the arrival from the word that holds the DA
+
+  logic     [1:0] da_count;
+  logic           da_early;
+  logic           da_late;
+  logic           da_word;
+  gep_now_t       word_time;
+  gep_now_t       da_arrival;
+  gep_rate_e      start_rate;
+
+  assign da_word   = in_valid && (da_count == (da_early ? 2'd1 : 2'd2));
+  assign word_time = da_late ? time_back(now, LateBack / 5, LateBack % 5) :
+      time_back(now, WordBack / 5, WordBack % 5);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      da_count   <= '1;
+      da_early   <= 1'b0;
+      da_late    <= 1'b0;
+      da_arrival <= '0;
+      start_rate <= RATE_10G;
+    end else if (in_valid) begin
+      if (da_word) da_arrival <= word_time;
+      if (in_start) begin
+        da_count   <= 2'd1;
+        da_early   <= tag_next.early;
+        da_late    <= meta_q.realigned && (meta_q.rate == RATE_1G);
+        start_rate <= meta_q.rate;
+      end else if (da_count != '1) begin
+        da_count <= da_count + 2'd1;
+      end
+    end
+  end
+
   gep_llid_t frame_llid;
   gep_now_t  frame_arrival;
+  gep_rate_e frame_rate;
   logic      sof_pending;
   dest_e     frame_dest;
   dest_e     beat_dest;
 
-  always_comb begin
-    arrival_now = line3.tag.early ? time_back(now, EarlyBack / 5, EarlyBack % 5) :
-        time_back(now, ArrivalBack / 5, ArrivalBack % 5);
-    beat_dest = sof_pending ? dest_now : frame_dest;
-  end
+  assign beat_dest = sof_pending ? dest_now : frame_dest;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_llid    <= '0;
       frame_arrival <= '0;
+      frame_rate    <= RATE_10G;
       sof_pending   <= 1'b0;
       frame_dest    <= DEST_DATA;
       rx_beat       <= '0;
@@ -321,7 +358,7 @@ module gep_mac_rx
       rx_data_valid <= 1'b0;
 
       // Count the frame that closes here
-      if (line3.tag.close && line3.tag.counted) begin
+      if (in_valid && line3.tag.close && line3.tag.counted) begin
         done_evt.valid <= 1'b1;
         done_evt.llid  <= frame_llid;
         if (line3.tag.oversize) begin
@@ -339,15 +376,16 @@ module gep_mac_rx
       end
 
       // Open the next frame and report it to the burst monitor
-      if (line3.tag.start) begin
+      if (in_valid && line3.tag.start) begin
         frame_llid            <= line3.tag.llid;
-        frame_arrival         <= arrival_now;
+        frame_arrival         <= da_arrival;
+        frame_rate            <= start_rate;
         sof_pending           <= !line3.tag.rejected;
         frame_dest            <= DEST_DATA;
         burst_evt.valid       <= 1'b1;
         burst_evt.llid        <= line3.tag.llid;
-        burst_evt.arrival     <= arrival_now.tq;
-        burst_evt.phase       <= arrival_now.phase;
+        burst_evt.arrival     <= da_arrival.tq;
+        burst_evt.phase       <= da_arrival.phase;
         burst_evt.burst_first <= line3.tag.burst_first;
         burst_evt.accepted    <= !line3.tag.rejected;
       end
@@ -362,6 +400,7 @@ module gep_mac_rx
         rx_beat.llid      <= frame_llid;
         rx_beat.arrival   <= frame_arrival.tq;
         rx_beat.phase     <= frame_arrival.phase;
+        rx_beat.rate      <= frame_rate;
         rx_mpcp_valid     <= beat_dest == DEST_MPCP;
         rx_host_valid     <= beat_dest == DEST_HOST;
         rx_data_valid     <= beat_dest == DEST_DATA;
@@ -434,6 +473,12 @@ module gep_mac_rx
   a_evt_from_close :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) done_evt.valid |-> $past(
       line3.tag.close
+  ));
+
+  // Beats and events follow a valid word only
+  a_beat_from_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rx_any_valid |-> $past(
+      in_valid
   ));
 
   a_burst_from_start :

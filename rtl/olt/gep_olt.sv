@@ -16,6 +16,13 @@ module gep_olt
   input  logic [31:0] xgmii_rxd,
   input  logic [3:0]  xgmii_rxc,
 
+  // GMII receive, 1 Gb/s upstream
+  input  logic        gmii_rx_clk,
+  input  logic        gmii_rx_rst_n,
+  input  logic [7:0]  gmii_rxd,
+  input  logic        gmii_rx_dv,
+  input  logic        gmii_rx_er,
+
   // AXI4-Stream ingress, LLID in TUSER
   input  logic [31:0] s_axis_tdata,
   input  logic [3:0]  s_axis_tkeep,
@@ -120,6 +127,7 @@ module gep_olt
 
   gep_xgmii_t      xgmii_rx;
   gep_xgmii_t      rs_rx_word;
+  logic            rs_rx_valid;
   gep_rs_rx_meta_t rs_rx_meta;
   gep_rx_beat_t    rx_beat;
   logic            rx_mpcp_valid;
@@ -129,6 +137,11 @@ module gep_olt
 
   assign xgmii_rx.data = xgmii_rxd;
   assign xgmii_rx.ctrl = xgmii_rxc;
+
+  // Receive select, held on the 10 Gb/s path until the timeline drives it
+  gep_rx_sel_t rx_sel;
+
+  assign rx_sel = '0;
 
   // RS filter lookup
 
@@ -205,7 +218,14 @@ module gep_olt
     .xgmii_tx      (xgmii_tx),
     .xgmii_rx      (xgmii_rx),
     .mac_rx        (rs_rx_word),
+    .mac_rx_valid  (rs_rx_valid),
     .mac_rx_meta   (rs_rx_meta),
+    .gmii_rx_clk   (gmii_rx_clk),
+    .gmii_rx_rst_n (gmii_rx_rst_n),
+    .gmii_rxd      (gmii_rxd),
+    .gmii_rx_dv    (gmii_rx_dv),
+    .gmii_rx_er    (gmii_rx_er),
+    .rx_sel        (rx_sel),
     .lookup_req    (lookup_req),
     .lookup_rsp    (lookup_rsp),
     .onu_llid      (LLID_BCAST),
@@ -241,6 +261,7 @@ module gep_olt
     .rs_tx          (mac_tx_word),
     .rs_tx_meta     (mac_tx_meta),
     .rs_rx          (rs_rx_word),
+    .rs_rx_valid    (rs_rx_valid),
     .rs_rx_meta     (rs_rx_meta),
     .rx_beat        (rx_beat),
     .rx_mpcp_valid  (rx_mpcp_valid),

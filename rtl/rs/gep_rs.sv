@@ -24,7 +24,16 @@ module gep_rs
     // Receive
     input  gep_xgmii_t      xgmii_rx,
     output gep_xgmii_t      mac_rx,
+    output logic            mac_rx_valid,
     output gep_rs_rx_meta_t mac_rx_meta,
+
+    // GMII receive and the receive select
+    input logic        gmii_rx_clk,
+    input logic        gmii_rx_rst_n,
+    input logic  [7:0] gmii_rxd,
+    input logic        gmii_rx_dv,
+    input logic        gmii_rx_er,
+    input gep_rx_sel_t rx_sel,
 
     // OLT filter lookup on the link table
     output gep_lookup_req_t lookup_req,
@@ -40,12 +49,16 @@ module gep_rs
 
   // Parse to decision, and the data line that keeps pace with it
   localparam int unsigned DecideStage = LOOKUP_LATENCY + 1;
-  localparam int unsigned LineDepth = DecideStage + 2;
+  localparam int unsigned LineDepth = DecideStage + 1;
   localparam int unsigned RxLatency = LOOKUP_LATENCY + 5;
 
   localparam logic [15:0] RegBurstGap = 16'd0;
   localparam logic [15:0] RegRxLatency = 16'd1;
+  localparam logic [15:0] RegBurstGap1g = 16'd2;
+  localparam logic [15:0] RegRxPath = 16'd3;
   localparam logic [15:0] BurstGapReset = 16'd128;
+  localparam logic [15:0] BurstGap1gReset = 16'd32;
+  localparam int unsigned CarrierW = 4;
 
   typedef struct packed {
     logic      start;
@@ -58,6 +71,7 @@ module gep_rs
     logic      burst_first;
     logic      mode;
     gep_llid_t llid;
+    gep_rate_e rate;
   } rx_tag_t;
 
   // Initialization
@@ -72,14 +86,18 @@ module gep_rs
   logic        cfg_hit;
   logic        cfg_served;
   logic [15:0] burst_gap;
+  logic [15:0] burst_gap_1g;
+  gep_rate_e   path;
+  logic        gmii_in_reset;
 
   assign cfg_hit = cfg_req.valid && (cfg_req.unit == GEP_U_RS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_rsp    <= '0;
-      cfg_served <= 1'b0;
-      burst_gap  <= BurstGapReset;
+      cfg_served   <= 1'b0;
+      burst_gap    <= BurstGapReset;
+      burst_gap_1g <= BurstGap1gReset;
     end else begin
       cfg_rsp <= '0;
       if (!cfg_hit) begin
@@ -96,6 +114,18 @@ module gep_rs
               cfg_rsp.rdata[15:0] <= burst_gap;
             end
             RegRxLatency: cfg_rsp.rdata[7:0] <= 8'(RxLatency);
+            RegBurstGap1g: begin
+              if (!IsOlt) begin
+                cfg_rsp.err <= 1'b1;
+              end else begin
+                if (cfg_req.write) burst_gap_1g <= cfg_req.wdata[15:0];
+                cfg_rsp.rdata[15:0] <= burst_gap_1g;
+              end
+            end
+            RegRxPath: begin
+              if (!IsOlt) cfg_rsp.err <= 1'b1;
+              else cfg_rsp.rdata[1:0] <= {gmii_in_reset, path == RATE_1G};
+            end
             default: cfg_rsp.err <= 1'b1;
           endcase
         end
@@ -149,18 +179,56 @@ module gep_rs
     end
   end
 
-  // Receive input registers
+  // Receive select: XGMII pins or the GMII packer
 
-  gep_xgmii_t rx_in0;
+  gep_xgmii_t          rx_in0;
+  logic                rx_in0_valid;
+  gep_rate_e           rx_in0_rate;
+  logic                path_change;
+  logic                sel_cut;
+  logic       [   2:0] sel_carrier;
+
+  gep_rs_rx_select #(
+      .GMII(IsOlt)
+  ) u_select (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .core_ready   (core_ready),
+      .gmii_rx_clk  (gmii_rx_clk),
+      .gmii_rx_rst_n(gmii_rx_rst_n),
+      .gmii_rxd     (gmii_rxd),
+      .gmii_rx_dv   (gmii_rx_dv),
+      .gmii_rx_er   (gmii_rx_er),
+      .xgmii_rx     (xgmii_rx),
+      .rx_sel       (rx_sel),
+      .sel_word     (rx_in0),
+      .sel_valid    (rx_in0_valid),
+      .sel_rate     (rx_in0_rate),
+      .path_change  (path_change),
+      .cut          (sel_cut),
+      .false_carrier(sel_carrier),
+      .path         (path),
+      .gmii_in_reset(gmii_in_reset)
+  );
+
+  // Hold a Start word until the frame's second word is at the select stage
+
   gep_xgmii_t rx_in1;
+  gep_rate_e  rx_in1_rate;
+  logic       rx_in1_fresh;
+  logic       line_in_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_in0 <= XGMII_IDLE_WORD;
-      rx_in1 <= XGMII_IDLE_WORD;
+      rx_in1       <= XGMII_IDLE_WORD;
+      rx_in1_rate  <= RATE_10G;
+      rx_in1_fresh <= 1'b0;
     end else begin
-      rx_in0 <= xgmii_rx;
-      rx_in1 <= rx_in0;
+      rx_in1_fresh <= rx_in0_valid;
+      if (rx_in0_valid) begin
+        rx_in1      <= rx_in0;
+        rx_in1_rate <= rx_in0_rate;
+      end
     end
   end
 
@@ -185,6 +253,7 @@ module gep_rs
   logic             parse_accept;
 
   assign parse_start = rx_in1.ctrl[0] && (rx_in1.data[7:0] == XGMII_START);
+  assign line_in_valid = parse_start ? rx_in0_valid : rx_in1_fresh;
   assign sld_at3 = rx_in1.data[23:16] == SLD_BYTE;
   assign sld_at2 = rx_in1.data[15:8] == SLD_BYTE;
   assign parse_realign = !sld_at3 && sld_at2;
@@ -234,19 +303,25 @@ module gep_rs
   logic [15:0] gap_run;
   logic        parse_burst_first;
 
-  assign parse_burst_first = gap_run > burst_gap;
+  assign parse_burst_first = gap_run > ((rx_in1_rate == RATE_1G) ? burst_gap_1g : burst_gap);
 
+  // Count the run in words taken from the path, and restart it at a change of path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_in_frame <= 1'b0;
       gap_run      <= '1;
-    end else if (parse_start && parse_pass) begin
-      gap_in_frame <= 1'b1;
-      gap_run      <= '0;
-    end else if (gap_in_frame) begin
-      if (rx_in1.ctrl != 4'h0) gap_in_frame <= 1'b0;
-    end else if (gap_run != '1) begin
-      gap_run <= gap_run + 16'd1;
+    end else begin
+      if (line_in_valid) begin
+        if (parse_start && parse_pass) begin
+          gap_in_frame <= 1'b1;
+          gap_run      <= '0;
+        end else if (gap_in_frame) begin
+          if (rx_in1.ctrl != 4'h0) gap_in_frame <= 1'b0;
+        end else if (gap_run != '1) begin
+          gap_run <= gap_run + 16'd1;
+        end
+      end
+      if (path_change) gap_run <= '1;
     end
   end
 
@@ -255,33 +330,42 @@ module gep_rs
   rx_tag_t         tag_next;
   rx_tag_t         tag_q        [DecideStage+1];
   gep_xgmii_t      line_q       [    LineDepth];
+  logic            line_valid_q [    LineDepth];
   gep_lookup_rsp_t lookup_rsp_q;
 
   always_comb begin
     tag_next             = '0;
-    tag_next.start       = parse_start;
-    tag_next.pass        = parse_start && parse_pass;
-    tag_next.sld_bad     = parse_start && !parse_sld_ok;
-    tag_next.crc_bad     = parse_start && parse_sld_ok && !parse_crc_ok;
+    tag_next.start       = line_in_valid && parse_start;
+    tag_next.pass        = tag_next.start && parse_pass;
+    tag_next.sld_bad     = tag_next.start && !parse_sld_ok;
+    tag_next.crc_bad     = tag_next.start && parse_sld_ok && !parse_crc_ok;
     tag_next.realign     = parse_realign;
-    tag_next.lookup      = parse_start && parse_lookup;
+    tag_next.lookup      = tag_next.start && parse_lookup;
     tag_next.accept      = parse_accept;
     tag_next.burst_first = parse_burst_first;
     tag_next.mode        = parse_mode;
     tag_next.llid        = parse_llid;
+    tag_next.rate        = rx_in1_rate;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage <= DecideStage; stage++) tag_q[stage] <= '0;
-      for (int stage = 0; stage < LineDepth; stage++) line_q[stage] <= XGMII_IDLE_WORD;
+      for (int stage = 0; stage < LineDepth; stage++) begin
+        line_q[stage]       <= XGMII_IDLE_WORD;
+        line_valid_q[stage] <= 1'b0;
+      end
       lookup_req   <= '0;
       lookup_rsp_q <= '0;
     end else begin
-      tag_q[0]  <= tag_next;
-      line_q[0] <= rx_in1;
+      tag_q[0]        <= tag_next;
+      line_q[0]       <= rx_in1;
+      line_valid_q[0] <= line_in_valid;
       for (int stage = 1; stage <= DecideStage; stage++) tag_q[stage] <= tag_q[stage-1];
-      for (int stage = 1; stage < LineDepth; stage++) line_q[stage] <= line_q[stage-1];
+      for (int stage = 1; stage < LineDepth; stage++) begin
+        line_q[stage]       <= line_q[stage-1];
+        line_valid_q[stage] <= line_valid_q[stage-1];
+      end
       lookup_req.valid <= tag_next.lookup;
       lookup_req.llid  <= parse_llid;
       lookup_rsp_q     <= IsOlt ? lookup_rsp : '0;
@@ -292,15 +376,47 @@ module gep_rs
 
   rx_tag_t    decide;
   gep_xgmii_t decide_word;
+  logic       decide_valid;
   gep_xgmii_t older_word;
   logic       decide_accept;
+  logic       decide_counts;
 
   assign decide = tag_q[DecideStage];
   assign decide_word = line_q[DecideStage];
-  assign older_word = line_q[DecideStage+1];
+  assign decide_valid = line_valid_q[DecideStage];
   assign decide_accept = decide.accept || (decide.lookup && lookup_rsp_q.valid && lookup_rsp_q.enabled);
+  assign decide_counts = decide.start && (decide.sld_bad || decide.crc_bad || !decide_accept);
 
-  // Count discards by cause
+  // Keep the word before the decision word, for the realigned byte
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) older_word <= XGMII_IDLE_WORD;
+    else if (decide_valid) older_word <= decide_word;
+  end
+
+  // Hold cut and false-carrier events for a clock that no discard takes
+
+  logic                cut_held;
+  logic [CarrierW-1:0] carrier_held;
+  logic [CarrierW-1:0] carrier_sum;
+  logic                carrier_out;
+  logic                cut_out;
+
+  assign carrier_out = !decide_counts && (carrier_held != '0);
+  assign cut_out     = !decide_counts && !carrier_out && cut_held;
+  assign carrier_sum = carrier_held + CarrierW'(sel_carrier) - CarrierW'(carrier_out);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_held     <= 1'b0;
+      carrier_held <= '0;
+    end else begin
+      carrier_held <= carrier_sum;
+      if (sel_cut) cut_held <= 1'b1;
+      else if (cut_out) cut_held <= 1'b0;
+    end
+  end
+
+  // Count discards by cause, then the held events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_evt <= '0;
@@ -319,6 +435,14 @@ module gep_rs
           cnt_evt.id    <= CNT_RS_LLID_DISCARD;
           if (IsOlt) cnt_evt.llid <= decide.llid;
         end
+      end
+      if (carrier_out) begin
+        cnt_evt.valid <= 1'b1;
+        cnt_evt.id    <= CNT_RS_FALSE_CARRIER;
+      end
+      if (cut_out) begin
+        cnt_evt.valid <= 1'b1;
+        cnt_evt.id    <= CNT_RS_RX_CUT;
       end
     end
   end
@@ -354,12 +478,17 @@ module gep_rs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_state   <= OUT_IDLE;
-      out_realign <= 1'b0;
-      out_restore <= 1'b0;
-      mac_rx      <= XGMII_IDLE_WORD;
-      mac_rx_meta <= '0;
+      out_state    <= OUT_IDLE;
+      out_realign  <= 1'b0;
+      out_restore  <= 1'b0;
+      mac_rx       <= XGMII_IDLE_WORD;
+      mac_rx_valid <= 1'b0;
+      mac_rx_meta  <= '0;
+    end else if (!decide_valid) begin
+      mac_rx       <= XGMII_IDLE_WORD;
+      mac_rx_valid <= 1'b0;
     end else if (decide.start) begin
+      mac_rx_valid <= 1'b1;
       if (decide.pass) begin
         out_state <= OUT_SECOND;
         out_realign <= decide.realign;
@@ -377,11 +506,13 @@ module gep_rs
         mac_rx_meta.rejected <= !decide_accept;
         mac_rx_meta.realigned <= decide.realign;
         mac_rx_meta.pre45 <= {start_byte5, start_byte4};
+        mac_rx_meta.rate <= decide.rate;
       end else begin
         out_state <= OUT_IDLE;
         mac_rx    <= XGMII_IDLE_WORD;
       end
     end else begin
+      mac_rx_valid <= 1'b1;
       unique case (out_state)
         OUT_SECOND: begin
           out_state <= OUT_BODY;
@@ -465,7 +596,26 @@ module gep_rs
   a_cnt_ids :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     cnt_evt.valid |-> cnt_evt.id inside {CNT_RS_SLD_DISCARD, CNT_RS_CRC8_DISCARD,
-                                         CNT_RS_LLID_DISCARD});
+                                         CNT_RS_LLID_DISCARD, CNT_RS_RX_CUT,
+                                         CNT_RS_FALSE_CARRIER});
+
+  // Held events never overflow and a cut waits for no second cut
+  a_carrier_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    32'(carrier_held) + 32'(sel_carrier) < (32'd1 << CarrierW));
+
+  a_cut_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sel_cut |-> !cut_held);
+
+  // The 10 Gb/s path sets the qualifier in every clock
+  a_valid_10g :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    (rx_in0_rate == RATE_10G) |-> rx_in0_valid);
+
+  // Start and second word leave in consecutive clocks
+  a_second_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    (mac_rx_valid && mac_rx.ctrl[0] && mac_rx.data[7:0] == XGMII_START) |=> mac_rx_valid);
 
   a_cfg_single_ack :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cfg_rsp.ack |=> !cfg_rsp.ack);
