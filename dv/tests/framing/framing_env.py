@@ -121,7 +121,9 @@ class FramingEnv:
             ("tx_eof", 0), ("tx_err", 0), ("tx_llid", 0), ("tx_mpcpdu", 0), ("tx_valid", 0),
             ("xgmii_rxd", 0x07070707), ("xgmii_rxc", 0xF), ("link_enabled", link_enabled),
             ("onu_llid", onu_llid), ("onu_registered", onu_registered),
-            ("decrypt_en", decrypt_en),
+            ("decrypt_en", decrypt_en), ("gmii_rx_clk", 0), ("gmii_rx_rst_n", 0),
+            ("gmii_rxd", 0), ("gmii_rx_dv", 0), ("gmii_rx_er", 0), ("rx_sel_valid", 0),
+            ("rx_sel_rate", 0),
         ):
             getattr(dut, name).value = value
         # Give reset a falling edge before the clock starts, which also arms the

@@ -72,7 +72,20 @@ async def test_registers(dut):
         await env.cfg(unit, offset, write=True, wdata=0x1234)
         value, err = await env.cfg(unit, offset)
         assert (value, err) == (0x1234, 0), f"unit {unit} offset {offset:#x} read back {value:#x}"
-    for unit, offset in ((UNIT_RS, 0x008), (UNIT_MAC, 0x010)):
+    unknown = [(UNIT_RS, 0x010), (UNIT_MAC, 0x010)]
+    if olt_only(dut):
+        # GMII side held in reset by the environment
+        checks = [(UNIT_RS, 0x008, 32), (UNIT_RS, 0x00C, 0b10)]
+        for unit, offset, reset in checks:
+            value, err = await env.cfg(unit, offset)
+            assert (value, err) == (reset, 0), f"unit {unit} offset {offset:#x}: {value}, err {err}"
+        await env.cfg(UNIT_RS, 0x008, write=True, wdata=0x4321)
+        await env.cfg(UNIT_RS, 0x00C, write=True, wdata=0x1)
+        assert await env.cfg(UNIT_RS, 0x008) == (0x4321, 0), "RS_BURST_GAP_1G read back"
+        assert await env.cfg(UNIT_RS, 0x00C) == (0b10, 0), "RS_RX_PATH took a write"
+    else:
+        unknown += [(UNIT_RS, 0x008), (UNIT_RS, 0x00C)]
+    for unit, offset in unknown:
         _, err = await env.cfg(unit, offset)
         assert err == 1, f"unit {unit} offset {offset:#x} answered without an error"
         _, err = await env.cfg(unit, 0, table=True)
@@ -615,3 +628,26 @@ async def test_rx_preamble_code(dut):
 async def test_rx_preamble_code_off(dut):
     """Decryption disabled: preamble bytes 4 and 5 passed up unaltered, as the suite states."""
     await run_preamble_code(dut, 0)
+
+
+@cocotb.test()
+async def test_gmii_select(dut):
+    """After a 1 Gb/s select the OLT takes the GMII frame and the ONU the XGMII one."""
+    from gmii_env import RATE_1G, GmiiEnv, gmii_frame, gmii_preamble
+
+    env = GmiiEnv(dut)
+    await env.start(link_enabled=1 << 6, onu_llid=6, onu_registered=1)
+    await env.release_gmii()
+    await env.wait(10)
+    await env.select(RATE_1G)
+    gmii = make_frame(90, rng=env.rng)
+    xgmii = make_frame(120, rng=env.rng)
+    env.send_gmii(gmii_frame(gmii_preamble(0, 6), gmii), idle_after=40)
+    env.receive(rx_burst(epon_preamble(0, 6), xgmii), idle_after=40)
+    await with_timeout(env.wait_gmii_idle(), TIMEOUT_US, "us")
+    frames = [f["bytes"] for f in env.rx_frames()]
+    want = [gmii] if olt_only(dut) else [xgmii]
+    assert frames == want, f"{len(frames)} frames, expected the {'GMII' if olt_only(dut) else 'XGMII'} one"
+    if not olt_only(dut):
+        assert all(v for _, v in env.mac_valid), "the ONU cleared mac_rx_valid"
+    dut._log.info(f"select took {'GMII' if olt_only(dut) else 'XGMII'} as the build requires")
