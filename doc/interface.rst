@@ -428,8 +428,8 @@ Asynchronous FIFO
 
 ``gep_async_fifo`` carries words from one clock domain into another. It is
 written for the 1 Gb/s receive path of the dual-rate upstream, where it takes
-32-bit XGMII-format words from ``gmii_rx_clk`` (125 MHz) into ``clk``, and no
-build instantiates it yet. Its read and write pointers cross
+32-bit XGMII-format words from ``gmii_rx_clk`` (125 MHz) into ``clk`` inside
+gep_rs of the OLT build. Its read and write pointers cross
 in gray code through the synchronizer wrapper, and each reset reaches the other
 side through the reset synchronizer wrapper.
 

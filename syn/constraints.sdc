@@ -2,9 +2,27 @@
 
 set core_period 3200
 set apb_period 10000
+set gmii_period 8000
 
 create_clock -name clk -period $core_period [get_ports clk]
 create_clock -name pclk -period $apb_period [get_ports pclk]
+
+# The OLT's GMII receive clock of the 1 Gb/s upstream. Every path from it into
+# clk passes the gray-coded pointers of the asynchronous FIFO in gep_rs through
+# the synchronizer wrapper, or a reset synchronizer, and a FIFO word is read
+# only after its write pointer has passed two flops, so the two clocks are
+# grouped as asynchronous.
+set gmii_clock [get_ports -quiet gmii_rx_clk]
+set gmii_inputs [get_ports -quiet {gmii_rxd gmii_rx_dv gmii_rx_er}]
+if {[llength $gmii_clock] > 0} {
+  create_clock -name gmii_rx_clk -period $gmii_period $gmii_clock
+  set_clock_groups -asynchronous -group [get_clocks {clk pclk}] -group [get_clocks gmii_rx_clk]
+  set_input_delay -max [expr {0.4 * $gmii_period}] -clock gmii_rx_clk $gmii_inputs
+  set_input_delay -min 50 -clock gmii_rx_clk $gmii_inputs
+  set_input_delay -max [expr {0.4 * $gmii_period}] -clock gmii_rx_clk [get_ports gmii_rx_rst_n]
+  set_input_delay -min 50 -clock gmii_rx_clk [get_ports gmii_rx_rst_n]
+  set_false_path -from [get_ports gmii_rx_rst_n]
+}
 
 # Bound the register bridge crossing, the only one, to one core period. Each
 # side holds its request or response stable while the level that announces it

@@ -2,6 +2,7 @@
 
 set core_period 3200
 set apb_period 10000
+set gmii_period 8000
 
 create_clock -name clk -period $core_period [get_ports clk]
 
@@ -14,8 +15,10 @@ set_max_fanout 32 [current_design]
 # Split the APB side from the core side, on the host unit only
 set apb_inputs [get_ports -quiet {paddr psel penable pwrite pwdata pstrb pprot}]
 set apb_outputs [get_ports -quiet {prdata pready pslverr}]
-set reset_ports [get_ports -quiet {rst_n presetn}]
+set reset_ports [get_ports -quiet {rst_n presetn gmii_rx_rst_n}]
 set apb_clock [get_ports -quiet pclk]
+set gmii_inputs [get_ports -quiet {gmii_rxd gmii_rx_dv gmii_rx_er}]
+set gmii_clock [get_ports -quiet gmii_rx_clk]
 
 if {[llength $apb_clock] > 0} {
   create_clock -name pclk -period $apb_period $apb_clock
@@ -38,10 +41,25 @@ if {[llength $apb_clock] > 0} {
   set_input_delay -min 50 -clock pclk [get_ports presetn]
 }
 
+# Time the GMII receive side of gep_rs on its own clock. Every path into clk
+# passes the gray-coded pointers of the asynchronous FIFO through the
+# synchronizer wrapper, or a reset synchronizer, and a FIFO word is read only
+# after its write pointer has passed two flops, so the clocks are grouped as
+# asynchronous. This is the crossing's one exception.
+if {[llength $gmii_clock] > 0} {
+  create_clock -name gmii_rx_clk -period $gmii_period $gmii_clock
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks gmii_rx_clk]
+
+  set_input_delay -max [expr {0.4 * $gmii_period}] -clock gmii_rx_clk $gmii_inputs
+  set_input_delay -min 50 -clock gmii_rx_clk $gmii_inputs
+  set_input_delay -max [expr {0.4 * $gmii_period}] -clock gmii_rx_clk [get_ports gmii_rx_rst_n]
+  set_input_delay -min 50 -clock gmii_rx_clk [get_ports gmii_rx_rst_n]
+}
+
 # Leave 40 % of the period at each core port to the unit on the other side,
 # as the block constraints do, so that a path through a unit keeps 20 % of it
 set core_inputs [all_inputs -no_clocks]
-foreach port [concat $apb_inputs $reset_ports] {
+foreach port [concat $apb_inputs $reset_ports $gmii_inputs] {
   set core_inputs [delete_from_list $core_inputs $port]
 }
 set core_outputs [all_outputs]

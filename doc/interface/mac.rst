@@ -137,9 +137,27 @@ CRYPT_RX_DELAY = 13, so the arrival of a frame that reaches ``rs_rx`` in
 clock a is 13 clocks earlier than without gep_crypt, and the time adoption
 and the RTT stay exact. In the OLT build and in the unit testbench R is 0.
 The time base must not be loaded while a frame is between the pins and
-gep_mac. A word
+gep_mac. At 10 Gb/s a word
 leaves on ``rx_beat`` five clocks after it was on ``rs_rx``, and consecutive
 beats of a frame leave in consecutive clocks.
+
+gep_mac takes a word from ``rs_rx`` only in a clock in which ``rs_rx_valid``
+is set, and every step of its receive side (framing, FCS, size checks,
+classifier, counters and burst events) moves on with the valid words alone.
+gep_rs sets ``rs_rx_valid`` in every clock on the 10 Gb/s path and in the ONU
+build, so the timing above holds there unchanged. On the 1 Gb/s path a word
+leaves on ``rx_beat`` in the clock after the third valid word behind it, so
+beats and counter events follow the spacing of the words on ``rs_rx``.
+gep_mpcp, gep_usq and the host receive queue take each beat on its own valid
+and accept any number of clocks between beats.
+
+The arrival of a 1 Gb/s frame is that of the word that holds the DA's first
+byte, whose pin-equivalent clock is ``RX_LATENCY`` + R clocks before it was on
+``rs_rx``. For a realigned frame the DA is in lane 3 of the second word, so
+the arrival is taken 8 clocks after that word's pin-equivalent clock. An SFD
+in byte 4 puts the DA in lane 0 of the second word, and its arrival is that
+word's. ``rx_beat.rate`` carries ``rs_rx_meta.rate`` of the frame and is
+valid on sof.
 
 A frame's length L is counted from the DA through the FCS. The eof beat has
 ``err`` set, and the frame counted, as follows (the first matching row
@@ -211,6 +229,7 @@ above, and the testbench's own time counter. Run them with::
 
   python3 dv/run_cocotb.py --sim verilator --top tb_mac_rs --module test_framing \
       --build build/framing/olt -f rtl/common.f --src rtl/rs/gep_crc8.sv \
+      --src rtl/rs/gep_rs_gmii.sv --src rtl/rs/gep_rs_rx_select.sv \
       --src rtl/rs/gep_rs.sv --src rtl/mac/gep_crc32.sv --src rtl/mac/gep_mac_tx.sv \
       --src rtl/mac/gep_mac_rx.sv --src rtl/mac/gep_mac.sv --src dv/tb/tb_mac_rs.sv \
       --testdir dv/tests/framing -G VARIANT=0 --seed 1
@@ -247,7 +266,15 @@ test_rx_preamble_code         decryption enabled: bytes 4 and 5 of codes 10 and 
                               restored to 0x55, clear and code 00 passed up, sideband
                               as received
 test_rx_preamble_code_off     decryption disabled: bytes 4 and 5 passed up unaltered
+test_gmii_select              after a 1 Gb/s select the OLT takes the GMII frame and
+                              the ONU the XGMII frame, ``mac_rx_valid`` always set in
+                              the ONU
 ============================= ==========================================================
+
+The OLT's 1 Gb/s receive path through gep_rs and gep_mac has its own module,
+``test_framing_gmii``, on the same wrapper. The reconciliation sublayer page
+lists its tests. Run it as above with ``--module test_framing_gmii`` and
+``-G VARIANT=0``.
 
 The whole list also passes in both builds under the simulator at seed 7. A
 mutation run was not done.

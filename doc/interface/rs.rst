@@ -204,8 +204,6 @@ the MAC framing page.
 Dual-rate upstream
 ------------------
 
-The RTL of this release does not yet implement the GMII receive path.
-
 In the OLT build gep_rs also receives 1 Gb/s bursts on a GMII port. A packer
 in the ``gmii_rx_clk`` domain turns the bytes into 32-bit words in the XGMII
 receive format, and the words cross into ``clk`` through an asynchronous FIFO.
@@ -327,7 +325,8 @@ laser-off, laser-on and 1 Gb/s sync time at their reset values, 2 bytes a TQ).
 Word-valid qualifier
 ~~~~~~~~~~~~~~~~~~~~
 
-``mac_rx_valid`` qualifies every word on ``mac_rx``. The 10 Gb/s path sets it
+``mac_rx_valid`` qualifies every word on ``mac_rx``, which carries idle in a
+clock where it is low. The 10 Gb/s path sets it
 in every clock. At the select stage the 1 Gb/s path sets it once for each
 word, at most once in ten clocks. gep_rs holds the Start word of a frame until
 the frame's second word has arrived, because the SLD, CRC-8 and LLID decision
@@ -365,11 +364,26 @@ and not counted.
 
 When a pulse on ``rx_sel`` and the arrival of a GMII reset at the core side
 fall in the same clock, the frame in progress is ended once and counted once.
+The Error word then takes the place of the missing 1 Gb/s word in that clock,
+and the new path starts with its next word unaltered. A pulse that changes the
+path inside a 10 Gb/s frame while the GMII side is held in reset leaves the
+cut pending until the first 1 Gb/s word after the GMII side leaves reset, or
+until the GMII side is reset again after that, whichever comes first.
+
+The GMII side reads as in reset in RS_RX_PATH from the clock in which its reset
+reaches the core side to the clock in which the core side leaves reset, and
+also while ``core_ready`` is low. A pulse on ``rx_sel`` is taken while
+``core_ready`` is low.
 
 Counters and registers
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Both counters use the global row (LLID 0x7FFF).
+Both counters use the global row (LLID 0x7FFF). gep_rs has one counter port,
+so events that fall in one clock are given in turn. A discard event keeps its
+clock. A false-carrier event is given in the second clock after its word
+reaches the select stage and a cut event in the second clock after its Error
+word is placed there, each delayed by one clock for every earlier event still
+waiting, false-carrier events ahead of a cut.
 
 ====================== ==========================================================
 counter                event
@@ -380,4 +394,42 @@ CNT_RS_FALSE_CARRIER   a run of RX_ER with RX_DV low began
 ====================== ==========================================================
 
 RS_BURST_GAP_1G (offset 0x008) and RS_RX_PATH (offset 0x00C) are given on
-the host page with the other per-rate registers.
+the host page with the other per-rate registers. In the ONU build both offsets
+end with an error.
+
+The OLT receive path is tested in ``dv/tests/framing/test_framing_gmii.py`` on
+the ``tb_mac_rs`` wrapper, whose GMII port is driven at two clock phases (GMII
+edges 0.2 ns and 1.4 ns after a ``clk`` edge). Expected times come from the
+testbench's own edge times and the rules above, never from the design.
+
+============================= ==========================================================
+test                          checks
+============================= ==========================================================
+test_gmii_frames              data, MPCP, host and realigned 1 Gb/s frames delivered
+                              whole, arrival and burst event of the DA word, Start word
+                              18 clocks after its pin-equivalent clock with the second
+                              word next, later words at ``RX_LATENCY``, RS_RX_PATH
+test_gmii_frames_late_phase   the same with the GMII edges 1.4 ns after ``clk``
+test_gmii_unselected          a frame on the path that is not selected is discarded, on
+                              both paths
+test_switch_to_1g_idle        10 Gb/s to 1 Gb/s between frames, both whole, no cut,
+                              ``burst_first`` on the new path
+test_switch_to_1g_cut         the same inside a 10 Gb/s frame: ``FE 07 07 07``, frame
+                              ended with an error, one CNT_RS_RX_CUT
+test_switch_to_10g_idle       1 Gb/s to 10 Gb/s between frames
+test_switch_to_10g_cut        1 Gb/s to 10 Gb/s inside a frame
+test_burst_gap_1g             RS_BURST_GAP_1G reset value and threshold, in words
+test_false_carrier            one event per run on either path, two runs of one word in
+                              consecutive clocks, nothing passed up
+test_gmii_reset_mid_frame     GMII reset inside a 1 Gb/s frame: one cut, RS_RX_PATH,
+                              10 Gb/s frame received meanwhile, frame starting at the
+                              first edge after the release received whole
+test_gmii_reset_frame_unseen  frame already in progress at the release ignored
+test_core_reset_holds_gmii    core reset: 10 Gb/s path selected again, GMII side held
+                              until ``core_ready``, lost words not counted
+test_select_meets_gmii_reset  pulse and GMII reset in one clock: one cut
+test_cut_held_start           reset while the Start word is held: SLD discard and cut
+============================= ==========================================================
+
+The ONU build's ``test_gmii_select`` in the MAC framing tests checks that the
+ONU ignores the GMII port and ``rx_sel``.

@@ -338,7 +338,7 @@ module gep_rs
     tag_next.start       = line_in_valid && parse_start;
     tag_next.pass        = tag_next.start && parse_pass;
     tag_next.sld_bad     = tag_next.start && !parse_sld_ok;
-    tag_next.crc_bad     = tag_next.start && parse_sld_ok && !parse_crc_ok;
+    tag_next.crc_bad     = parse_start && parse_sld_ok && !parse_crc_ok;
     tag_next.realign     = parse_realign;
     tag_next.lookup      = tag_next.start && parse_lookup;
     tag_next.accept      = parse_accept;
