@@ -16,6 +16,13 @@ module gep_olt
   input  logic [31:0] xgmii_rxd,
   input  logic [3:0]  xgmii_rxc,
 
+  // GMII receive, 1 Gb/s upstream
+  input  logic        gmii_rx_clk,
+  input  logic        gmii_rx_rst_n,
+  input  logic [7:0]  gmii_rxd,
+  input  logic        gmii_rx_dv,
+  input  logic        gmii_rx_er,
+
   // AXI4-Stream ingress, LLID in TUSER
   input  logic [31:0] s_axis_tdata,
   input  logic [3:0]  s_axis_tkeep,
@@ -121,19 +128,17 @@ module gep_olt
 
   gep_xgmii_t      xgmii_rx;
   gep_xgmii_t      rs_rx_word;
+  logic            rs_rx_valid;
   gep_rs_rx_meta_t rs_rx_meta;
   gep_rx_beat_t    rx_beat;
   logic            rx_mpcp_valid;
   logic            rx_host_valid;
   logic            rx_data_valid;
   gep_burst_evt_t  burst_evt;
-  gep_rx_delays_t  rx_delay;
 
   assign xgmii_rx.data = xgmii_rxd;
   assign xgmii_rx.ctrl = xgmii_rxc;
 
-  // Tie the receive delays to zero until gep_usched drives them
-  assign rx_delay = '0;
 
   // RS filter lookup
 
@@ -187,12 +192,8 @@ module gep_olt
   logic [7:0]      ring_rd_slot;
   gep_window_t     ring_rd_data;
   logic [7:0]      ring_tail;
-  // The receive path takes rx_delay and rx_sel in a later change, so they
-  // have no reader yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   gep_rx_delays_t  rx_delay;
   gep_rx_sel_t     rx_sel;
-  /* verilator lint_on UNUSEDSIGNAL */
   gep_rate_e       burst_rate_e;
   logic [7:0]      ring_head;
   gep_wclose_t     wclose;
@@ -224,7 +225,14 @@ module gep_olt
     .xgmii_tx      (xgmii_tx),
     .xgmii_rx      (xgmii_rx),
     .mac_rx        (rs_rx_word),
+    .mac_rx_valid  (rs_rx_valid),
     .mac_rx_meta   (rs_rx_meta),
+    .gmii_rx_clk   (gmii_rx_clk),
+    .gmii_rx_rst_n (gmii_rx_rst_n),
+    .gmii_rxd      (gmii_rxd),
+    .gmii_rx_dv    (gmii_rx_dv),
+    .gmii_rx_er    (gmii_rx_er),
+    .rx_sel        (rx_sel),
     .lookup_req    (lookup_req),
     .lookup_rsp    (lookup_rsp),
     .onu_llid      (LLID_BCAST),
@@ -260,6 +268,7 @@ module gep_olt
     .rs_tx          (mac_tx_word),
     .rs_tx_meta     (mac_tx_meta),
     .rs_rx          (rs_rx_word),
+    .rs_rx_valid    (rs_rx_valid),
     .rs_rx_meta     (rs_rx_meta),
     .rx_beat        (rx_beat),
     .rx_mpcp_valid  (rx_mpcp_valid),
@@ -501,11 +510,6 @@ module gep_olt
   assign irq_evt[GEP_U_USCHED] = '0;
 
   // Burst monitor
-
-  // Receive delays, zero until gep_usched drives them
-  gep_rx_delays_t rx_delay;
-
-  assign rx_delay = '0;
 
   gep_usmon #(
     .CFG      (CFG),
