@@ -56,7 +56,7 @@ module gep_usq_cut
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg_req.table_id, rx_beat.arrival, rx_beat.phase};
+  assign unused_inputs = ^{cfg_req.table_id, rx_beat.arrival, rx_beat.phase, rx_beat.rate};
 
   // Configuration registers
 

@@ -92,7 +92,7 @@ module gep_usq_store
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg_req.table_id, rx_q.arrival, rx_q.phase};
+  assign unused_inputs = ^{cfg_req.table_id, rx_q.arrival, rx_q.phase, rx_q.rate};
 
   // Configuration registers
 
