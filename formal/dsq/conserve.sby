@@ -27,7 +27,7 @@ count: abc bmc3
 cell: abc bmc3
 frame: abc bmc3
 beat: abc bmc3
-cover: smtbmc yices
+cover: smtbmc boolector
 reach: abc bmc3
 
 [script]
