@@ -329,8 +329,8 @@ discovery grant is issued, and the period timer is held as when DISC_EN is
 clear, so the first discovery grant follows at once when a rate is set again.
 A write to DISC_RATES takes effect at the next discovery and does not move
 the period timer. The mask is sampled when the 10 Gb/s grant is issued, so a
-write while that grant waits for ``grant_ready`` leaves its 1 Gb/s grant in
-place. The reset value of 0x1 opens 10 Gb/s windows only, as release 1.1
+write to DISC_RATES or CTRL while that grant waits for ``grant_ready`` leaves
+its 1 Gb/s grant in place. The reset value of 0x1 opens 10 Gb/s windows only, as release 1.1
 did.
 
 The window that is largest with the reset values is now a 1 Gb/s one. A 1 Gb/s

@@ -611,7 +611,8 @@ async def test_dual_rate_grants(dut):
     await bench.wait_grants(len(llids))
     for grant in bench.grants:
         check_grant(model, grant, now, visits)
-    first = {rate: {g.length for g in bench.grants if g.rate == rate} for rate in (0, 1)}
+    first = {rate: {g.length for g in bench.grants if g.rate == rate}
+             for rate in (RATE_10G, RATE_1G)}
     assert first == {RATE_10G: {13}, RATE_1G: {61}}, f"first grants carry lengths {first}"
     dut._log.info("pass 0: %d first grants carry the REPORT allowance of their rate",
                   len(bench.grants))
