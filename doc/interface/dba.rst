@@ -406,7 +406,8 @@ visit sees a known time and every grant is compared exactly.
    * - ``test_dba.test_disc_rates_mid_period``
      - Writes to DISC_RATES in mid-period apply at the next discovery without
        moving the period, a mask cleared and set again opens a window at
-       once, and a write during a held pair applies after it
+       once, and a write to DISC_RATES or CTRL during a held pair applies
+       after it
 
 The grant limits are also proved on the grant sizing pipeline
 (``formal/dba/grant.sby``, by induction and by a bounded run of 12 cycles),

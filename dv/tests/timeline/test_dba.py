@@ -972,5 +972,21 @@ async def test_disc_rates_mid_period(dut):
     model.p.disc_rates = 1
     event = await next_event("after the held pair")
     assert [g.rate for g in event] == [RATE_10G], f"the next discovery gave {event}"
+
+    # Clear DISC_EN while a pair is held: the pair completes and no discovery follows
+    await half_period_then_write(3)
+    model.p.disc_rates = 3
+    dut.grant_ready.value = 0
+    await wait_offered(dut, bench, KIND_DISCOVERY, RATE_10G, limit=period * 5)
+    await reg_write(dut, UNIT_DBA, REG_CTRL, 0)
+    seen = len(bench.disc)
+    dut.grant_ready.value = 1
+    await bench.cycles(10)
+    pair = discovery_events(bench.disc[seen:])
+    assert len(pair) == 1 and [g.rate for g in pair[0]] == [RATE_10G, RATE_1G], \
+        f"the discovery held across a CTRL write became {pair}"
+    check_event(model, pair[0], "pair held across CTRL")
+    await bench.cycles(2 * period * 5)
+    assert len(bench.disc) == seen + 2, "a discovery opened with DISC_EN clear"
     dut._log.info("a write during a discovery pair took effect at the next discovery")
     dog.stop()
