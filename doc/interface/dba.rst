@@ -329,8 +329,8 @@ discovery grant is issued, and the period timer is held as when DISC_EN is
 clear, so the first discovery grant follows at once when a rate is set again.
 A write to DISC_RATES takes effect at the next discovery and does not move
 the period timer. The mask is sampled when the 10 Gb/s grant is issued, so a
-write while that grant waits for ``grant_ready`` leaves its 1 Gb/s grant in
-place. The reset value of 0x1 opens 10 Gb/s windows only, as release 1.1
+write to DISC_RATES or CTRL while that grant waits for ``grant_ready`` leaves
+its 1 Gb/s grant in place. The reset value of 0x1 opens 10 Gb/s windows only, as release 1.1
 did.
 
 The window that is largest with the reset values is now a 1 Gb/s one. A 1 Gb/s
@@ -406,7 +406,8 @@ visit sees a known time and every grant is compared exactly.
    * - ``test_dba.test_disc_rates_mid_period``
      - Writes to DISC_RATES in mid-period apply at the next discovery without
        moving the period, a mask cleared and set again opens a window at
-       once, and a write during a held pair applies after it
+       once, and a write to DISC_RATES or CTRL during a held pair applies
+       after it
 
 The grant limits are also proved on the grant sizing pipeline
 (``formal/dba/grant.sby``, by induction and by a bounded run of 12 cycles),
