@@ -150,14 +150,6 @@ failing the run.
        the input net. The keystream fix of ``gep_crypt`` costs about 140 µm²
        in every build, and its issue decision still comes combinationally
        from the context head in the issue clock.
-   * - Set-up time of the registration tests
-     - The OLT leaves reset with discovery and polling on, and its first
-       discovery window, placed at core ready with the 20 km reserve, ends
-       near 14,216 TQ. Software cannot reach the registers before core ready,
-       so every registration test waits about 51,000 clocks for its first
-       discovery GATE. Shortening it needs a change of reset values or a load
-       of the local time during set-up, either of which changes what the
-       tests exercise, so it was left.
    * - Forwarding order of the link table
      - No unit test of ``gep_mpcp`` has two older writes to one LLID, three
        and two cycles before an event, with no write between. A probe that

@@ -92,7 +92,9 @@ A discovery grant (kind ``WIN_DISCOVERY``, LLID 0x7FFF, generation 0, length
 ``DISC_LEN_TQ``) is issued at the first visit boundary after ``DISC_PERIOD_TQ``
 has elapsed since the previous one. While discovery is disabled the period
 timer is held at the current time, so the first discovery window follows the
-enable at once. Both periods are measured modulo 2^32, so a ``CYCLE_TQ`` or
+enable at once. Discovery is disabled after reset, so that you can program the
+timeline, the allocator and gep_mpcp before the first discovery GATE leaves.
+Set DISC_EN once they are programmed. Both periods are measured modulo 2^32, so a ``CYCLE_TQ`` or
 ``DISC_PERIOD_TQ`` of 2^31 or more never elapses.
 
 Registration and retirement
@@ -145,7 +147,7 @@ Register offsets are byte offsets in the unit's window (word index times 4).
    * - 0x00
      - CTRL
      - 0 POLL_EN, 1 DISC_EN
-     - 0x3
+     - 0x1
      - Polling and discovery enables
    * - 0x04
      - DISC_PERIOD_TQ

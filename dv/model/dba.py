@@ -34,7 +34,7 @@ class DbaRegisters:
     ahead_limit: int = 13304
     cycle: int = 15625
     excess: int = 15625
-    disc_en: bool = True
+    disc_en: bool = False
     disc_rates: int = 0x1
     disc_len_1g: int = 1024
     report_1g: int = 52

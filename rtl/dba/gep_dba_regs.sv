@@ -118,7 +118,7 @@ module gep_dba_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       poll_en     <= 1'b1;
-      disc_en     <= 1'b1;
+      disc_en     <= 1'b0;
       disc_period <= 32'd62500;
       disc_len    <= 16'd1024;
       report_len  <= 16'd10;

@@ -25,7 +25,7 @@
 #define GEP_DBA_STATUS_INIT_DONE     (1u << 31)
 
 /* Reset values */
-#define GEP_DBA_CTRL_RESET           0x3u
+#define GEP_DBA_CTRL_RESET           0x1u
 #define GEP_DBA_DISC_PERIOD_RESET    62500u
 #define GEP_DBA_DISC_LEN_RESET       1024u
 #define GEP_DBA_REPORT_RESET         10u

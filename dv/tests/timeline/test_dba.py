@@ -108,7 +108,7 @@ async def setup(dut, ctrl=1, **regs):
     for name, value in regs.items():
         await reg_write(dut, UNIT_DBA, names[name], value)
     dut.grant_ready.value = 1
-    return dog, bench, Allocator(DbaRegisters(**regs))
+    return dog, bench, Allocator(DbaRegisters(disc_en=bool(ctrl & 2), **regs))
 
 
 async def freeze(dut, tq):
@@ -479,7 +479,7 @@ async def test_reset_mid_traffic(dut):
     await bench.cycles(5)
     await reset_again(dut)
     ctrl, err, cycles = await cfg_access(dut, UNIT_DBA, REG_CTRL)
-    assert not err and ctrl == 3 and cycles <= 2, "first register access after reset failed"
+    assert not err and ctrl == 1 and cycles <= 2, "first register access after reset failed"
     status = await reg_read(dut, UNIT_DBA, REG_STATUS)
     assert status & 0x3FF == 0, "polling list survived reset"
     entry, _, _ = await cfg_access(dut, UNIT_DBA, 8, table=TBL_ALLOWANCE)

@@ -332,19 +332,20 @@ def test_discovery_windows_per_mask():
     expect = {0x0: [], 0x1: [(RATE_10G, 700)], 0x2: [(RATE_1G, 900)],
               0x3: [(RATE_10G, 700), (RATE_1G, 900)]}
     for mask, windows in expect.items():
-        dba = Allocator(DbaRegisters(disc_rates=mask, disc_len=700, disc_len_1g=900))
+        dba = Allocator(DbaRegisters(disc_en=True, disc_rates=mask, disc_len=700,
+                                     disc_len_1g=900))
         grants = dba.discovery(100)
         assert [(g.rate, g.length) for g in grants] == windows, hex(mask)
         assert all((g.llid, g.gen, g.kind) == (BCAST_LLID, 0, KIND_DISCOVERY) for g in grants)
 
     # Next pair one period later, none before
-    dba = Allocator(DbaRegisters(disc_rates=0x3))
+    dba = Allocator(DbaRegisters(disc_en=True, disc_rates=0x3))
     dba.discovery(100)
     assert dba.discovery(100 + 62499) == []
     assert [g.rate for g in dba.discovery(100 + 62500)] == [RATE_10G, RATE_1G]
 
     # Period across the 2^32 wrap
-    dba = Allocator(DbaRegisters(disc_rates=0x2))
+    dba = Allocator(DbaRegisters(disc_en=True, disc_rates=0x2))
     dba.discovery(TIME_MOD - 100)
     assert dba.discovery(62399) == []
     assert len(dba.discovery(62400)) == 1
@@ -360,7 +361,7 @@ def test_discovery_windows_per_mask():
 
 
 def test_discovery_pair_placed_back_to_back():
-    dba = Allocator(DbaRegisters(disc_rates=0x3))
+    dba = Allocator(DbaRegisters(disc_en=True, disc_rates=0x3))
     model = PlacementModel()
     model.pull_up(1000)
     placed = [model.place(1000, g.llid, g.gen, g.length, g.kind, rate=g.rate)
