@@ -89,11 +89,11 @@ module tb_usmon
 
   // Split each delay into whole TQ and remaining clocks
   function automatic gep_rx_delay_t split_delay(logic [13:0] clocks);
-    return '{
-        clocks: clocks,
-        tq: RX_DELAY_TQ_W'(clocks / CLOCKS_PER_TQ),
-        phase: PHASE_W'(clocks % CLOCKS_PER_TQ)
-    };
+    gep_rx_delay_t delay;
+    delay.clocks = clocks;
+    delay.tq     = RX_DELAY_TQ_W'(clocks / CLOCKS_PER_TQ);
+    delay.phase  = PHASE_W'(clocks % CLOCKS_PER_TQ);
+    return delay;
   endfunction
 
   assign rx_delay[RATE_10G] = split_delay(rx_delay_10g);

@@ -242,11 +242,10 @@ module gep_host_counters
   assign sw_global_id = CNT_GLOBAL_ID_W'(sw_index - 16'(GLOBAL_BASE));
 
   always_comb begin
-    sw_entry           = '0;
+    sw_entry = '0;
     sw_entry.is_global = !(32'(sw_index) < GLOBAL_BASE);
-    sw_entry.row       = sw_entry.is_global ? GLOBAL_ROW : ROW_W'(sw_index >> CNT_ID_W);
-    sw_entry.id        = sw_entry.is_global ? sw_global_id :
-                                              CNT_GLOBAL_ID_W'(sw_index[CNT_ID_W-1:0]);
+    sw_entry.row = sw_entry.is_global ? GLOBAL_ROW : ROW_W'(sw_index >> CNT_ID_W);
+    sw_entry.id = sw_entry.is_global ? sw_global_id : CNT_GLOBAL_ID_W'(sw_index[CNT_ID_W-1:0]);
   end
 
   always_comb begin
@@ -294,18 +293,18 @@ module gep_host_counters
   assign write_addr = MAIN_AW'({write_op.entry.row, write_op.entry.id[CNT_ID_W-1:0]});
 
   // Keep the LLID rows in single-port macros and the global row in a small one
-  logic                  main_read;
-  logic                  main_write;
-  logic [   MAIN_AW-1:0] main_addr;
-  logic [    HALF_W-1:0] main_rdata_low;
-  logic [    HALF_W-1:0] main_rdata_high;
-  logic                  global_read;
-  logic                  global_write;
+  logic                       main_read;
+  logic                       main_write;
+  logic [        MAIN_AW-1:0] main_addr;
+  logic [         HALF_W-1:0] main_rdata_low;
+  logic [         HALF_W-1:0] main_rdata_high;
+  logic                       global_read;
+  logic                       global_write;
   logic [CNT_GLOBAL_ID_W-1:0] global_waddr;
-  logic [CNT_WORD_W-1:0] global_rdata;
-  logic [CNT_WORD_W-1:0] result_q;
-  logic [CNT_WORD_W-1:0] table_wdata;
-  logic                  write_back;
+  logic [     CNT_WORD_W-1:0] global_rdata;
+  logic [     CNT_WORD_W-1:0] result_q;
+  logic [     CNT_WORD_W-1:0] table_wdata;
+  logic                       write_back;
 
   assign write_back = write_op.valid && (write_op.kind != OP_READ);
   assign main_read = read_op.valid && !read_op.entry.is_global;
@@ -355,11 +354,11 @@ module gep_host_counters
   );
 
   // Register the read word and find a match with the last operation
-  logic [CNT_WORD_W-1:0] word_q;
-  logic                  last_valid;
-  logic [     ROW_W-1:0] last_row;
+  logic [     CNT_WORD_W-1:0] word_q;
+  logic                       last_valid;
+  logic [          ROW_W-1:0] last_row;
   logic [CNT_GLOBAL_ID_W-1:0] last_id;
-  logic                  forward;
+  logic                       forward;
 
   always_ff @(posedge clk) begin
     if (data_op.valid) begin

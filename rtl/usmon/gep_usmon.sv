@@ -54,8 +54,8 @@ module gep_usmon
     gep_win_kind_e kind;
     gep_phase_t    delay_phase;
     gep_time_t     arrival;
-    gep_time_t     hold_until;  // end plus tolerance
-    gep_time_t     close_at;    // end plus close margin
+    gep_time_t     hold_until;   // end plus tolerance
+    gep_time_t     close_at;     // end plus close margin
     logic          withdrawn;
     logic          served;
   } watch_t;
@@ -225,7 +225,7 @@ module gep_usmon
   gep_time_t land_end;
   gep_rx_delay_t land_delay;
 
-  assign land_end = ring_rd_data.arrival + TIME_W'(ring_rd_data.length);
+  assign land_end   = ring_rd_data.arrival + TIME_W'(ring_rd_data.length);
   assign land_delay = rx_delay[ring_rd_data.rate];
 
   always_comb begin
@@ -237,8 +237,8 @@ module gep_usmon
     land.arrival     = ring_rd_data.arrival + TIME_W'(land_delay.tq);
     land.hold_until  = land_end + TIME_W'(hold_offset[ring_rd_data.rate]);
     land.close_at    = land_end + TIME_W'(close_offset[ring_rd_data.rate]);
-    land.withdrawn  = wd_q || fl2_withdrawn || late_hit_fl2;
-    land.served     = 1'b0;
+    land.withdrawn   = wd_q || fl2_withdrawn || late_hit_fl2;
+    land.served      = 1'b0;
   end
 
   // Match the first frame of a burst
@@ -323,12 +323,12 @@ module gep_usmon
   end
 
   // Advance the watched windows
-  logic cur_done;
-  logic clo_due;
-  logic clo_close;
-  watch_t cur_upd;
-  watch_t nxt_upd;
-  watch_t clo_upd;
+  logic      cur_done;
+  logic      clo_due;
+  logic      clo_close;
+  watch_t    cur_upd;
+  watch_t    nxt_upd;
+  watch_t    clo_upd;
   gep_time_t cur_left;
   gep_time_t clo_left;
   logic      cur_borrow;
@@ -337,10 +337,10 @@ module gep_usmon
   // Move local time back by each window's delay in the same way
   assign cur_borrow = now.phase < cur.delay_phase;
   assign clo_borrow = now.phase < clo.delay_phase;
-  assign cur_left  = now.tq - cur.hold_until - TIME_W'(cur_borrow);
-  assign clo_left  = now.tq - clo.close_at - TIME_W'(clo_borrow);
-  assign cur_done  = cur_valid && !cur_left[TIME_W-1];
-  assign clo_due   = clo_valid && !clo_left[TIME_W-1];
+  assign cur_left = now.tq - cur.hold_until - TIME_W'(cur_borrow);
+  assign clo_left = now.tq - clo.close_at - TIME_W'(clo_borrow);
+  assign cur_done = cur_valid && !cur_left[TIME_W-1];
+  assign clo_due = clo_valid && !clo_left[TIME_W-1];
 
   // A closing window gives way at once when the next one must take its place
   assign clo_close = clo_due || (clo_valid && cur_done);
