@@ -586,9 +586,10 @@ after the LLID rows, at least 2,048 cycles later.
 
 gep_host passes the new offsets of units 1, 5, 6 and 7 to their units as it
 passes every other offset, so the unit decides how an offset answers. In the
-ONU build the offsets of units 1 and 5 therefore reach gep_rs and gep_mpcp,
-which answer them as unknown offsets, and every offset of units 6 and 7 ends
-with PSLVERR at the host, because those units are absent.
+ONU build the offsets of RS_BURST_GAP_1G, RS_RX_PATH and SYNC_TIME_1G
+therefore reach gep_rs and gep_mpcp, which answer them as unknown offsets,
+and every offset of units 6 and 7 ends with PSLVERR at the host, because
+those units are absent.
 
 A false-carrier run lasts at least one GMII byte and is followed by at least
 one other, so gep_rs gives at most one CNT_RS_FALSE_CARRIER event in five clk

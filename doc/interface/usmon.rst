@@ -166,10 +166,9 @@ become current and close in ring order.
 The monitor takes a window's D from ``rx_delay`` when it fetches the window
 from the ring and keeps it until the window closes. A change of
 RX_DELAY_10G or RX_DELAY_1G therefore applies to the windows fetched after
-it, and you should change either only while no window is outstanding. The
-remaining clocks of D must be below 5.
+it, and you should change either only while no window is outstanding.
 
-With D moved out of both sides, a window stays current until local time
+Counted in clocks of local time, a window stays current until local time
 reaches 5 x (end + ``TOL_TQ``) + D clocks, and it closes when local time
 reaches 5 x (end + the larger of ``CLOSE_MARGIN_TQ`` and ``TOL_TQ``) + D
 clocks. ``wclose`` follows one cycle later. A burst whose DA reached gep_rs
