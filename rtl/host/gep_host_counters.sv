@@ -360,18 +360,16 @@ module gep_host_counters
   logic [CNT_GLOBAL_ID_W-1:0] last_id;
   logic                       forward;
 
+  // The last operation's word is written after this one was read, so take
+  // its result instead. Operations enter two cycles apart, so that result is
+  // already in result_q when this word arrives, and the select stays out of
+  // the adder's stage.
+  assign forward = last_valid && (last_row == data_op.entry.row) && (last_id == data_op.entry.id);
+
   always_ff @(posedge clk) begin
     if (data_op.valid) begin
-      word_q <= data_op.entry.is_global ? global_rdata : {main_rdata_high, main_rdata_low};
-    end
-  end
-
-  // The last operation's word is written after this one was read, so forward it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      forward <= 1'b0;
-    end else if (data_op.valid) begin
-      forward <= last_valid && (last_row == data_op.entry.row) && (last_id == data_op.entry.id);
+      if (forward) word_q <= result_q;
+      else word_q <= data_op.entry.is_global ? global_rdata : {main_rdata_high, main_rdata_low};
     end
   end
 
@@ -383,7 +381,7 @@ module gep_host_counters
   logic events_wrap;
   logic bytes_wrap;
 
-  assign base = forward ? result_q : word_q;
+  assign base = word_q;
   assign events_next = base[CNT_EVENTS_W-1:0] + 1'b1;
   assign bytes_sum   = {1'b0, base[CNT_WORD_W-1:CNT_EVENTS_W]} + (CNT_BYTES_W + 1)'(update_op.entry.amount);
   assign events_wrap = (update_op.kind == OP_EVENT) && (&base[CNT_EVENTS_W-1:0]);
@@ -512,6 +510,8 @@ module gep_host_counters
   a_global_ids_in_global_row :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     chosen.valid && !(32'(chosen.entry.id) < CNT_IDS) |-> chosen.entry.is_global);
+  a_forward_from_registered_result :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) data_op.valid |-> !update_op.valid);
   a_lost_counted :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) |drop |=> evt_lost && lost_count != '0);
 `endif
