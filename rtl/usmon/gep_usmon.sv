@@ -269,12 +269,13 @@ module gep_usmon
   assign target_gen = hit_cur ? cur.gen : nxt.gen;
   assign target_served = hit_cur ? cur.served : nxt.served;
 
-  // Move the arrival back by the window's delay, borrowing a TQ when the
-  // remaining clocks exceed the arrival's phase
+  // Move the arrival back by the window's delay. The whole TQ are already in
+  // the window's arrival, and the borrow that the remaining clocks take from
+  // the arrival's phase is applied at the tolerance test.
   assign borrow_cur = burst_evt.phase < cur.delay_phase;
   assign borrow_nxt = burst_evt.phase < nxt.delay_phase;
-  assign arrival_cur = burst_evt.arrival - cur.arrival - TIME_W'(borrow_cur);
-  assign arrival_nxt = burst_evt.arrival - nxt.arrival - TIME_W'(borrow_nxt);
+  assign arrival_cur = burst_evt.arrival - cur.arrival;
+  assign arrival_nxt = burst_evt.arrival - nxt.arrival;
 
   logic      judge_valid;
   logic      judge_foreign;
@@ -284,6 +285,7 @@ module gep_usmon
   gep_time_t judge_diff_cur;
   gep_time_t judge_diff_nxt;
   gep_time_t judge_diff;
+  logic      judge_borrow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,24 +303,30 @@ module gep_usmon
     judge_hit_cur <= hit_cur;
     judge_diff_cur <= arrival_cur;
     judge_diff_nxt <= arrival_nxt;
+    judge_borrow <= hit_cur ? borrow_cur : borrow_nxt;
   end
 
   // Pick the matched window a stage after both subtractions, because the
   // window match and a subtraction in series miss the cycle.
   assign judge_diff = judge_hit_cur ? judge_diff_cur : judge_diff_nxt;
 
-  // Classify against the tolerance
+  // Classify against the tolerance. With a borrow the moved difference is one
+  // less, so early also takes a sum of zero and late leaves out a test of -1.
   outcome_e  judge_outcome;
   gep_time_t early_test;
   gep_time_t late_test;
+  logic      is_early;
+  logic      is_late;
 
   assign early_test = judge_diff + TIME_W'(tol);
   assign late_test  = TIME_W'(tol) - judge_diff;
+  assign is_early   = early_test[TIME_W-1] || (judge_borrow && (early_test == '0));
+  assign is_late    = late_test[TIME_W-1] && !(judge_borrow && (&late_test));
 
   always_comb begin
     if (judge_foreign) judge_outcome = OUT_FOREIGN;
-    else if (early_test[TIME_W-1]) judge_outcome = OUT_EARLY;
-    else if (late_test[TIME_W-1]) judge_outcome = OUT_LATE;
+    else if (is_early) judge_outcome = OUT_EARLY;
+    else if (is_late) judge_outcome = OUT_LATE;
     else judge_outcome = OUT_GOOD;
   end
 
