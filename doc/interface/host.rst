@@ -582,7 +582,7 @@ An event that arrives with an id from 35 to 63 is discarded as it reaches
 its unit's FIFO. It is not counted and not counted as lost, so those words
 keep what software wrote. The walk of the global row cannot be seen at the
 ports, because no table access is taken before ``init_done``, which rises
-after the LLID rows, at least 2,048 cycles later.
+only when the LLID rows are clear, 2,048 or more cycles after the reset.
 
 gep_host passes the new offsets of units 1, 5, 6 and 7 to their units as it
 passes every other offset, so the unit decides how an offset answers. In the
