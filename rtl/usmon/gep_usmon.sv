@@ -54,8 +54,8 @@ module gep_usmon
     gep_win_kind_e kind;
     gep_phase_t    delay_phase;
     gep_time_t     arrival;
-    gep_time_t     hold_until;  // end plus tolerance
-    gep_time_t     close_at;    // end plus close margin
+    gep_time_t     hold_until;   // end plus tolerance
+    gep_time_t     close_at;     // end plus close margin
     logic          withdrawn;
     logic          served;
   } watch_t;
@@ -225,7 +225,7 @@ module gep_usmon
   gep_time_t land_end;
   gep_rx_delay_t land_delay;
 
-  assign land_end = ring_rd_data.arrival + TIME_W'(ring_rd_data.length);
+  assign land_end   = ring_rd_data.arrival + TIME_W'(ring_rd_data.length);
   assign land_delay = rx_delay[ring_rd_data.rate];
 
   always_comb begin
@@ -237,8 +237,8 @@ module gep_usmon
     land.arrival     = ring_rd_data.arrival + TIME_W'(land_delay.tq);
     land.hold_until  = land_end + TIME_W'(hold_offset[ring_rd_data.rate]);
     land.close_at    = land_end + TIME_W'(close_offset[ring_rd_data.rate]);
-    land.withdrawn  = wd_q || fl2_withdrawn || late_hit_fl2;
-    land.served     = 1'b0;
+    land.withdrawn   = wd_q || fl2_withdrawn || late_hit_fl2;
+    land.served      = 1'b0;
   end
 
   // Match the first frame of a burst
@@ -269,12 +269,13 @@ module gep_usmon
   assign target_gen = hit_cur ? cur.gen : nxt.gen;
   assign target_served = hit_cur ? cur.served : nxt.served;
 
-  // Move the arrival back by the window's delay, borrowing a TQ when the
-  // remaining clocks exceed the arrival's phase
+  // Move the arrival back by the window's delay. The whole TQ are already in
+  // the window's arrival, and the borrow that the remaining clocks take from
+  // the arrival's phase is applied at the tolerance test.
   assign borrow_cur = burst_evt.phase < cur.delay_phase;
   assign borrow_nxt = burst_evt.phase < nxt.delay_phase;
-  assign arrival_cur = burst_evt.arrival - cur.arrival - TIME_W'(borrow_cur);
-  assign arrival_nxt = burst_evt.arrival - nxt.arrival - TIME_W'(borrow_nxt);
+  assign arrival_cur = burst_evt.arrival - cur.arrival;
+  assign arrival_nxt = burst_evt.arrival - nxt.arrival;
 
   logic      judge_valid;
   logic      judge_foreign;
@@ -284,6 +285,7 @@ module gep_usmon
   gep_time_t judge_diff_cur;
   gep_time_t judge_diff_nxt;
   gep_time_t judge_diff;
+  logic      judge_borrow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,34 +303,40 @@ module gep_usmon
     judge_hit_cur <= hit_cur;
     judge_diff_cur <= arrival_cur;
     judge_diff_nxt <= arrival_nxt;
+    judge_borrow <= hit_cur ? borrow_cur : borrow_nxt;
   end
 
   // Pick the matched window a stage after both subtractions, because the
   // window match and a subtraction in series miss the cycle.
   assign judge_diff = judge_hit_cur ? judge_diff_cur : judge_diff_nxt;
 
-  // Classify against the tolerance
+  // Classify against the tolerance. With a borrow the moved difference is one
+  // less, so early also takes a sum of zero and late leaves out a test of -1.
   outcome_e  judge_outcome;
   gep_time_t early_test;
   gep_time_t late_test;
+  logic      is_early;
+  logic      is_late;
 
   assign early_test = judge_diff + TIME_W'(tol);
   assign late_test  = TIME_W'(tol) - judge_diff;
+  assign is_early   = early_test[TIME_W-1] || (judge_borrow && (early_test == '0));
+  assign is_late    = late_test[TIME_W-1] && !(judge_borrow && (&late_test));
 
   always_comb begin
     if (judge_foreign) judge_outcome = OUT_FOREIGN;
-    else if (early_test[TIME_W-1]) judge_outcome = OUT_EARLY;
-    else if (late_test[TIME_W-1]) judge_outcome = OUT_LATE;
+    else if (is_early) judge_outcome = OUT_EARLY;
+    else if (is_late) judge_outcome = OUT_LATE;
     else judge_outcome = OUT_GOOD;
   end
 
   // Advance the watched windows
-  logic cur_done;
-  logic clo_due;
-  logic clo_close;
-  watch_t cur_upd;
-  watch_t nxt_upd;
-  watch_t clo_upd;
+  logic      cur_done;
+  logic      clo_due;
+  logic      clo_close;
+  watch_t    cur_upd;
+  watch_t    nxt_upd;
+  watch_t    clo_upd;
   gep_time_t cur_left;
   gep_time_t clo_left;
   logic      cur_borrow;
@@ -337,10 +345,10 @@ module gep_usmon
   // Move local time back by each window's delay in the same way
   assign cur_borrow = now.phase < cur.delay_phase;
   assign clo_borrow = now.phase < clo.delay_phase;
-  assign cur_left  = now.tq - cur.hold_until - TIME_W'(cur_borrow);
-  assign clo_left  = now.tq - clo.close_at - TIME_W'(clo_borrow);
-  assign cur_done  = cur_valid && !cur_left[TIME_W-1];
-  assign clo_due   = clo_valid && !clo_left[TIME_W-1];
+  assign cur_left = now.tq - cur.hold_until - TIME_W'(cur_borrow);
+  assign clo_left = now.tq - clo.close_at - TIME_W'(clo_borrow);
+  assign cur_done = cur_valid && !cur_left[TIME_W-1];
+  assign clo_due = clo_valid && !clo_left[TIME_W-1];
 
   // A closing window gives way at once when the next one must take its place
   assign clo_close = clo_due || (clo_valid && cur_done);
