@@ -23,10 +23,10 @@ The four invariants of the requirements map onto the proofs as follows.
      - kind
    * - No two upstream windows overlap at the OLT, guards included
      - ``formal/usched/place.sby``
-     - bounded, depth 14
+     - bounded, depth 10
    * - Every GATE leaves before its deadline
      - ``formal/usched/place.sby``
-     - bounded, depth 14
+     - bounded, depth 10
    * - No grant exceeds the LLID's report or peak allowance
      - ``formal/dba/grant.sby``
      - unbounded, k-induction of 8
@@ -43,13 +43,23 @@ The grant limit is proved on ``gep_dba_grant`` and the timeline invariants on
 The placement harness starts from any local time, so windows that cross the
 2^32 wrap are included. Local time moves one TQ every five clocks, the
 allocator grants only while ``next_free`` is less than 2^19 TQ ahead, and
-grants start four clocks after reset, once the receive delays have been split
-and their gaps derived. The rate of every window and both receive delays are
-free, the delays held for the run, and the rate-change gap comes from the
-unit's own ``gep_usched_delay``, so the proof covers every mix of rates, guards
-and delays. Besides non-overlap it checks the second placement invariant of
-the dual-rate upstream, that a window's start plus its D in clocks is no
-earlier than the previous window's end plus its D.
+grants start two clocks after reset. The rate of every window and both
+receive delays are free, the delays held for the run, and every window takes
+any rate-change gap G with 5 G at least the D of the previous window's rate
+less the D of its own, so the proof covers every mix of rates, guards and
+delays. Besides non-overlap it checks the second placement invariant of the
+dual-rate upstream, that a window's start plus its D in clocks is no earlier
+than the previous window's end plus its D.
+
+A second harness (``formal/usched/delay.sby``) shows that ``gep_usched_delay``
+gives exactly such a gap, and the least one, and that its split of D into
+whole TQ and remaining clocks is exact, for every pair of 14-bit delays. Its
+proof is bounded at 6 clocks with D free in every clock. The unit is a
+pipeline of three registers with no other state, so every state after its
+third clock is reached within that depth, and the bounded proof covers every
+reachable state. An induction of the same properties did not finish within 10
+minutes, because the solver has to relate the registered product to the
+delays of earlier clocks.
 
 An induction of the placement does not close as the harness stands, because
 the pipeline registers and ``next_free`` are free in its first step. It needs
@@ -68,20 +78,19 @@ to 30 of the lead of ``next_free``. The bounded run was also tried with ABC's
 BMC and with boolector in place of yices, and both were slower (ABC finished
 step 8 after 5 minutes, and boolector was still on step 8 after 6). The
 harness therefore leaves the extra invariants out, and the placement proof is
-bounded at 14 clocks.
+bounded at 10 clocks.
 
-Those 14 clocks cover a full pass of the unit's longest sequence, from a
+Those 10 clocks cover a full pass of the unit's longest sequence, from a
 request to its GATE. A request at clock n is sized and given its earliest
 arrival from the sampled time in stage 1 at n + 1, placed against
 ``next_free`` plus its gap (which is written in the same clock) at the end of
 n + 1, and leaves with its GATE start and deadline on ``out_valid`` at n + 3.
-Grants start at clock 5, so the first GATE leaves at clock 8, and the depth
-(clocks 0 to 13) holds six back-to-back requests through the whole pipeline,
+Grants start at clock 3, so the first GATE leaves at clock 6, and the depth
+(clocks 0 to 9) holds four back-to-back requests through the whole pipeline,
 each placed against the end of the window before it and each free to change
-the rate. Local time moves at clocks 5 and 10, the second time while windows
-are in flight, and ``next_free`` leaves its reset value for local time at the
-end of clock 1. Of the four clocks added to the depth of release 1.1, two
-wait for the split of D after reset and two take two more requests through.
+the rate. Local time moves at clock 6, while the windows granted at clocks 3
+to 5 are in flight, and ``next_free`` leaves its reset value for local time at
+the end of clock 1.
 
 .. list-table::
    :header-rows: 1

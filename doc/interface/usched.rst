@@ -451,9 +451,11 @@ entry is compared exactly with the model.
 
 Non-overlap, the second invariant of the dual-rate upstream, the deadline room
 and the guard offset of the first data TQ are checked on the placement stage
-by a bounded proof (``formal/usched/place.sby``) of 14 cycles from reset, from
+by a bounded proof (``formal/usched/place.sby``) of 10 cycles from reset, from
 any start time, so windows that straddle the wrap are included. The harness
-leaves the rate of every window, both receive delays and every guard free, and
-derives the gap with the unit's own split of D. An induction proof has not closed, so the result is
-bounded, and ``doc/formal.rst`` gives the reason for the depth. The same
-properties are concurrent assertions in the RTL.
+leaves the rate of every window, both receive delays and every guard free,
+with any gap that covers the difference of the delays. A second proof
+(``formal/usched/delay.sby``) shows that the unit's gap is the least such gap
+and that the split of D is exact. An induction proof of the placement has not
+closed, so the result is bounded, and the formal proofs page gives the reason
+for the depth. The same properties are concurrent assertions in the RTL.

@@ -88,17 +88,17 @@ module tb_usched
 
   localparam gep_cfg_t CFG = gep_cfg_make(GEP_OLT, LLIDS);
 
-  gep_now_t      now;
-  gep_cfg_req_t  cfg_req;
-  gep_cfg_rsp_t  cfg_rsp;
-  gep_cnt_evt_t  cnt_evt;
-  gep_grant_t    grant;
-  gep_gate_req_t gate_req;
-  gep_ltim_t     ltim;
-  gep_window_t   ring_rd_data;
+  gep_now_t       now;
+  gep_cfg_req_t   cfg_req;
+  gep_cfg_rsp_t   cfg_rsp;
+  gep_cnt_evt_t   cnt_evt;
+  gep_grant_t     grant;
+  gep_gate_req_t  gate_req;
+  gep_ltim_t      ltim;
+  gep_window_t    ring_rd_data;
   gep_rx_delays_t rx_delay;
-  gep_rx_sel_t   rx_sel;
-  gep_rate_e     burst_rate_e;
+  gep_rx_sel_t    rx_sel;
+  gep_rate_e      burst_rate_e;
 
   tb_usched_clock u_clock (
       .clk       (clk),

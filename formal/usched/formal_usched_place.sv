@@ -6,33 +6,31 @@ module formal_usched_place
     input logic clk,
 
     // Free inputs
-    input logic                in_valid,
-    input gep_len_t            lead,
-    input logic      [LEN_W:0] proc_gate,
-    input gep_time_t           start_tq,
-    input gep_len_t            in_rtt,
-    input logic      [LEN_W:0] in_guard,
-    input logic      [LEN_W:0] in_body,
-    input gep_len_t            in_length,
-    input gep_len_t            in_off,
-    input gep_rate_e           in_rate,
-    input logic [RATES-1:0][RX_DELAY_W-1:0] delay
+    input logic                                  in_valid,
+    input gep_len_t                              lead,
+    input logic      [  LEN_W:0]                 proc_gate,
+    input gep_time_t                             start_tq,
+    input gep_len_t                              in_rtt,
+    input logic      [  LEN_W:0]                 in_guard,
+    input logic      [  LEN_W:0]                 in_body,
+    input gep_len_t                              in_length,
+    input gep_len_t                              in_off,
+    input gep_rate_e                             in_rate,
+    input gep_len_t                              in_gap,
+    input logic      [RATES-1:0][RX_DELAY_W-1:0] delay
 );
 
-  // Reset in the first cycle only, grants once the gaps are derived, as after
-  // table initialisation
-  localparam logic [2:0] AGE_READY = 3'd5;
-
+  // Reset in the first cycle only, grants from the third, as after table initialisation
   logic       rst_n;
-  logic [2:0] age;
+  logic [1:0] age;
   logic       grant_ok;
 
   initial age = '0;
 
-  always_ff @(posedge clk) if (age != AGE_READY) age <= age + 1'b1;
+  always_ff @(posedge clk) if (age != 2'd3) age <= age + 1'b1;
 
-  assign rst_n = (age != 3'd0);
-  assign grant_ok = (age == AGE_READY);
+  assign rst_n = (age != 2'd0);
+  assign grant_ok = (age == 2'd3);
 
   // Local time, one TQ every five clocks, from any start
   gep_time_t now_tq;
@@ -41,7 +39,7 @@ module formal_usched_place
   initial phase = '0;
 
   always_ff @(posedge clk) begin
-    if (age == 3'd0) begin
+    if (age == 2'd0) begin
       now_tq <= start_tq;
     end else if (phase == 3'd4) begin
       phase  <= '0;
@@ -60,29 +58,32 @@ module formal_usched_place
   logic      [LEN_W+1:0] out_gate_len;
   gep_time_t             next_free;
 
-  // Derive the gap from the receive delays as the unit does
-  gep_rx_delays_t              rx_delay;
-  logic [RATES-1:0][LEN_W-1:0] gap_before;
-  gep_rate_e                   prev_rate;
-  gep_len_t                    in_gap;
-  gep_rate_e                   rate_s1;
-  gep_rate_e                   rate_s2;
-  gep_rate_e                   rate_s3;
+  // Give each window any gap that covers the difference of the delays, which
+  // the delay proof shows of the unit's gap
+  localparam int unsigned WIDE_W = TIME_W + 4;
 
-  gep_usched_delay u_delay (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .delay     (delay),
-      .rx_delay  (rx_delay),
-      .gap_before(gap_before)
-  );
+  gep_rate_e                prev_rate;
+  gep_rate_e                rate_s1;
+  gep_rate_e                rate_s2;
+  gep_rate_e                rate_s3;
+  logic signed [WIDE_W-1:0] gap_cover;
 
   always_ff @(posedge clk) begin
     if (!rst_n) prev_rate <= RATE_10G;
     else if (in_valid && grant_ok) prev_rate <= in_rate;
   end
 
-  assign in_gap = (in_rate != prev_rate) ? gap_before[in_rate] : '0;
+  assign gap_cover = 5 * $signed(
+      WIDE_W'(in_gap)
+  ) + $signed(
+      WIDE_W'(delay[in_rate])
+  ) - $signed(
+      WIDE_W'(delay[prev_rate])
+  );
+
+  always_comb begin
+    if (in_valid && grant_ok) assume ((gap_cover >= 0) && (in_gap <= gep_len_t'(4096)));
+  end
 
   gep_usched_place u_place (
       .clk          (clk),
@@ -108,8 +109,8 @@ module formal_usched_place
   );
 
   // Hold the registers constant for the run
-  gep_len_t                          lead_q;
-  logic     [LEN_W:0]                proc_gate_q;
+  gep_len_t                             lead_q;
+  logic     [  LEN_W:0]                 proc_gate_q;
   logic     [RATES-1:0][RX_DELAY_W-1:0] delay_q;
 
   always_ff @(posedge clk) begin
@@ -119,7 +120,7 @@ module formal_usched_place
   end
 
   always_comb begin
-    if (age != 3'd0) assume ((lead == lead_q) && (proc_gate == proc_gate_q) && (delay == delay_q));
+    if (age != 2'd0) assume ((lead == lead_q) && (proc_gate == proc_gate_q) && (delay == delay_q));
   end
 
   // The allocator issues no grant while the timeline runs far ahead
@@ -214,9 +215,13 @@ module formal_usched_place
   // The start plus its D is no earlier than the previous end plus its D
   logic signed [TIME_W+3:0] drain_room;
 
-  assign drain_room = 5 * $signed((TIME_W + 4)'($signed(gap))) +
-                      $signed((TIME_W + 4)'(delay[rate_s3])) -
-                      $signed((TIME_W + 4)'(delay[last_rate]));
+  assign drain_room = 5 * $signed(
+      (TIME_W + 4)'($signed(gap))
+  ) + $signed(
+      (TIME_W + 4)'(delay[rate_s3])
+  ) - $signed(
+      (TIME_W + 4)'(delay[last_rate])
+  );
 
   always_ff @(posedge clk) begin
     if (rst_n && out_valid && have_last) assert (drain_room >= 0);

@@ -56,16 +56,16 @@ module gep_usched
 
   // Name the registers
   typedef enum logic [15:0] {
-    REG_LEAD       = 16'd0,
-    REG_SYNC       = 16'd1,
-    REG_MAX_RTT    = 16'd2,
-    REG_ONU_PROC   = 16'd3,
-    REG_GATE       = 16'd4,
-    REG_BURST_LEAD = 16'd5,
-    REG_DISC_LASER = 16'd6,
-    REG_NEXT_FREE  = 16'd7,
-    REG_RING       = 16'd8,
-    REG_SYNC_1G    = 16'd9,
+    REG_LEAD          = 16'd0,
+    REG_SYNC          = 16'd1,
+    REG_MAX_RTT       = 16'd2,
+    REG_ONU_PROC      = 16'd3,
+    REG_GATE          = 16'd4,
+    REG_BURST_LEAD    = 16'd5,
+    REG_DISC_LASER    = 16'd6,
+    REG_NEXT_FREE     = 16'd7,
+    REG_RING          = 16'd8,
+    REG_SYNC_1G       = 16'd9,
     REG_BURST_LEAD_1G = 16'd10,
     REG_RX_DELAY_10G  = 16'd11,
     REG_RX_DELAY_1G   = 16'd12
@@ -100,21 +100,21 @@ module gep_usched
   assign cnt_evt = '0;
 
   // Hold the registers
-  gep_len_t           lead;
-  gep_len_t           sync_time;
-  gep_len_t           max_rtt;
-  gep_len_t           onu_proc;
-  gep_len_t           gate_time;
-  gep_len_t           burst_lead;
-  gep_len_t           disc_on;
-  gep_len_t           disc_off;
-  logic     [LEN_W:0] proc_gate;
-  gep_len_t           sync_1g;
-  gep_len_t           burst_lead_1g;
+  gep_len_t                             lead;
+  gep_len_t                             sync_time;
+  gep_len_t                             max_rtt;
+  gep_len_t                             onu_proc;
+  gep_len_t                             gate_time;
+  gep_len_t                             burst_lead;
+  gep_len_t                             disc_on;
+  gep_len_t                             disc_off;
+  logic     [  LEN_W:0]                 proc_gate;
+  gep_len_t                             sync_1g;
+  gep_len_t                             burst_lead_1g;
   logic     [RATES-1:0][RX_DELAY_W-1:0] delay;
 
   // Initialise the link-timing table
-  logic     [ AW-1:0] init_index;
+  logic     [   AW-1:0]                 init_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,7 +164,7 @@ module gep_usched
       lt_waddr = init_index;
       lt_wdata = LTIM_RESET;
     end else if (ltim_write) begin
-      lt_we    = 1'b1;
+      lt_we = 1'b1;
       lt_waddr = ltim.llid[AW-1:0];
       lt_wdata = '{
           rate: ltim.rate,
@@ -210,13 +210,13 @@ module gep_usched
     reg_known    = 1'b1;
     reg_writable = 1'b1;
     case (cfg_req.index)
-      REG_LEAD:       reg_rdata = 32'(lead);
-      REG_SYNC:       reg_rdata = 32'(sync_time);
-      REG_MAX_RTT:    reg_rdata = 32'(max_rtt);
-      REG_ONU_PROC:   reg_rdata = 32'(onu_proc);
-      REG_GATE:       reg_rdata = 32'(gate_time);
-      REG_BURST_LEAD: reg_rdata = 32'(burst_lead);
-      REG_DISC_LASER: reg_rdata = {disc_off, disc_on};
+      REG_LEAD:          reg_rdata = 32'(lead);
+      REG_SYNC:          reg_rdata = 32'(sync_time);
+      REG_MAX_RTT:       reg_rdata = 32'(max_rtt);
+      REG_ONU_PROC:      reg_rdata = 32'(onu_proc);
+      REG_GATE:          reg_rdata = 32'(gate_time);
+      REG_BURST_LEAD:    reg_rdata = 32'(burst_lead);
+      REG_DISC_LASER:    reg_rdata = {disc_off, disc_on};
       REG_NEXT_FREE: begin
         reg_rdata    = timeline_end;
         reg_writable = 1'b0;
@@ -229,32 +229,32 @@ module gep_usched
       REG_BURST_LEAD_1G: reg_rdata = 32'(burst_lead_1g);
       REG_RX_DELAY_10G:  reg_rdata = 32'(delay[RATE_10G]);
       REG_RX_DELAY_1G:   reg_rdata = 32'(delay[RATE_1G]);
-      default:        reg_known = 1'b0;
+      default:           reg_known = 1'b0;
     endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lead       <= LEAD_RESET;
-      sync_time  <= SYNC_RESET;
-      max_rtt    <= MAX_RTT_RESET;
-      onu_proc   <= ONU_PROC_RESET;
-      gate_time  <= GATE_RESET;
-      burst_lead <= BURST_LEAD_RESET;
-      disc_on    <= LASER_RESET;
-      disc_off   <= LASER_RESET;
-      sync_1g    <= SYNC_1G_RESET;
-      burst_lead_1g <= BURST_LEAD_1G_RESET;
+      lead            <= LEAD_RESET;
+      sync_time       <= SYNC_RESET;
+      max_rtt         <= MAX_RTT_RESET;
+      onu_proc        <= ONU_PROC_RESET;
+      gate_time       <= GATE_RESET;
+      burst_lead      <= BURST_LEAD_RESET;
+      disc_on         <= LASER_RESET;
+      disc_off        <= LASER_RESET;
+      sync_1g         <= SYNC_1G_RESET;
+      burst_lead_1g   <= BURST_LEAD_1G_RESET;
       delay[RATE_10G] <= RX_DELAY_10G_RESET;
-      delay[RATE_1G] <= RX_DELAY_1G_RESET;
+      delay[RATE_1G]  <= RX_DELAY_1G_RESET;
     end else if (cfg_reg_hit && cfg_req.write) begin
       case (cfg_req.index)
-        REG_LEAD:       lead <= cfg_req.wdata[LEN_W-1:0];
-        REG_SYNC:       sync_time <= cfg_req.wdata[LEN_W-1:0];
-        REG_MAX_RTT:    max_rtt <= cfg_req.wdata[LEN_W-1:0];
-        REG_ONU_PROC:   onu_proc <= cfg_req.wdata[LEN_W-1:0];
-        REG_GATE:       gate_time <= cfg_req.wdata[LEN_W-1:0];
-        REG_BURST_LEAD: burst_lead <= cfg_req.wdata[LEN_W-1:0];
+        REG_LEAD:          lead <= cfg_req.wdata[LEN_W-1:0];
+        REG_SYNC:          sync_time <= cfg_req.wdata[LEN_W-1:0];
+        REG_MAX_RTT:       max_rtt <= cfg_req.wdata[LEN_W-1:0];
+        REG_ONU_PROC:      onu_proc <= cfg_req.wdata[LEN_W-1:0];
+        REG_GATE:          gate_time <= cfg_req.wdata[LEN_W-1:0];
+        REG_BURST_LEAD:    burst_lead <= cfg_req.wdata[LEN_W-1:0];
         REG_DISC_LASER: begin
           disc_on  <= cfg_req.wdata[15:0];
           disc_off <= cfg_req.wdata[31:16];
@@ -263,7 +263,7 @@ module gep_usched
         REG_BURST_LEAD_1G: burst_lead_1g <= cfg_req.wdata[LEN_W-1:0];
         REG_RX_DELAY_10G:  delay[RATE_10G] <= cfg_req.wdata[RX_DELAY_W-1:0];
         REG_RX_DELAY_1G:   delay[RATE_1G] <= cfg_req.wdata[RX_DELAY_W-1:0];
-        default:        ;
+        default:           ;
       endcase
     end
   end
@@ -351,20 +351,20 @@ module gep_usched
   end
 
   // Choose the window shape
-  logic               place_valid;
-  gep_len_t           place_rtt;
-  logic     [LEN_W:0] place_guard;
-  logic     [LEN_W:0] place_body;
-  gep_len_t           place_off;
-  gep_len_t           place_gap;
-  gep_rate_e          place_rate;
-  logic               disc_q;
-  gep_rate_e          win_rate;
-  gep_len_t           win_sync;
-  gep_rate_e          last_rate;
-  logic [RATES-1:0][LEN_W-1:0] gap_before;
+  logic                             place_valid;
+  gep_len_t                         place_rtt;
+  logic      [  LEN_W:0]            place_guard;
+  logic      [  LEN_W:0]            place_body;
+  gep_len_t                         place_off;
+  gep_len_t                         place_gap;
+  gep_rate_e                        place_rate;
+  logic                             disc_q;
+  gep_rate_e                        win_rate;
+  gep_len_t                         win_sync;
+  gep_rate_e                        last_rate;
+  logic      [RATES-1:0][LEN_W-1:0] gap_before;
 
-  assign disc_q = (grant_q.kind == WIN_DISCOVERY);
+  assign disc_q   = (grant_q.kind == WIN_DISCOVERY);
   assign win_rate = disc_q ? grant_q.rate : lt_entry.rate;
   assign win_sync = (win_rate == RATE_1G) ? sync_1g : sync_time;
 
@@ -562,7 +562,7 @@ module gep_usched
   logic [RATES-1:0][TARGET_W-1:0] select_target;
 
   assign strobe_target[RATE_10G] = TARGET_W'(burst_lead);
-  assign strobe_target[RATE_1G] = TARGET_W'(burst_lead_1g);
+  assign strobe_target[RATE_1G]  = TARGET_W'(burst_lead_1g);
 
   gep_usched_strobe #(
       .TARGET_W(TARGET_W)
@@ -631,9 +631,13 @@ module gep_usched
   // Compare the start plus its D with the previous end plus its D, in clocks
   logic signed [TIME_W+3:0] drain_room;
 
-  assign drain_room = 5 * $signed((TIME_W + 4)'($signed(gep_time_t'(out_win_start - prev_end)))) +
-                      $signed((TIME_W + 4)'(delay[place_rate])) -
-                      $signed((TIME_W + 4)'(delay[prev_rate]));
+  assign drain_room = 5 * $signed(
+      (TIME_W + 4)'($signed(gep_time_t'(out_win_start - prev_end)))
+  ) + $signed(
+      (TIME_W + 4)'(delay[place_rate])
+  ) - $signed(
+      (TIME_W + 4)'(delay[prev_rate])
+  );
 
   a_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)

@@ -5,9 +5,9 @@ module gep_usched_delay
 (
     input logic                             clk,
     input logic                             rst_n,
-    input logic [RATES-1:0][RX_DELAY_W-1:0] delay,     // D of each rate in clocks
+    input logic [RATES-1:0][RX_DELAY_W-1:0] delay,  // D of each rate in clocks
 
-    output gep_rx_delays_t           rx_delay,
+    output gep_rx_delays_t rx_delay,
     output logic [RATES-1:0][LEN_W-1:0] gap_before  // gap in TQ ahead of a window of each rate
 );
 
@@ -64,9 +64,9 @@ module gep_usched_delay
 
   always_comb begin
     for (int rate = 0; rate < RATES; rate++) begin
-      excess[rate] = $signed(DIFF_W'(rx_delay[RATES-1-rate].tq)) -
-                     $signed(DIFF_W'(rx_delay[rate].tq)) +
-                     $signed(DIFF_W'(rx_delay[RATES-1-rate].phase > rx_delay[rate].phase));
+      excess[rate] =
+          $signed(DIFF_W'(rx_delay[RATES-1-rate].tq)) - $signed(DIFF_W'(rx_delay[rate].tq)) +
+          $signed(DIFF_W'(rx_delay[RATES-1-rate].phase > rx_delay[rate].phase));
     end
   end
 

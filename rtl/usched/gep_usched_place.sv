@@ -72,14 +72,14 @@ module gep_usched_place
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      s1_cand         <= now_lead + TIME_W'(in_rtt);
-      s1_cand_end     <= now_lead + TIME_W'(in_reach);
+      s1_cand <= now_lead + TIME_W'(in_rtt);
+      s1_cand_end <= now_lead + TIME_W'(in_reach);
       s1_cand_arrival <= now_lead + TIME_W'(in_first);
-      s1_cand_start   <= now_lead;
-      s1_gate_len     <= (LEN_W + 2)'(in_guard) + (LEN_W + 2)'(in_length) + (LEN_W + 2)'(in_off);
+      s1_cand_start <= now_lead;
+      s1_gate_len <= (LEN_W + 2)'(in_guard) + (LEN_W + 2)'(in_length) + (LEN_W + 2)'(in_off);
       s1_cand_less_gap <= now_lead + TIME_W'($signed(in_rtt_less_gap));
-      s1_gap          <= in_gap;
-      s1_guard_gap    <= (LEN_W + 2)'(in_guard) + (LEN_W + 2)'(in_gap);
+      s1_gap <= in_gap;
+      s1_guard_gap <= (LEN_W + 2)'(in_guard) + (LEN_W + 2)'(in_gap);
       s1_total_gap    <= (LEN_W + 4)'(in_guard) + (LEN_W + 4)'(in_body) + (LEN_W + 4)'(in_off) +
                          (LEN_W + 4)'(in_gap);
       s1_rtt_less_gap <= in_rtt_less_gap;

@@ -5,17 +5,17 @@ module gep_usched_strobe
 #(
     parameter int unsigned TARGET_W = 18
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input gep_now_t                          now,
-    input logic     [RATES-1:0][TARGET_W-1:0] target,  // signed clocks ahead of A, per rate
+    input logic                               clk,
+    input logic                               rst_n,
+    input gep_now_t                           now,
+    input logic     [RATES-1:0][TARGET_W-1:0] target, // signed clocks ahead of A, per rate
 
     // Window starts in ring order from the shared start table
-    output logic            rd_req,
-    output logic      [7:0] rd_slot,
-    input  logic            rd_grant,
-    input  logic     [31:0] rd_data,    // rate in bit 31, A modulo 2^31 below
-    input  logic      [7:0] ring_tail,
+    output logic        rd_req,
+    output logic [ 7:0] rd_slot,
+    input  logic        rd_grant,
+    input  logic [31:0] rd_data,   // rate in bit 31, A modulo 2^31 below
+    input  logic [ 7:0] ring_tail,
 
     output logic      pulse,
     output gep_rate_e pulse_rate
@@ -27,17 +27,17 @@ module gep_usched_strobe
   localparam int unsigned CYC_W = DIFF_W + 4;
 
   // Fetch window starts ahead of the strobe
-  logic [7:0] next_slot;
-  logic       fetch_wait;
-  logic       fetch_done;
-  logic [31:0] fetched;
+  logic [        7:0] next_slot;
+  logic               fetch_wait;
+  logic               fetch_done;
+  logic [       31:0] fetched;
   logic [ENTRIES-1:0] entry_armed;
-  logic       fill_sel;
-  logic       head_sel;
-  logic       fire_any;
+  logic               fill_sel;
+  logic               head_sel;
+  logic               fire_any;
 
   assign rd_slot = next_slot;
-  assign rd_req = !fetch_wait && !fetch_done && (entry_armed != '1) && (next_slot != ring_tail);
+  assign rd_req  = !fetch_wait && !fetch_done && (entry_armed != '1) && (next_slot != ring_tail);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,16 +84,16 @@ module gep_usched_strobe
   gep_rate_e [ENTRIES-1:0] entry_rate;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-    logic                     fetch_land;
-    logic                     fire;
-    logic                     armed;
-    logic     [ START_W-1:0]  start_time;
-    gep_rate_e                rate;
-    logic                     diff_valid;
-    logic     [ START_W-1:0]  diff_full;
-    logic signed [DIFF_W-1:0] diff_tq;
-    logic                     cyc_valid;
-    logic signed [ CYC_W-1:0] cycles;
+    logic                      fetch_land;
+    logic                      fire;
+    logic                      armed;
+    logic        [START_W-1:0] start_time;
+    gep_rate_e                 rate;
+    logic                      diff_valid;
+    logic        [START_W-1:0] diff_full;
+    logic signed [ DIFF_W-1:0] diff_tq;
+    logic                      cyc_valid;
+    logic signed [  CYC_W-1:0] cycles;
 
     assign fetch_land = fetch_done && (fill_sel == entry[0]);
     assign fire = entry_due[entry] && (head_sel == entry[0]);
