@@ -51,15 +51,17 @@ delays. Besides non-overlap it checks the second placement invariant of the
 dual-rate upstream, that a window's start plus its D in clocks is no earlier
 than the previous window's end plus its D.
 
-A second harness (``formal/usched/delay.sby``) shows that ``gep_usched_delay``
-gives exactly such a gap, and the least one, and that its split of D into
-whole TQ and remaining clocks is exact, for every pair of 14-bit delays. Its
-proof is bounded at 6 clocks with D free in every clock. The unit is a
-pipeline of three registers with no other state, so every state after its
-third clock is reached within that depth, and the bounded proof covers every
-reachable state. An induction of the same properties did not finish within 10
-minutes, because the solver has to relate the registered product to the
-delays of earlier clocks.
+A second harness (``formal/usched/delay.sby``) shows that the split of D in
+``gep_usched_delay`` into whole TQ and remaining clocks is exact for every
+14-bit delay of both rates. Its proof is bounded at 4 clocks with D free in
+every clock. The split is a pipeline of two registers with no other state, so
+every state it reaches after its second clock is reached within that depth,
+and the bounded proof covers every reachable state. The gap that the unit
+derives from the split is not in a proof. A run that added the gap to this
+harness did not finish its fifth step within 5 minutes, as the solver has to
+relate the split to the product of the clock before. That the gap is the least
+whole TQ covering the difference of the delays is a concurrent assertion in
+the RTL, and the unit tests compare it with the model.
 
 An induction of the placement does not close as the harness stands, because
 the pipeline registers and ``next_free`` are free in its first step. It needs

@@ -455,7 +455,8 @@ by a bounded proof (``formal/usched/place.sby``) of 10 cycles from reset, from
 any start time, so windows that straddle the wrap are included. The harness
 leaves the rate of every window, both receive delays and every guard free,
 with any gap that covers the difference of the delays. A second proof
-(``formal/usched/delay.sby``) shows that the unit's gap is the least such gap
-and that the split of D is exact. An induction proof of the placement has not
+(``formal/usched/delay.sby``) shows that the split of D is exact. That the
+unit's gap is the least one that covers the difference is a concurrent
+assertion. An induction proof of the placement has not
 closed, so the result is bounded, and the formal proofs page gives the reason
 for the depth. The same properties are concurrent assertions in the RTL.

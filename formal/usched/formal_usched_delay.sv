@@ -7,17 +7,15 @@ module formal_usched_delay
     input logic [RATES-1:0][RX_DELAY_W-1:0] delay
 );
 
-  localparam int unsigned WIDE_W = RX_DELAY_W + 4;
-
   // Reset in the first cycle only
   logic       rst_n;
-  logic [2:0] age;
+  logic [1:0] age;
 
   initial age = '0;
 
-  always_ff @(posedge clk) if (age != 3'd4) age <= age + 1'b1;
+  always_ff @(posedge clk) if (age != 2'd3) age <= age + 1'b1;
 
-  assign rst_n = (age != 3'd0);
+  assign rst_n = (age != 2'd0);
 
   gep_rx_delays_t                        rx_delay;
   logic           [RATES-1:0][LEN_W-1:0] gap_before;
@@ -30,46 +28,23 @@ module formal_usched_delay
       .gap_before(gap_before)
   );
 
-  // Keep the delays of the last three clocks, as D may change in any clock
+  // Keep the delays of the last two clocks, as D may change in any clock
   logic [RATES-1:0][RX_DELAY_W-1:0] delay_1;
   logic [RATES-1:0][RX_DELAY_W-1:0] delay_2;
-  logic [RATES-1:0][RX_DELAY_W-1:0] delay_3;
 
   always_ff @(posedge clk) begin
     delay_1 <= delay;
     delay_2 <= delay_1;
-    delay_3 <= delay_2;
   end
 
   // The split gives D exactly, two clocks after the register holds it
   always_comb begin
-    if (age >= 3'd3) begin
+    if (age == 2'd3) begin
       for (int rate = 0; rate < RATES; rate++) begin
         assert (rx_delay[rate].clocks == delay_2[rate]);
         assert (rx_delay[rate].phase <= 3'd4);
         assert (RX_DELAY_W'(5 * rx_delay[rate].tq) + RX_DELAY_W'(rx_delay[rate].phase) ==
                 delay_2[rate]);
-      end
-    end
-  end
-
-  // Each gap is the least whole TQ that covers the excess of the other D, one
-  // clock after the split
-  logic signed [RATES-1:0][WIDE_W-1:0] excess;
-  logic signed [RATES-1:0][WIDE_W-1:0] covered;
-
-  always_comb begin
-    for (int rate = 0; rate < RATES; rate++) begin
-      excess[rate]  = $signed(WIDE_W'(delay_3[RATES-1-rate])) - $signed(WIDE_W'(delay_3[rate]));
-      covered[rate] = 5 * $signed(WIDE_W'(gap_before[rate]));
-    end
-  end
-
-  always_comb begin
-    if (age == 3'd4) begin
-      for (int rate = 0; rate < RATES; rate++) begin
-        assert ($signed(covered[rate]) >= $signed(excess[rate]));
-        assert ((gap_before[rate] == '0) || ($signed(covered[rate]) - 5 < $signed(excess[rate])));
       end
     end
   end

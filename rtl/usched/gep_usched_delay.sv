@@ -90,6 +90,33 @@ module gep_usched_delay
       .on   (checks_on)
   );
 
+  // Check that each gap is the least whole TQ covering the excess of the other D
+  localparam int unsigned WIDE_W = RX_DELAY_W + 4;
+
+  logic signed [RATES-1:0][WIDE_W-1:0] excess_clocks;
+  logic signed [RATES-1:0][WIDE_W-1:0] gap_clocks;
+
+  always_comb begin
+    for (int rate = 0; rate < RATES; rate++) begin
+      excess_clocks[rate] = $signed(WIDE_W'(rx_delay[RATES-1-rate].clocks)) -
+          $signed(WIDE_W'(rx_delay[rate].clocks));
+      gap_clocks[rate] = 5 * $signed(WIDE_W'(gap_before[rate]));
+    end
+  end
+
+  for (genvar rate = 0; rate < RATES; rate++) begin : g_gap_check
+    a_gap_least :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ($signed(
+        gap_clocks[rate]
+    ) >= $past(
+        $signed(excess_clocks[rate])
+    )) && ((gap_before[rate] == '0) || ($signed(
+        gap_clocks[rate]
+    ) - 5 < $past(
+        $signed(excess_clocks[rate])
+    ))));
+  end
+
   a_split_exact :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     (rx_delay[RATE_10G].phase <= 3'd4) && (rx_delay[RATE_1G].phase <= 3'd4));
