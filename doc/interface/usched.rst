@@ -268,10 +268,9 @@ exact below 16,384 and takes three clocks after a write, and it sends both
 forms to gep_mpcp and gep_usmon on ``rx_delay``. The split is reset to zero
 with the unit and carries the reset values of D from the third clock after
 reset, long before ``core_ready``. The gaps below follow one clock after the
-split. Change D only while the ring
-is empty and both enables of gep_dba are clear, because windows placed
-before the change keep the old values in their gap and their receive-select
-time.
+split. Change D only while the ring is empty and both enables of gep_dba are
+clear, because windows placed before the change keep the old values in their
+gap and their receive-select time.
 
 Rate-change gap
 ~~~~~~~~~~~~~~~
