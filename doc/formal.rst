@@ -43,13 +43,17 @@ The grant limit is proved on ``gep_dba_grant`` and the timeline invariants on
 The placement harness starts from any local time, so windows that cross the
 2^32 wrap are included. Local time moves one TQ every five clocks, the
 allocator grants only while ``next_free`` is less than 2^19 TQ ahead, and
-grants start two clocks after reset. The rate of every window and both
-receive delays are free, the delays held for the run, and every window takes
-any rate-change gap G with 5 G at least the D of the previous window's rate
-less the D of its own, so the proof covers every mix of rates, guards and
-delays. Besides non-overlap it checks the second placement invariant of the
-dual-rate upstream, that a window's start plus its D in clocks is no earlier
-than the previous window's end plus its D.
+grants start two clocks after reset. The proof has two tasks. The ``single``
+task holds every window at 10 Gb/s with no rate-change gap and keeps the depth
+of 10 clocks. In the ``rates`` task the rate of every window and both receive
+delays are free, the delays held for the run, and every window takes any
+rate-change gap G with 5 G at least the D of the previous window's rate less
+the D of its own, so it covers every mix of rates, guards and delays. Both
+tasks check non-overlap and the second placement invariant of the dual-rate
+upstream, that a window's start plus its D in clocks is no earlier than the
+previous window's end plus its D. The ``rates`` task is bounded at 8 clocks,
+because at 10 clocks yices had not finished its ninth step after 17 minutes
+and bitwuzla its eighth after 3.
 
 A second harness (``formal/usched/delay.sby``) shows that the split of D in
 ``gep_usched_delay`` into whole TQ and remaining clocks is exact for every
@@ -89,8 +93,9 @@ arrival from the sampled time in stage 1 at n + 1, placed against
 n + 1, and leaves with its GATE start and deadline on ``out_valid`` at n + 3.
 Grants start at clock 3, so the first GATE leaves at clock 6, and the depth
 (clocks 0 to 9) holds four back-to-back requests through the whole pipeline,
-each placed against the end of the window before it and each free to change
-the rate. Local time moves at clock 6, while the windows granted at clocks 3
+each placed against the end of the window before it. The 8 clocks of the
+``rates`` task hold two such requests, each free to change the rate, and so
+one pair of windows with its gap. Local time moves at clock 6, while the windows granted at clocks 3
 to 5 are in flight, and ``next_free`` leaves its reset value for local time at
 the end of clock 1.
 
@@ -125,6 +130,17 @@ the end of clock 1.
      - bounded, depth 10
      - pass
      - 369 s CPU, 7 min 50 s
+   * - No two windows overlap, and a window's start plus its D follows the
+       previous end plus its D, with free rates, delays and gaps
+     - gep_usched
+     - bounded, depth 8
+     - pass
+     - 43 s CPU, 2 min 46 s
+   * - The split of D into whole TQ and remaining clocks is exact
+     - gep_usched
+     - bounded, depth 4, every reachable state
+     - pass
+     - 2 s CPU, 19 s
    * - The first data TQ follows laser-on and sync from the window start
      - gep_usched
      - bounded, depth 10

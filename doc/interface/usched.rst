@@ -451,9 +451,10 @@ entry is compared exactly with the model.
 Non-overlap, the second invariant of the dual-rate upstream, the deadline room
 and the guard offset of the first data TQ are checked on the placement stage
 by a bounded proof (``formal/usched/place.sby``) of 10 cycles from reset, from
-any start time, so windows that straddle the wrap are included. The harness
-leaves the rate of every window, both receive delays and every guard free,
-with any gap that covers the difference of the delays. A second proof
+any start time, so windows that straddle the wrap are included. Its second
+task leaves the rate of every window, both receive delays and every guard
+free, with any gap that covers the difference of the delays, and is bounded at
+8 cycles. A second proof
 (``formal/usched/delay.sby``) shows that the split of D is exact. That the
 unit's gap is the least one that covers the difference is a concurrent
 assertion. An induction proof of the placement has not

@@ -81,8 +81,15 @@ module formal_usched_place
       WIDE_W'(delay[prev_rate])
   );
 
+  // Hold every window at 10 Gb/s with no gap in the single-rate task, which
+  // keeps the depth of the proof without rates
   always_comb begin
-    if (in_valid && grant_ok) assume ((gap_cover >= 0) && (in_gap <= gep_len_t'(4096)));
+    if (in_valid && grant_ok) begin
+      assume ((gap_cover >= 0) && (in_gap <= gep_len_t'(4096)));
+`ifndef FORMAL_RATES
+      assume ((in_rate == RATE_10G) && (in_gap == '0));
+`endif
+    end
   end
 
   gep_usched_place u_place (

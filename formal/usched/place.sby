@@ -1,12 +1,18 @@
+[tasks]
+single
+rates
+
 [options]
 mode bmc
-depth 10
+single: depth 10
+rates: depth 8
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL gep_pkg.sv gep_usched_place.sv formal_usched_place.sv --top formal_usched_place
+single: read_slang -D SYNTHESIS -D FORMAL gep_pkg.sv gep_usched_place.sv formal_usched_place.sv --top formal_usched_place
+rates: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_RATES gep_pkg.sv gep_usched_place.sv formal_usched_place.sv --top formal_usched_place
 prep -top formal_usched_place
 
 [files]
