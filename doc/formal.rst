@@ -123,13 +123,13 @@ the end of clock 1.
      - gep_usched
      - bounded, depth 10
      - pass
-     - 369 s CPU, 7 min 50 s
+     - 324 s CPU, 6 min 48 s
    * - Every GATE request leaves at least the lead less the ONU allowance
        before its deadline
      - gep_usched
      - bounded, depth 10
      - pass
-     - 369 s CPU, 7 min 50 s
+     - 324 s CPU, 6 min 48 s
    * - No two windows overlap, and a window's start plus its D follows the
        previous end plus its D, with free rates, delays and gaps
      - gep_usched
@@ -145,7 +145,7 @@ the end of clock 1.
      - gep_usched
      - bounded, depth 10
      - pass
-     - 369 s CPU, 7 min 50 s
+     - 324 s CPU, 6 min 48 s
 
 Downstream buffer and scheduler
 -------------------------------
@@ -486,10 +486,14 @@ about 10 with the run's own 14 tasks), passed too and took 7 min 2 s, with the
 placement proof at 374 s CPU in 6 min 59 s and the buffer's ``cell`` task at
 182 s CPU in 3 min 45 s.
 
+The ``single`` and ``rates`` tasks of the placement proof and the delay proof
+were last run on their own, two tasks at once beside a simulation, and the
+table gives those times.
+
 No task uses more than one core, and the tasks add up to about 900 CPU
 seconds, so on a quiet 8-core machine the run takes about as long as its
-slowest task. That is the placement proof, at 369 s CPU (about 6 minutes and
-a quarter), which fits the 8-minute CI budget with little margin.
+slowest task. That is the ``single`` task of the placement proof, at 324 s
+CPU in its last run, which fits the 8-minute CI budget with little margin.
 
 Limits
 ------
