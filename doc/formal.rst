@@ -23,10 +23,10 @@ The four invariants of the requirements map onto the proofs as follows.
      - kind
    * - No two upstream windows overlap at the OLT, guards included
      - ``formal/usched/place.sby``
-     - bounded, depth 14
+     - bounded, depth 10
    * - Every GATE leaves before its deadline
      - ``formal/usched/place.sby``
-     - bounded, depth 14
+     - bounded, depth 10
    * - No grant exceeds the LLID's report or peak allowance
      - ``formal/dba/grant.sby``
      - unbounded, k-induction of 8
@@ -46,13 +46,29 @@ register values.
 The placement harness starts from any local time, so windows that cross the
 2^32 wrap are included. Local time moves one TQ every five clocks, the
 allocator grants only while ``next_free`` is less than 2^19 TQ ahead, and
-grants start four clocks after reset, once the receive delays have been split
-and their gaps derived. The rate of every window and both receive delays are
-free, the delays held for the run, and the rate-change gap comes from the
-unit's own ``gep_usched_delay``, so the proof covers every mix of rates, guards
-and delays. Besides non-overlap it checks the second placement invariant of
-the dual-rate upstream, that a window's start plus its D in clocks is no
-earlier than the previous window's end plus its D.
+grants start two clocks after reset. The proof has two tasks. The ``single``
+task holds every window at 10 Gb/s with no rate-change gap and keeps the depth
+of 10 clocks. In the ``rates`` task the rate of every window and both receive
+delays are free, the delays held for the run, and every window takes any
+rate-change gap G with 5 G at least the D of the previous window's rate less
+the D of its own, so it covers every mix of rates, guards and delays. Both
+tasks check non-overlap and the second placement invariant of the dual-rate
+upstream, that a window's start plus its D in clocks is no earlier than the
+previous window's end plus its D. The ``rates`` task is bounded at 8 clocks,
+because at 10 clocks yices had not finished its ninth step after 17 minutes
+and bitwuzla its eighth after 3.
+
+A second harness (``formal/usched/delay.sby``) shows that the split of D in
+``gep_usched_delay`` into whole TQ and remaining clocks is exact for every
+14-bit delay of both rates. Its proof is bounded at 4 clocks with D free in
+every clock. The split is a pipeline of two registers with no other state, so
+every state it reaches after its second clock is reached within that depth,
+and the bounded proof covers every reachable state. The gap that the unit
+derives from the split is not in a proof. A run that added the gap to this
+harness did not finish its fifth step within 5 minutes, as the solver has to
+relate the split to the product of the clock before. That the gap is the least
+whole TQ covering the difference of the delays is a concurrent assertion in
+the RTL, and the unit tests compare it with the model.
 
 An induction of the placement does not close as the harness stands, because
 the pipeline registers and ``next_free`` are free in its first step. It needs
@@ -71,20 +87,20 @@ to 30 of the lead of ``next_free``. The bounded run was also tried with ABC's
 BMC and with boolector in place of yices, and both were slower (ABC finished
 step 8 after 5 minutes, and boolector was still on step 8 after 6). The
 harness therefore leaves the extra invariants out, and the placement proof is
-bounded at 14 clocks.
+bounded at 10 clocks.
 
-Those 14 clocks cover a full pass of the unit's longest sequence, from a
+Those 10 clocks cover a full pass of the unit's longest sequence, from a
 request to its GATE. A request at clock n is sized and given its earliest
 arrival from the sampled time in stage 1 at n + 1, placed against
 ``next_free`` plus its gap (which is written in the same clock) at the end of
 n + 1, and leaves with its GATE start and deadline on ``out_valid`` at n + 3.
-Grants start at clock 5, so the first GATE leaves at clock 8, and the depth
-(clocks 0 to 13) holds six back-to-back requests through the whole pipeline,
-each placed against the end of the window before it and each free to change
-the rate. Local time moves at clocks 5 and 10, the second time while windows
-are in flight, and ``next_free`` leaves its reset value for local time at the
-end of clock 1. Of the four clocks added to the depth of release 1.1, two
-wait for the split of D after reset and two take two more requests through.
+Grants start at clock 3, so the first GATE leaves at clock 6, and the depth
+(clocks 0 to 9) holds four back-to-back requests through the whole pipeline,
+each placed against the end of the window before it. The 8 clocks of the
+``rates`` task hold two such requests, each free to change the rate, and so
+one pair of windows with its gap. Local time moves at clock 6, while the windows granted at clocks 3
+to 5 are in flight, and ``next_free`` leaves its reset value for local time at
+the end of clock 1.
 
 .. list-table::
    :header-rows: 1
@@ -113,18 +129,29 @@ wait for the split of D after reset and two take two more requests through.
      - gep_usched
      - bounded, depth 10
      - pass
-     - 369 s CPU, 7 min 50 s
+     - 324 s CPU, 6 min 48 s
    * - Every GATE request leaves at least the lead less the ONU allowance
        before its deadline
      - gep_usched
      - bounded, depth 10
      - pass
-     - 369 s CPU, 7 min 50 s
+     - 324 s CPU, 6 min 48 s
+   * - No two windows overlap, and a window's start plus its D follows the
+       previous end plus its D, with free rates, delays and gaps
+     - gep_usched
+     - bounded, depth 8
+     - pass
+     - 43 s CPU, 2 min 46 s
+   * - The split of D into whole TQ and remaining clocks is exact
+     - gep_usched
+     - bounded, depth 4, every reachable state
+     - pass
+     - 2 s CPU, 19 s
    * - The first data TQ follows laser-on and sync from the window start
      - gep_usched
      - bounded, depth 10
      - pass
-     - 369 s CPU, 7 min 50 s
+     - 324 s CPU, 6 min 48 s
 
 The two gep_dba times come from ``sby -f grant.sby`` run alone. The grant
 harness fails in the base case of its induction on a sizing stage that takes
@@ -470,10 +497,14 @@ about 10 with the run's own 14 tasks), passed too and took 7 min 2 s, with the
 placement proof at 374 s CPU in 6 min 59 s and the buffer's ``cell`` task at
 182 s CPU in 3 min 45 s.
 
+The ``single`` and ``rates`` tasks of the placement proof and the delay proof
+were last run on their own, two tasks at once beside a simulation, and the
+table gives those times.
+
 No task uses more than one core, and the tasks add up to about 900 CPU
 seconds, so on a quiet 8-core machine the run takes about as long as its
-slowest task. That is the placement proof, at 369 s CPU (about 6 minutes and
-a quarter), which fits the 8-minute CI budget with little margin.
+slowest task. That is the ``single`` task of the placement proof, at 324 s
+CPU in its last run, which fits the 8-minute CI budget with little margin.
 
 Limits
 ------

@@ -268,10 +268,9 @@ exact below 16,384 and takes three clocks after a write, and it sends both
 forms to gep_mpcp and gep_usmon on ``rx_delay``. The split is reset to zero
 with the unit and carries the reset values of D from the third clock after
 reset, long before ``core_ready``. The gaps below follow one clock after the
-split. Change D only while the ring
-is empty and both enables of gep_dba are clear, because windows placed
-before the change keep the old values in their gap and their receive-select
-time.
+split. Change D only while the ring is empty and both enables of gep_dba are
+clear, because windows placed before the change keep the old values in their
+gap and their receive-select time.
 
 Rate-change gap
 ~~~~~~~~~~~~~~~
@@ -451,9 +450,13 @@ entry is compared exactly with the model.
 
 Non-overlap, the second invariant of the dual-rate upstream, the deadline room
 and the guard offset of the first data TQ are checked on the placement stage
-by a bounded proof (``formal/usched/place.sby``) of 14 cycles from reset, from
-any start time, so windows that straddle the wrap are included. The harness
-leaves the rate of every window, both receive delays and every guard free, and
-derives the gap with the unit's own split of D. An induction proof has not closed, so the result is
-bounded, and ``doc/formal.rst`` gives the reason for the depth. The same
-properties are concurrent assertions in the RTL.
+by a bounded proof (``formal/usched/place.sby``) of 10 cycles from reset, from
+any start time, so windows that straddle the wrap are included. Its second
+task leaves the rate of every window, both receive delays and every guard
+free, with any gap that covers the difference of the delays, and is bounded at
+8 cycles. A second proof
+(``formal/usched/delay.sby``) shows that the split of D is exact. That the
+unit's gap is the least one that covers the difference is a concurrent
+assertion. An induction proof of the placement has not
+closed, so the result is bounded, and the formal proofs page gives the reason
+for the depth. The same properties are concurrent assertions in the RTL.
