@@ -116,8 +116,9 @@ word    name            access  reset           description
                                                 It must exceed the ONU's MPCP timeout
 0x09    SYNC_TIME       RW      32              OLT: sync time in TQ sent in REGISTER and in
                                                 the discovery GATE
-0x0A    DISC_INFO       RW      0x0020          discovery information. OLT: sent in the
-                                                discovery GATE. ONU: sent in REGISTER_REQ
+0x0A    DISC_INFO       RW/RO   see text        discovery information. OLT: read-write, reset
+                                                0x0003, sent in the discovery GATE. ONU:
+                                                read-only 0x0022, sent in REGISTER_REQ
 0x0B    LASER           RW      0x0000_0808     bits 7:0 laser-on, bits 15:8 laser-off, in TQ.
                                                 OLT: smallest target times in REGISTER. ONU:
                                                 the times advertised in REGISTER_REQ
@@ -132,6 +133,9 @@ word    name            access  reset           description
                                                 Zero is replaced by 1
 0x10    REQ_LEN         RW      8               ONU: TQ that a REGISTER_REQ needs in a
                                                 discovery window, gap and FEC stretch included
+0x11    SYNC_TIME_1G    RW      53              OLT: sync time in TQ of the 1 Gb/s discovery
+                                                GATE and of the REGISTER of a 1 Gb/s link. ONU:
+                                                unknown address
 ======  ==============  ======  ==============  ==================================================
 
 ONU states reported in STATUS bits 2:1 are 0 unregistered, 1 waiting for the
@@ -168,6 +172,7 @@ bits       field       meaning
 102:100    state       0 free, 1 pending, 2 registered, 3 retiring, 4 quarantine
 103        dba_done    retiring: ``dba_retired`` seen
 104        dsq_done    retiring: ``dsq_flushed`` and then ``crypt_retire_ack`` seen
+105        rate        upstream rate of the link, 0 for 10 Gb/s and 1 for 1 Gb/s
 =========  ==========  =========================================================
 
 After reset every entry reads 0 (free, generation 0) and the ring holds LLIDs
@@ -195,7 +200,8 @@ CNT_MPCP_DEREG       LLID    deregistration, any cause
 
 ``IRQ_REGISTERED`` pulses with CNT_MPCP_REG, ``IRQ_DEREGISTERED`` with
 CNT_MPCP_DEREG, ``IRQ_DRIFT`` with CNT_MPCP_DRIFT and ``IRQ_REG_DROP`` with
-CNT_MPCP_REG_DROP. In the ONU build the rows are the global row.
+CNT_MPCP_REG_DROP and CNT_MPCP_RATE_DROP. In the ONU build the rows are the
+global row.
 
 OLT operation
 -------------
@@ -448,9 +454,6 @@ and its arrival time and phase, four cycles after its last beat.
 Dual-rate upstream
 ------------------
 
-The RTL of this release does not yet implement the rate of a link in
-gep_mpcp.
-
 In the OLT build every link has a rate, 0 for 10 Gb/s and 1 for 1 Gb/s, which
 is the rate of the path on which its REGISTER_REQ arrived. gep_mpcp writes it
 into the link entry when the REGISTER_REQ takes an LLID and sends it with
@@ -472,7 +475,9 @@ port or field        dir    description
 ``reg_msg.rate``     out    rate of the link, valid with ``registered`` = 1
 ==================== ====== =====================================================
 
-The link entry gains bit 105, ``rate``, and reads 0 after reset.
+The link entry holds the rate in bit 105, which reads 0 after reset. The D
+that applies to a frame is the one on ``rx_delay`` in the cycle of the
+frame's first beat on ``rx_beat``, so you can change it while frames arrive.
 
 RTT
 ~~~
@@ -504,9 +509,14 @@ rate       sync time      discovery information
 ========== ============== =====================================================
 
 Bits 5 and 4 of DISC_INFO are ignored, and every other bit is sent as
-programmed. The frame stays 31 bytes long. A REGISTER carries the sync time of
-the link's rate. The top-level page gives the bit layout of the discovery
-information.
+programmed. A read returns all 16 bits as written. The frame stays 31 bytes
+long. A REGISTER carries the sync time of the link's rate, and so does the
+deregistering REGISTER. The top-level page gives the bit layout of the
+discovery information.
+
+The sync times and DISC_INFO are read when a frame is laid out for
+``tx_beat``, not when its ``gate_req`` or registration is taken. A write to
+them therefore also changes the frames that are still queued.
 
 REGISTER_REQ rate check
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -530,11 +540,13 @@ either path, attempt bit of the other rate set  dropped, CNT_MPCP_RATE_DROP
 1 Gb/s path, bit 0 or bit 4 clear               dropped, CNT_MPCP_RATE_DROP
 =============================================== ===================================
 
-The checks are made before the link pipeline in this order: the rate check,
-the RTT range check, then the free LLID and the pending place. A REGISTER_REQ
-that fails one is counted once, by the first check it fails. A rate drop
-takes no LLID, changes no entry, counts in the global row and pulses
-``IRQ_REG_DROP`` like CNT_MPCP_REG_DROP. The ONU retries in a later window.
+Only a REGISTER_REQ that the engine takes (LLID 0x7FFF and flags 1) is
+checked, and any other one is ignored as before. The checks are made before
+the link pipeline in this order: the rate check, the RTT range check, then
+the free LLID and the pending place. A REGISTER_REQ that fails one is counted
+once, by the first check it fails. A rate drop takes no LLID, changes no
+entry, counts in the global row and pulses ``IRQ_REG_DROP`` like
+CNT_MPCP_REG_DROP. The ONU retries in a later window.
 
 A burst sent at the wrong rate never reaches gep_mpcp, because the receiver
 routes it to the PCS of the window's rate, which cannot lock to it. A 10 Gb/s
@@ -552,16 +564,19 @@ ONU build
 
 The ONU answers a discovery GATE only when bit 5 of its discovery information
 is set. Any other discovery GATE gives no ``onu_grant`` and no counter event,
-and as a broadcast MPCPDU it does not restart the MPCP timeout. In ONU mode
-DISC_INFO is read only and holds 0x0022, the 10 Gb/s capability and attempt
-bits, which every REGISTER_REQ carries.
+so it is not counted as CNT_MPCP_RX either, and as a broadcast MPCPDU it does
+not restart the MPCP timeout. It still gives its ``ts_evt``, because its
+timestamp is the OLT's time whatever the window's rate. In ONU mode DISC_INFO
+is read only and holds 0x0022, the 10 Gb/s capability and attempt bits, which
+every REGISTER_REQ carries.
 
 Registers and counters
 ~~~~~~~~~~~~~~~~~~~~~~
 
-SYNC_TIME_1G (word 0x11) and the changed DISC_INFO (word 0x0A) are given on
-the host page with the other per-rate registers. SYNC_TIME_1G must equal
-SYNC_1G_TQ of gep_usched, as SYNC_TIME equals SYNC_TQ.
+SYNC_TIME_1G (word 0x11) and the changed DISC_INFO (word 0x0A) are in the
+register table above, and the host page lists them with the other per-rate
+registers. SYNC_TIME_1G must equal SYNC_1G_TQ of gep_usched, as SYNC_TIME
+equals SYNC_TQ.
 
 =================== ====== =====================================================
 counter             row    event
@@ -615,4 +630,26 @@ test_onu_deregistration_case3                deregistering REGISTER for the own 
                                              MPCPDUs alone restart the timeout, ``onu_dereg`` (review
                                              case 3)
 test_onu_short_window_and_nack               short discovery window skipped, NACK
+test_rtt_both_rates                          RTT on both paths less the D of the path, D of 0, 7,
+                                             12, 651, 653 (reset) and 1,004 clocks, phase borrows,
+                                             0 and 20 km, both ends of the range, ``ltim.rate`` and
+                                             ``reg_msg.rate``
+test_register_req_rate_check                 every row of the REGISTER_REQ outcome table, the rate in
+                                             the link entry, no LLID, entry or REGISTER for a rate
+                                             drop, its global-row count and ``IRQ_REG_DROP``
+test_rate_check_order                        one count per REGISTER_REQ by the first failing check,
+                                             rate drop before RTT range before an empty ring
+test_discovery_gate_rates                    discovery GATE bytes of both rates at reset and
+                                             programmed values, DISC_INFO bits 5 and 4 written set
+                                             and clear, normal GATE unchanged
+test_register_sync_time_per_rate             REGISTER and deregistering REGISTER with the sync time of
+                                             the link's rate, ``ltim.rate``, ``reg_msg.rate``
+test_stale_report_after_dereg_1g             REPORT from a 1 Gb/s link one to five cycles after its
+                                             deregistration dropped and counted as stale, one
+                                             cycle ahead of it passed
+test_drift_1g                                drift of a 1 Gb/s link with and without deregistration
+test_onu_discovery_rates                     ONU answers only 10 Gb/s discovery GATEs, no grant,
+                                             count or timeout restart from the others, REGISTER_REQ
+                                             with 0x0022
+test_onu_disc_info_read_only                 DISC_INFO read only at 0x0022, SYNC_TIME_1G unknown
 ===========================================  =========================================================
