@@ -270,7 +270,7 @@ async def discover(bench, olt, llid, length=600):
     bench.check(pdu.da == mpcp.MAC_CONTROL_DA and pdu.sa == ONU_MAC,
                 f"REGISTER_REQ DA {pdu.da.hex()} SA {pdu.sa.hex()}")
     bench.check((pdu.flags, pdu.pending_grants, pdu.disc_info, pdu.laser_on, pdu.laser_off)
-                == (1, 4, 0x0020, LASER_ON, LASER_OFF),
+                == (1, 4, 0x0022, LASER_ON, LASER_OFF),
                 f"REGISTER_REQ flags {pdu.flags}, pending {pdu.pending_grants}, discovery "
                 f"information {pdu.disc_info:#x}, laser {pdu.laser_on}/{pdu.laser_off}")
     await bench.clocks(TQ_CLOCKS * (start + length - olt.now()) + 200)
