@@ -180,7 +180,6 @@ module gep_olt
   logic            grant_ready;
   gep_time_t       timeline_end;
   gep_gate_req_t   gate_req;
-  gep_gate_req_t   mpcp_gate_req;
   logic            gate_req_valid;
   logic            gate_req_ready;
   gep_ltim_t       ltim;
@@ -199,12 +198,6 @@ module gep_olt
   gep_wclose_t     wclose;
   gep_llid_msg_t   usmon_dereg;
   gep_gate_late_t  gate_late;
-
-  // Take every window as 10 Gb/s until gep_usched drives the rate of its GATE requests
-  always_comb begin
-    mpcp_gate_req      = gate_req;
-    mpcp_gate_req.rate = RATE_10G;
-  end
 
   // Reconciliation sublayer
 
@@ -422,7 +415,7 @@ module gep_olt
     .dba_retired      (dba_retired),
     .qctl             (qctl),
     .dsq_flushed      (dsq_flushed),
-    .gate_req         (mpcp_gate_req),
+    .gate_req         (gate_req),
     .gate_req_valid   (gate_req_valid),
     .gate_req_ready   (gate_req_ready),
     .ltim             (ltim),
