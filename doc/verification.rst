@@ -491,6 +491,66 @@ test_rs_gmii.test_reset                reset in mid-frame and a frame in the fir
 test_rs_gmii.test_random_stream        random frames, gaps and errors
 =====================================  ==========================================================
 
+Dual-rate receive path
+----------------------
+
+``test_rs_dualrate`` drives both receive paths of ``tb_mac_rs`` in the OLT
+build: XGMII words at the pins, and GMII bytes on ``gmii_rx_clk`` at 125 MHz
+with its rising edges 0.2 ns or 1.4 ns after a ``clk`` edge. A byte driver
+sets RXD, RX_DV and RX_ER as the GMII of IEEE Std 802.3 Clause 35 encodes
+them, between two rising edges, and the tests pulse ``rx_sel`` and both
+resets at chosen clocks. The model in ``dualrate_env.py`` is written from the
+gep_rs page and the top-level page. It packs the sampled bytes by the packer
+table, places every word at its pin-equivalent clock, applies the receive
+select with its cut, and then the receive rules of the reference model
+(``RsReceiver``). From that it gives every word on ``mac_rx`` with its clock
+and ``mac_rx_valid``, the sideband of every Start word, the gep_rs counter
+events with their clocks, the burst events with their arrival times, and the
+frames and counters of gep_mac. Where the pages leave a clock open (a
+discarded 1 Gb/s Start word, a false-carrier event, a cut event), the check
+takes the range that the pages allow.
+
+=========================================== ===================================================
+test                                        checks
+=========================================== ===================================================
+test_gmii_sld_patterns                      the eight SLD patterns of the suite on the 1 Gb/s
+                                            path, restored preamble, discards
+test_gmii_llid_filter                       the seven OLT LLID cases on the 1 Gb/s path
+test_gmii_length_phases                     frames ending in each lane, the Terminate in lane 0
+                                            of the next word among them, realigned frames
+test_gmii_rx_er                             RX_ER in the preamble (SLD discard), after it
+                                            (errored frame) and on the first byte (ignored)
+test_gmii_false_carrier                     one CNT_RS_FALSE_CARRIER per run, two runs in one
+                                            word in consecutive clocks, with either path
+                                            selected
+test_select_unselected_path                 frames of the path that is not selected never reach
+                                            ``mac_rx``, ``meta_rate`` of both paths
+test_select_switch_idle                     a switch each way between frames at the exact word
+                                            boundary, a pulse naming the selected path,
+                                            ``burst_first`` after a switch
+test_select_cut                             FE 07 07 07 and CNT_RS_RX_CUT for a frame in
+                                            progress on either path, and the SLD discard of a
+                                            frame cut before its second word
+test_burst_gap_1g                           RS_BURST_GAP_1G against the 1 Gb/s run on both
+                                            sides of the limit, RS_BURST_GAP set apart
+test_timing_1g_early_phase,                 one ``mac_rx_valid`` per 1 Gb/s word, the Start word
+test_timing_1g_late_phase                   and second word in consecutive clocks, every other
+                                            word ``RX_LATENCY`` after its pin-equivalent clock,
+                                            arrival of normal and realigned frames
+test_timing_10g_unchanged                   every XGMII word ``RX_LATENCY`` after the pins with
+                                            GMII traffic, before and after a 1 Gb/s visit
+test_gmii_reset_mid_frame                   a GMII reset alone in mid-frame (cut, counted), the
+                                            transmit and 10 Gb/s paths going on, RS_RX_PATH
+test_core_reset_fifo                        a core reset with a 1 Gb/s frame in flight (lost,
+                                            not counted), RS_RX_PATH before ``core_ready``
+test_first_edge_after_reset                 RX_DV rising on the first edge after each reset
+                                            ends (received whole) and already high at the
+                                            release (ignored)
+test_select_meets_gmii_reset                an ``rx_sel`` pulse from two clocks before to six
+                                            after a GMII reset, which meets its arrival at the
+                                            core side in one of them: one end and one count
+=========================================== ===================================================
+
 Downstream encryption
 ---------------------
 

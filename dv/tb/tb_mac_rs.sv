@@ -58,9 +58,20 @@ module tb_mac_rs
     input  logic [31:0] xgmii_rxd,
     input  logic [ 3:0] xgmii_rxc,
 
+    // GMII receive and receive select
+    input  logic        gmii_rx_clk,
+    input  logic        gmii_rx_rst_n,
+    input  logic [ 7:0] gmii_rxd,
+    input  logic        gmii_rx_dv,
+    input  logic        gmii_rx_er,
+    input  logic        rx_sel_valid,
+    input  logic        rx_sel_rate,
+
     // RS to MAC receive words, for preamble checks
     output logic [31:0] mac_rxd,
     output logic [ 3:0] mac_rxc,
+    output logic        mac_rx_valid,
+    output logic        meta_rate,
     output logic [14:0] meta_llid,
     output logic        meta_mode,
     output logic        meta_burst_first,
@@ -263,6 +274,10 @@ module tb_mac_rs
   assign meta_rejected    = meta.rejected;
   assign meta_realigned   = meta.realigned;
   assign meta_pre45       = meta.pre45;
+
+  // Tie off the outputs of the GMII path
+  assign mac_rx_valid     = 1'b0;
+  assign meta_rate        = 1'b0;
   assign rx_data          = rx_beat.beat.data;
   assign rx_keep          = rx_beat.beat.keep;
   assign rx_sof           = rx_beat.beat.sof;
