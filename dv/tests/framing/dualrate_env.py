@@ -567,12 +567,14 @@ def slot_of(taken, index):
     return item.pin + RX_LATENCY
 
 
-def mark_bursts(taken, frames, changes, gaps):
-    """burst_first of each passed-up frame from the runs of words between them."""
+def mark_bursts(taken, frames, changes, gaps, run=INFINITE):
+    """burst_first of each passed-up frame from the runs of words between them.
+
+    A run of None is not known, and the frames it reaches are left unmarked (None).
+    """
     passed = {f.index: f for f in frames if f.outcome in (ACCEPT, LLID_REJECT)}
     ends = {f.index + len(f.words) - 1 for f in passed.values()}
     change_pins = [q for q, _, _ in changes]
-    run = INFINITE
     inside = False
     for index, item in enumerate(taken):
         while change_pins and change_pins[0] <= item.pin:
@@ -580,7 +582,7 @@ def mark_bursts(taken, frames, changes, gaps):
             run = INFINITE
             inside = False
         if index in passed:
-            passed[index].first = int(run > gaps[item.path])
+            passed[index].first = None if run is None else int(run > gaps[item.path])
             inside = True
             if index in ends:
                 run, inside = 0, False
@@ -589,20 +591,22 @@ def mark_bursts(taken, frames, changes, gaps):
             if index in ends:
                 run, inside = 0, False
             continue
-        run += 1
+        if run is not None:
+            run += 1
 
 
 class Expect:
     """Expected words on mac_rx, counter events and delivered frames over a window."""
 
-    def __init__(self, env, since, until, packed=None, enabled=(), gaps=(128, 32)):
+    def __init__(self, env, since, until, packed=None, enabled=(), gaps=(128, 32),
+                 run=INFINITE):
         self.env = env
         self.since = since
         self.until = until
         self.packed = reset_effects(env, model_packer(env) if packed is None else packed)
         self.taken, self.changes = model_select(env, since, until, self.packed)
         self.frames = model_frames(self.taken, enabled=enabled)
-        mark_bursts(self.taken, self.frames, self.changes, gaps)
+        mark_bursts(self.taken, self.frames, self.changes, gaps, run)
         self.slots = {}
         self.optional = {}
         self.groups = []
@@ -644,8 +648,12 @@ class Expect:
                     raise AssertionError(f"frame at pin {taken[index].pin} runs past the window")
                 slot = slot_of(taken, at)
                 assert slot is not None, f"pin {taken[at].pin}: Start word without a second"
-                self.slots[slot] = word
                 frame.slots.append(slot)
+                if taken[at].certain:
+                    self.slots[slot] = word
+                else:
+                    for shift in range(-3, 4):
+                        self.optional[slot + shift] = word
             self.meta[frame.slots[0]] = frame
             index += len(frame.out)
 
@@ -688,7 +696,8 @@ class Expect:
         for slot, frame in sorted(self.meta.items()):
             got = env.meta[slot]
             result = frame.result
-            want = dict(llid=result.llid, mode=result.mode, burst_first=frame.first,
+            want = dict(llid=result.llid, mode=result.mode,
+                        burst_first=got["burst_first"] if frame.first is None else frame.first,
                         rejected=int(frame.outcome == LLID_REJECT),
                         realigned=int(result.realigned),
                         pre45=result.restored[4] << 8 | result.restored[3], rate=frame.path)
@@ -771,8 +780,9 @@ class Expect:
         want_cnt = []
         for frame, burst in zip(passed, bursts):
             llid = frame.result.llid
+            first = burst["first"] if frame.first is None else frame.first
             assert (burst["llid"], burst["accepted"], burst["first"]) == (
-                llid, int(frame.outcome == ACCEPT), frame.first), (
+                llid, int(frame.outcome == ACCEPT), first), (
                 f"{label}: burst event {burst}, model LLID {llid:#x} "
                 f"accepted {int(frame.outcome == ACCEPT)} first {frame.first}")
             pin = self.arrival_pin(frame)

@@ -6,7 +6,8 @@ import cocotb
 from cocotb.triggers import with_timeout
 
 from dualrate_env import (
-    CLK_PS, CNT_RS_FALSE_CARRIER, CNT_RS_RX_CUT, CUT_WORD, GMII_PS, LANES, RATE_10G, RATE_1G,
+    CLK_PS, CNT_RS_FALSE_CARRIER, CNT_RS_RX_CUT, CUT_WORD, GMII_PS, INFINITE, LANES, RATE_10G,
+    RATE_1G,
     RS_BURST_GAP_1G, RS_RX_PATH, RX_LATENCY, DualRateEnv, Expect, frame_line, gmii_carrier,
     gmii_frame, gmii_idle, lanes, model_packer,
 )
@@ -61,13 +62,13 @@ def window(env):
     return env.cycle - TAIL
 
 
-def check_all(env, dut, label, enabled=(), gaps=(128, 32), since=0, until=None, arrival=True):
+def check_all(env, dut, label, enabled=(), gaps=(128, 32), since=0, until=None, run=INFINITE):
     expect = Expect(env, since, window(env) if until is None else until, enabled=enabled,
-                    gaps=gaps)
+                    gaps=gaps, run=run)
     expect.check_words(dut._log, label)
     expect.check_meta(dut._log, label)
     expect.check_counters(dut._log, label)
-    expect.check_mac(dut._log, label, arrival=arrival)
+    expect.check_mac(dut._log, label)
     return expect
 
 
@@ -305,7 +306,6 @@ async def test_select_switch_idle(dut):
     """Switches both ways between frames, at the exact word boundary, and a pulse that names
     the selected path."""
     env = await bench(dut, 200, enabled=(1, 2))
-    gaps = []
 
     # 10 Gb/s frames, then a switch to 1 Gb/s that takes a word at exactly its clock
     for _ in range(2):
@@ -361,6 +361,11 @@ async def test_select_cut(dut):
     """A switch with a frame in progress: FE 07 07 07, CNT_RS_RX_CUT, and the SLD discard of a
     frame cut before its second word."""
     env = await bench(dut, 1400, enabled=(1, 2))
+
+    # Set the grid of 1 Gb/s words with a frame that the select discards
+    env.gmii(gmii_frame(frame_line(gmii_preamble(0, 2), make_frame(64, rng=env.rng)))
+             + gmii_idle(20))
+    await env.wait_gmii()
 
     # 10 Gb/s frame cut well after its preamble, then one cut after its Start word
     def xgmii_frame(length):
@@ -576,7 +581,8 @@ async def test_gmii_reset_mid_frame(dut):
     assert len(wire) == 1 and wire[0]["start"] > assert_at, "no frame sent during the GMII reset"
     tx_bytes = [b for b, c in wire[0]["octets"][8:] if not c][:len(sent)]
     assert tx_bytes == sent, "frame sent during the GMII reset differs"
-    check_all(env, dut, "after the GMII reset", enabled=(1, 2), since=assert_at + 41)
+    # The pages do not say whether a GMII reset sets the run to infinite, so leave it open
+    check_all(env, dut, "after the GMII reset", enabled=(1, 2), since=assert_at + 41, run=None)
 
 
 @cocotb.test()
