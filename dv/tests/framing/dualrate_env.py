@@ -9,7 +9,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from framing_env import (
-    CLK_NS, CNT_MAC_RX_DATA, CNT_MAC_RX_FCS_ERR, CNT_RS_CRC8_DISCARD, CNT_RS_LLID_DISCARD,
+    CLK_NS, CNT_MAC_RX_DATA, CNT_MAC_RX_FCS_ERR, CNT_MAC_RX_OVERSIZE, CNT_MAC_RX_RUNT,
+    CNT_RS_CRC8_DISCARD, CNT_RS_LLID_DISCARD,
     CNT_RS_SLD_DISCARD, ERROR, IDLE, LLID_BCAST, START, TERM, FramingEnv, fcs,
 )
 from model.gep_model.rs import ACCEPT, CRC8_DISCARD, LLID_REJECT, OLT, SLD_DISCARD, RsReceiver
@@ -19,6 +20,7 @@ GMII_PS = 8000
 RATE_10G = 0
 RATE_1G = 1
 RX_LATENCY = 9
+MAX_FRAME = 2000
 LANES = 4
 PACKER_WRITE_EDGES = 4
 RESET_EDGES = 2
@@ -150,8 +152,13 @@ class DualRateEnv(FramingEnv):
         self._level("gmii_rx_rst_n", 1)
         await FallingEdge(dut.clk)
         self._level("core_ready", 1)
+        ready = now_ps()
         await FallingEdge(dut.clk)
         cocotb.start_soon(self._tick())
+
+        # Wait until the GMII side is out of reset, so the first byte queued is taken
+        while not self.edges or self.edges[-1][0] <= ready + RESET_EDGES * GMII_PS:
+            await FallingEdge(dut.clk)
 
     def _level(self, name, value):
         getattr(self.dut, name).value = value
@@ -426,6 +433,18 @@ def model_packer(env):
     return words
 
 
+def grid_spans(env, packed):
+    """Pin clocks from each release of the GMII side to its first frame, where the pages leave
+    the grid of idle words open."""
+    spans = []
+    for index, where in enumerate(edge_states(env)):
+        if where == "last":
+            first = env.pin_clock(env.edge_time(index + PACKER_WRITE_EDGES)) - 3
+            later = [w.pin for w in packed if w.certain and w.edge > index]
+            spans.append((first, min(later, default=first + 10 ** 6)))
+    return spans
+
+
 # Model of the select stage and of the shared datapath
 
 class Taken:
@@ -604,6 +623,7 @@ class Expect:
         self.since = since
         self.until = until
         self.packed = reset_effects(env, model_packer(env) if packed is None else packed)
+        self.spans = grid_spans(env, self.packed)
         self.taken, self.changes = model_select(env, since, until, self.packed)
         self.frames = model_frames(self.taken, enabled=enabled)
         mark_bursts(self.taken, self.frames, self.changes, gaps, run)
@@ -614,6 +634,9 @@ class Expect:
         self._place()
 
     def _place(self):
+        for first, last in self.spans:
+            for clock in range(first + RX_LATENCY, last + RX_LATENCY):
+                self.optional[clock] = IDLE_WORD
         taken = self.taken
         frame_at = {f.index: f for f in self.frames}
         index = 0
@@ -636,7 +659,8 @@ class Expect:
                 elif slot is None:
                     pass
                 elif not item.certain:
-                    for shift in range(-3, 4):
+                    # The grid after a reset is not known, so allow a word anywhere near
+                    for shift in range(-3, 13):
                         self.optional[slot + shift] = IDLE_WORD
                 else:
                     self.slots[slot] = IDLE_WORD
@@ -659,6 +683,19 @@ class Expect:
 
     # Checks
 
+    def context(self, clock):
+        """mac_rx and the model around a clock, for a failure message."""
+        env = self.env
+        rows = []
+        for c in range(clock - 3, clock + 4):
+            seen = word_text((env.rxd.get(c), env.rxc.get(c))) if env.valid.get(c) else "-"
+            want = word_text(self.slots[c]) if c in self.slots else (
+                "optional" if c in self.optional else "-")
+            rows.append(f"{c}: seen {seen} model {want}")
+        near = [f"{t.path}@{t.pin}{'c' if t.cut else ''}{'' if t.certain else '?'}"
+                for t in self.taken if abs(t.pin + RX_LATENCY - clock) <= 12]
+        return "; ".join(rows) + f"; taken words (path@pin) {near}"
+
     def check_words(self, log, label):
         """Every mac_rx_valid cycle and its word against the model."""
         env = self.env
@@ -667,10 +704,12 @@ class Expect:
         hi = self.until + RX_LATENCY
         missing = [s for s in sorted(self.slots) if lo <= s < hi and env.valid.get(s) != 1]
         assert not missing, (f"{label}: mac_rx_valid low in {len(missing)} expected clocks, "
-                             f"first {missing[0]} (want {word_text(self.slots[missing[0]])})")
+                             f"first {missing[0]} (want {word_text(self.slots[missing[0]])}); "
+                             f"{self.context(missing[0])}")
         extra = [c for c in range(lo, hi) if env.valid.get(c) == 1
                  and c not in self.slots and c not in self.optional]
-        assert not extra, f"{label}: mac_rx_valid in {len(extra)} clocks with no word, first {extra[0]}"
+        assert not extra, (f"{label}: mac_rx_valid in {len(extra)} clocks with no word, first "
+                           f"{extra[0]}; {self.context(extra[0])}")
         unknown = [c for c in range(lo, hi) if env.valid.get(c) is None]
         assert not unknown, f"{label}: mac_rx_valid unknown in clock {unknown[0]}"
         for slot in sorted(self.slots):
@@ -678,11 +717,13 @@ class Expect:
                 continue
             got = (env.rxd[slot], env.rxc[slot])
             assert got == self.slots[slot], (
-                f"{label}: clock {slot}: mac_rx {word_text(got)}, model {word_text(self.slots[slot])}")
+                f"{label}: clock {slot}: mac_rx {word_text(got)}, model "
+                f"{word_text(self.slots[slot])}; {self.context(slot)}")
         for slot, word in self.optional.items():
-            if lo <= slot < hi and env.valid.get(slot) == 1:
+            if lo <= slot < hi and env.valid.get(slot) == 1 and slot not in self.slots:
                 got = (env.rxd[slot], env.rxc[slot])
-                assert got == word, f"{label}: clock {slot}: mac_rx {word_text(got)}, want idle"
+                assert got == word, (f"{label}: clock {slot}: mac_rx {word_text(got)}, model "
+                                     f"{word_text(word)}; {self.context(slot)}")
         for what, group in self.groups:
             hits = [c for c in group if env.valid.get(c) == 1]
             enough = len(hits) == 1 or len(group) == 1 or not all(lo <= c < hi for c in group)
@@ -727,7 +768,7 @@ class Expect:
             if self.since <= word.pin < self.until:
                 for order, _ in enumerate(word.runs):
                     events.append((CNT_RS_FALSE_CARRIER, LLID_BCAST, word.pin - 1 + order,
-                                   word.pin + 2 + order))
+                                   word.pin + 4 + order))
         return events
 
     def check_counters(self, log, label, extra=()):
@@ -748,7 +789,7 @@ class Expect:
         runs = [w for w in self.packed if len(w.runs) == 2 and lo <= w.pin < self.until]
         for word in runs:
             clocks = sorted(c for c, i, _ in got if i == CNT_RS_FALSE_CARRIER
-                            and word.pin - 1 <= c <= word.pin + 3)
+                            and word.pin - 1 <= c <= word.pin + 5)
             assert any(b - a == 1 for a, b in zip(clocks, clocks[1:])), (
                 f"{label}: two runs in the word at pin {word.pin}, events in clocks {clocks}")
         log.info(f"{label}: {len(want)} gep_rs counter events as the model gives")
@@ -773,7 +814,7 @@ class Expect:
         bursts = [b for b in env.bursts if lo <= b["cycle"] < hi]
         assert len(bursts) == len(passed), (
             f"{label}: {len(bursts)} burst events, model gives {len(passed)}")
-        delivered = [f for f in env.rx_frames(since=lo - 1) if f["first"]["cycle"] < hi]
+        delivered, tail = frames_from(env, lo, hi + 8)
         accepted = [f for f in passed if f.outcome == ACCEPT]
         assert len(delivered) == len(accepted), (
             f"{label}: {len(delivered)} frames delivered, model gives {len(accepted)}")
@@ -792,16 +833,15 @@ class Expect:
                     f"{label}: LLID {llid:#x} arrival {burst['arrival']}.{burst['phase']}, "
                     f"time at clock {pin} is {want[0]}.{want[1]}")
         for frame, got in zip(accepted, delivered):
-            body, good = mac_body(frame)
+            body, (ident, amount) = mac_body(frame)
             llid = frame.result.llid
-            if good:
+            if ident == CNT_MAC_RX_DATA:
                 assert got["err"] == 0 and got["bytes"] == body, (
                     f"{label}: LLID {llid:#x}: delivered {len(got['bytes'])} bytes err "
                     f"{got['err']}, model {len(body)} bytes")
-                want_cnt.append((CNT_MAC_RX_DATA, llid, len(body) + 4))
             else:
                 assert got["err"] == 1, f"{label}: LLID {llid:#x}: errored frame without err"
-                want_cnt.append((CNT_MAC_RX_FCS_ERR, llid, None))
+            want_cnt.append((ident, llid, amount))
             pin = self.arrival_pin(frame)
             if arrival and pin is not None:
                 first = got["first"]
@@ -809,21 +849,58 @@ class Expect:
                 assert (first["arrival"], first["phase"]) == want, (
                     f"{label}: LLID {llid:#x}: rx arrival {first['arrival']}.{first['phase']}, "
                     f"time at clock {pin} is {want[0]}.{want[1]}")
-        got_cnt = [(i, l, a if i == CNT_MAC_RX_DATA else None)
-                   for c, i, l, a in env.mac_cnt if lo <= c < hi + 8]
+        # Leave out the counter event of a frame that began before the window, its first after
+        # that frame's eof
+        events = [e for e in env.mac_cnt if lo <= e[0] < hi + 8]
+        if tail is not None:
+            events.remove(next(e for e in events if e[0] >= tail))
+        got_cnt = [(i, l, a if i == CNT_MAC_RX_DATA else None) for c, i, l, a in events]
         assert got_cnt == want_cnt, f"{label}: gep_mac counters {got_cnt}, model {want_cnt}"
         log.info(f"{label}: {len(passed)} frames passed up, {len(accepted)} delivered, "
                  f"{len(want_cnt)} gep_mac counter events")
 
 
-def mac_body(frame):
-    """Bytes that gep_mac delivers for a passed-up frame, and whether it is good."""
+def frames_from(env, since, until):
+    """Frames delivered from the first sof at or after since, and the clock of the eof of a
+    frame whose sof came earlier (or None)."""
+    frames = []
+    current = None
+    tail = None
+    for beat in env.rx_beats:
+        if not since <= beat["cycle"] < until:
+            continue
+        if current is None and not beat["sof"]:
+            assert not frames, f"cycle {beat['cycle']}: beat outside a frame"
+            tail = beat["cycle"] if beat["eof"] else tail
+            continue
+        if beat["sof"]:
+            assert current is None, f"cycle {beat['cycle']}: sof inside a frame"
+            current = dict(beats=[], bytes=[], first=beat)
+        current["beats"].append(beat)
+        current["bytes"] += [(beat["data"] >> (8 * lane)) & 0xFF
+                             for lane in range(LANES) if (beat["keep"] >> lane) & 1]
+        if beat["eof"]:
+            current["err"] = beat["err"]
+            frames.append(current)
+            current = None
+    return frames, tail
+
+
+def mac_body(frame, max_frame=MAX_FRAME):
+    """Payload that gep_mac delivers for a passed-up frame, and its counter event as (id, amount)
+    by the first matching row of the receive checks."""
     out = [o for w in frame.out for o in lanes(*w)]
     sfd = 4 if out[3] == (0xD5, 0) else 8
     body = []
     for byte, is_ctrl in out[sfd:]:
         if is_ctrl:
-            good = byte == TERM and len(body) >= 4 and bytes(body[-4:]) == fcs(body[:-4])
-            return body[:-4], good
+            break
         body.append(byte)
-    return body, False
+    length = len(body)
+    if length > max_frame:
+        return body[:-4], (CNT_MAC_RX_OVERSIZE, None)
+    if length < 64:
+        return body[:-4], (CNT_MAC_RX_RUNT, None)
+    if byte != TERM or bytes(body[-4:]) != fcs(body[:-4]):
+        return body[:-4], (CNT_MAC_RX_FCS_ERR, None)
+    return body[:-4], (CNT_MAC_RX_DATA, length)

@@ -12,7 +12,7 @@ from dualrate_env import (
     gmii_frame, gmii_idle, lanes, model_packer,
 )
 from framing_env import (
-    CNT_MAC_RX_FCS_ERR, CNT_RS_SLD_DISCARD, LLID_BCAST, RS_BURST_GAP, RS_RX_LATENCY, START,
+    CNT_MAC_RX_DATA, CNT_MAC_RX_FCS_ERR, CNT_MAC_RX_RUNT, CNT_RS_SLD_DISCARD, LLID_BCAST, RS_BURST_GAP, RS_RX_LATENCY, START,
     UNIT_RS, crc8, epon_preamble, fcs, llid_bytes, make_frame, rx_burst,
 )
 from model.gep_model.rs import ACCEPT, LLID_REJECT, SLD_DISCARD
@@ -207,7 +207,7 @@ async def test_gmii_rx_er(dut):
     plan = []
     for position in range(1, 8):
         plan.append(([position], SLD_DISCARD))
-    for position in (20, 41, 62, 83):
+    for position in (20, 72, 85, 98, 83):
         plan.append(([position], ACCEPT))
     plan += [([0], None), ([0, 1, 30], None)]
     for errors, _ in plan:
@@ -221,12 +221,14 @@ async def test_gmii_rx_er(dut):
     want = [o for _, o in plan if o is not None] + [ACCEPT]
     assert outcomes(expect) == want, f"model outcomes {outcomes(expect)}, expected {want}"
     delivered = env.rx_frames()
-    assert [f["err"] for f in delivered] == [1, 1, 1, 1, 0], (
+    assert [f["err"] for f in delivered] == [1, 1, 1, 1, 1, 0], (
         f"err of delivered frames {[f['err'] for f in delivered]}")
-    fcs_errors = [c for c, i, _, _ in env.mac_cnt if i == CNT_MAC_RX_FCS_ERR]
-    assert len(fcs_errors) == 4, f"{len(fcs_errors)} FCS errors counted"
+
+    # An Error 12 bytes after the SFD ends a runt, which the runt row counts first
+    ids = [i for _, i, _, _ in env.mac_cnt]
+    assert ids == [CNT_MAC_RX_RUNT] + [CNT_MAC_RX_FCS_ERR] * 4 + [CNT_MAC_RX_DATA], ids
     assert len(rs_ids(env, CNT_RS_SLD_DISCARD)) == 7, "SLD discards for RX_ER in the preamble"
-    assert len(env.bursts) == 5, f"{len(env.bursts)} burst events, noise frames must give none"
+    assert len(env.bursts) == 6, f"{len(env.bursts)} burst events, noise frames must give none"
 
 
 @cocotb.test()
@@ -659,7 +661,7 @@ async def test_select_meets_gmii_reset(dut):
         since = env.cycle
         line = frame_line(gmii_preamble(0, 2), make_frame(160, rng=env.rng))
         start = env.gmii(gmii_frame(line) + gmii_idle(20))
-        reset_at = pin_of_word(env, start, 16)
+        reset_at = pin_of_word(env, start, 24)
         env.gmii_reset(reset_at, 20)
         env.pulse(RATE_10G, reset_at + offset)
         await env.wait_gmii()
