@@ -296,17 +296,20 @@ module gep_mac_rx
 
   // Take the arrival from the word that holds the DA
 
-  logic     [1:0] da_count;
-  logic           da_early;
-  logic           da_late;
-  logic           da_word;
-  gep_now_t       word_time;
-  gep_now_t       da_arrival;
-  gep_rate_e      start_rate;
+  logic      [1:0] da_count;
+  logic            da_early;
+  logic            da_late;
+  logic            da_word;
+  gep_now_t        word_time;
+  gep_now_t        da_arrival;
+  gep_rate_e       start_rate;
 
-  assign da_word   = in_valid && (da_count == (da_early ? 2'd1 : 2'd2));
-  assign word_time = da_late ? time_back(now, LateBack / 5, LateBack % 5) :
-      time_back(now, WordBack / 5, WordBack % 5);
+  assign da_word = in_valid && (da_count == (da_early ? 2'd1 : 2'd2));
+
+  always_comb begin
+    if (da_late) word_time = time_back(now, LateBack / 5, LateBack % 5);
+    else word_time = time_back(now, WordBack / 5, WordBack % 5);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -28,12 +28,12 @@ module gep_rs
     output gep_rs_rx_meta_t mac_rx_meta,
 
     // GMII receive and the receive select
-    input logic        gmii_rx_clk,
-    input logic        gmii_rx_rst_n,
-    input logic  [7:0] gmii_rxd,
-    input logic        gmii_rx_dv,
-    input logic        gmii_rx_er,
-    input gep_rx_sel_t rx_sel,
+    input logic              gmii_rx_clk,
+    input logic              gmii_rx_rst_n,
+    input logic        [7:0] gmii_rxd,
+    input logic              gmii_rx_dv,
+    input logic              gmii_rx_er,
+    input gep_rx_sel_t       rx_sel,
 
     // OLT filter lookup on the link table
     output gep_lookup_req_t lookup_req,
@@ -83,12 +83,12 @@ module gep_rs
 
   // Configuration registers
 
-  logic        cfg_hit;
-  logic        cfg_served;
-  logic [15:0] burst_gap;
-  logic [15:0] burst_gap_1g;
-  gep_rate_e   path;
-  logic        gmii_in_reset;
+  logic             cfg_hit;
+  logic             cfg_served;
+  logic      [15:0] burst_gap;
+  logic      [15:0] burst_gap_1g;
+  gep_rate_e        path;
+  logic             gmii_in_reset;
 
   assign cfg_hit = cfg_req.valid && (cfg_req.unit == GEP_U_RS);
 
@@ -181,12 +181,12 @@ module gep_rs
 
   // Receive select: XGMII pins or the GMII packer
 
-  gep_xgmii_t          rx_in0;
-  logic                rx_in0_valid;
-  gep_rate_e           rx_in0_rate;
-  logic                path_change;
-  logic                sel_cut;
-  logic       [   2:0] sel_carrier;
+  gep_xgmii_t       rx_in0;
+  logic             rx_in0_valid;
+  gep_rate_e        rx_in0_rate;
+  logic             path_change;
+  logic             sel_cut;
+  logic       [2:0] sel_carrier;
 
   gep_rs_rx_select #(
       .GMII(IsOlt)
