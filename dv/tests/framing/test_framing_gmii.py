@@ -1,7 +1,7 @@
 """Directed tests of the 1 Gb/s receive path through gep_rs and gep_mac."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, with_timeout
+from cocotb.triggers import FallingEdge, RisingEdge, with_timeout
 
 from framing_env import (
     CNT_MAC_RX_DATA, CNT_MAC_RX_FCS_ERR, CNT_RS_SLD_DISCARD, LLID_BCAST, RS_BURST_GAP, START,
@@ -329,12 +329,16 @@ async def test_core_reset_holds_gmii(dut):
     # A frame sent before core_ready is lost without a count
     env.send_gmii(gmii_frame(gmii_preamble(0, LLID), make_frame(64, rng=env.rng)), 4)
     await with_timeout(env.wait_gmii_idle(drain=20), TIMEOUT_US, "us")
+    # The GMII side leaves reset at the second edge with core_ready high, and a
+    # frame whose RX_DV rises at the next edge is received whole
     dut.core_ready.value = 1
+    await RisingEdge(dut.gmii_rx_clk)
+    await RisingEdge(dut.gmii_rx_clk)
+    one = make_frame(80, rng=env.rng)
+    env.send_gmii(gmii_frame(gmii_preamble(0, LLID), one), idle_after=20)
     await env.wait(12)
     path, _ = await env.cfg(UNIT_RS, RS_RX_PATH)
     assert path == 1, f"RS_RX_PATH {path:#x} after core_ready"
-    one = make_frame(80, rng=env.rng)
-    env.send_gmii(gmii_frame(gmii_preamble(0, LLID), one), idle_after=20)
     await with_timeout(env.wait_gmii_idle(), TIMEOUT_US, "us")
     frames = env.rx_frames(since=reset_cycle)
     assert [f["bytes"] for f in frames] == [one], f"{len(frames)} frames after the reset"
