@@ -218,11 +218,13 @@ module gep_rs
   logic       rx_in1_fresh;
   logic       line_in_valid;
 
+  // The idle words held at reset belong to the 10 Gb/s path, which reset
+  // selects, so they and the line behind them reset as valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_in1       <= XGMII_IDLE_WORD;
       rx_in1_rate  <= RATE_10G;
-      rx_in1_fresh <= 1'b0;
+      rx_in1_fresh <= 1'b1;
     end else begin
       rx_in1_fresh <= rx_in0_valid;
       if (rx_in0_valid) begin
@@ -353,7 +355,7 @@ module gep_rs
       for (int stage = 0; stage <= DecideStage; stage++) tag_q[stage] <= '0;
       for (int stage = 0; stage < LineDepth; stage++) begin
         line_q[stage]       <= XGMII_IDLE_WORD;
-        line_valid_q[stage] <= 1'b0;
+        line_valid_q[stage] <= 1'b1;
       end
       lookup_req   <= '0;
       lookup_rsp_q <= '0;
@@ -482,7 +484,7 @@ module gep_rs
       out_realign  <= 1'b0;
       out_restore  <= 1'b0;
       mac_rx       <= XGMII_IDLE_WORD;
-      mac_rx_valid <= 1'b0;
+      mac_rx_valid <= 1'b1;
       mac_rx_meta  <= '0;
     end else if (!decide_valid) begin
       mac_rx       <= XGMII_IDLE_WORD;
