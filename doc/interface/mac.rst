@@ -145,9 +145,10 @@ gep_mac takes a word from ``rs_rx`` only in a clock in which ``rs_rx_valid``
 is set, and every step of its receive side (framing, FCS, size checks,
 classifier, counters and burst events) moves on with the valid words alone.
 gep_rs sets ``rs_rx_valid`` in every clock on the 10 Gb/s path and in the ONU
-build, so the timing above holds there unchanged. On the 1 Gb/s path a word
-leaves on ``rx_beat`` in the clock after the third valid word behind it, so
-beats and counter events follow the spacing of the words on ``rs_rx``.
+build, so the timing above holds there unchanged. In general a word leaves on
+``rx_beat`` two clocks after the third valid word behind it was on ``rs_rx``,
+so on the 1 Gb/s path beats and counter events follow the spacing of the
+words on ``rs_rx``.
 gep_mpcp, gep_usq and the host receive queue take each beat on its own valid
 and accept any number of clocks between beats.
 
