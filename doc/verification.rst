@@ -508,7 +508,14 @@ and ``mac_rx_valid``, the sideband of every Start word, the gep_rs counter
 events with their clocks, the burst events with their arrival times, and the
 frames and counters of gep_mac. Where the pages leave a clock open (a
 discarded 1 Gb/s Start word, a false-carrier event, a cut event), the check
-takes the range that the pages allow.
+takes the range that the pages allow. The grid of idle words between a reset
+of the GMII side and its first frame is also left open, and so is
+``burst_first`` of the first frame after a GMII reset alone. The timing of
+beats and counter events on the gep_mac side of a 1 Gb/s frame is not
+checked.
+
+Every test passes at seeds 1, 2, 3 and 7 on the simulator and at seed 1 on
+Verilator with the GMII path of gep_rs in place.
 
 =========================================== ===================================================
 test                                        checks

@@ -324,9 +324,6 @@ class DualRateEnv(FramingEnv):
         first_edge = math.floor((write_ps - self.r0) / CLK_PS) + 1
         return first_edge + 1
 
-    def time_at(self, cycle):
-        return self.now[cycle]
-
 
 # Model of the GMII side
 

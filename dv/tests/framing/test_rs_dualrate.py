@@ -309,21 +309,23 @@ async def test_select_switch_idle(dut):
     the selected path."""
     env = await bench(dut, 200, enabled=(1, 2))
 
-    # 10 Gb/s frames, then a switch to 1 Gb/s that takes a word at exactly its clock
-    for _ in range(2):
-        env.receive(rx_burst(epon_preamble(0, 1), make_frame(64, rng=env.rng)), idle_after=20)
-    await env.wait(80)
+    # 10 Gb/s frames, then a switch to 1 Gb/s that takes a word at exactly its clock. The runs
+    # on both sides of the switch stay under both limits, so only the switch marks the frame.
+    await env.wait(20)
     line = frame_line(gmii_preamble(0, 2), make_frame(64, rng=env.rng))
-    start = env.gmii(gmii_idle(12) + gmii_frame(line) + gmii_idle(200)) + 12
-    switch = pin_of_word(env, start, 25)
+    start = env.gmii(gmii_frame(line) + gmii_idle(40))
+    switch = up = pin_of_word(env, start, 25)
+    for lead in (80, 40):
+        env.at(switch - lead, lambda: env.receive(
+            rx_burst(epon_preamble(0, 1), make_frame(64, rng=env.rng)), idle_after=10))
     env.pulse(RATE_1G, switch)
-    env.at(switch + 5, lambda: env.gmii(
-        gmii_frame(frame_line(gmii_preamble(0, 2), make_frame(64, rng=env.rng)))
-        + gmii_idle(16) + gmii_frame(frame_line(gmii_preamble(0, 2),
-                                                make_frame(64, rng=env.rng)))
-        + gmii_idle(40)))
+    for _ in range(2):
+        env.gmii(gmii_frame(frame_line(gmii_preamble(0, 2), make_frame(64, rng=env.rng)))
+                 + gmii_idle(16))
+    env.gmii(gmii_idle(24))
     await env.wait_gmii()
     await env.wait(60)
+    dut._log.info(f"switched to 1 Gb/s in clock {switch}, two 10 Gb/s and two 1 Gb/s frames")
 
     # A pulse naming the selected path inside a frame and between frames changes nothing
     line = frame_line(gmii_preamble(0, 2), make_frame(200, rng=env.rng))
@@ -338,7 +340,7 @@ async def test_select_switch_idle(dut):
     queue_at_edge(env, start, gmii_frame(frame_line(gmii_preamble(0, 2),
                                                     make_frame(64, rng=env.rng)))
                   + gmii_idle(80))
-    switch = pin_of_word(env, start, 30) + 1
+    switch = down = pin_of_word(env, start, 30) + 1
     env.pulse(RATE_10G, switch)
     env.at(switch + 20, lambda: env.receive(rx_burst(epon_preamble(0, 1),
                                                     make_frame(64, rng=env.rng)),
@@ -346,9 +348,12 @@ async def test_select_switch_idle(dut):
     env.at(switch + 140, lambda: env.receive(rx_burst(epon_preamble(0, 1),
                                                      make_frame(64, rng=env.rng)),
                                              idle_after=40))
+    dut._log.info(f"switching back to 10 Gb/s in clock {switch}")
     await with_timeout(env.drain(), TIMEOUT_US, "us")
 
     expect = check_all(env, dut, "switches between frames", enabled=(1, 2))
+    ones = [t.pin for t in expect.taken if t.path == RATE_1G]
+    assert ones[0] == up and max(ones) == down - 1, "the switches miss the word boundaries"
     firsts = [(b["llid"], b["first"]) for b in env.bursts]
     dut._log.info(f"burst events (LLID, first): {firsts}")
     want = [(1, 1), (1, 0), (2, 1), (2, 0), (2, 0), (2, 0), (2, 1), (1, 1), (1, 0)]
@@ -595,7 +600,7 @@ async def test_core_reset_fifo(dut):
     await select(env, RATE_1G, settle=10)
     line = frame_line(gmii_preamble(0, 2), make_frame(200, rng=env.rng))
     start = env.gmii(gmii_frame(line) + gmii_idle(20))
-    reset_at = pin_of_word(env, start, 12) + 1
+    reset_at = pin_of_word(env, start, 12) - 1
     env.core_reset(reset_at, 6, 12)
     await env.wait(reset_at + 6 - env.cycle + 2)
     path = await read_path(env)
