@@ -556,6 +556,9 @@ test_first_edge_after_reset                 RX_DV rising on the first edge after
 test_select_meets_gmii_reset                an ``rx_sel`` pulse from two clocks before to six
                                             after a GMII reset, which meets its arrival at the
                                             core side in one of them: one end and one count
+test_random_windows                         random windows of both rates with faulty frames,
+                                            noise on the other path and switches that cut the
+                                            last frame of a window
 =========================================== ===================================================
 
 Downstream encryption

@@ -9,7 +9,7 @@ from dualrate_env import (
     CLK_PS, CNT_RS_FALSE_CARRIER, CNT_RS_RX_CUT, CUT_WORD, GMII_PS, INFINITE, LANES, RATE_10G,
     RATE_1G,
     RS_BURST_GAP_1G, RS_RX_PATH, RX_LATENCY, DualRateEnv, Expect, frame_line, gmii_carrier,
-    gmii_frame, gmii_idle, lanes, model_packer,
+    gmii_frame, gmii_idle, lanes, model_packer, pack,
 )
 from framing_env import (
     CNT_MAC_RX_DATA, CNT_MAC_RX_FCS_ERR, CNT_MAC_RX_RUNT, CNT_RS_SLD_DISCARD, LLID_BCAST, RS_BURST_GAP, RS_RX_LATENCY, START,
@@ -682,3 +682,89 @@ async def test_select_meets_gmii_reset(dut):
         assert [f["err"] for f in frames] == [1], f"pulse {offset:+d}: frames {frames}"
     fcs_errors = [c for c, i, _, _ in env.mac_cnt if i == CNT_MAC_RX_FCS_ERR]
     assert len(fcs_errors) == 9, f"{len(fcs_errors)} FCS errors for 9 cut frames"
+
+
+# Random windows
+
+def random_frame(env, rate):
+    """One frame of either path with a random LLID, preamble fault, FCS or RX_ER."""
+    rng = env.rng
+    llid = rng.choice([1, 2, 3, 9, LLID_BCAST])
+    frame = make_frame(rng.randrange(64, 260), rng=rng)
+    if rng.random() < 0.15:
+        preamble = realigned_preamble(0, llid)
+    else:
+        preamble = gmii_preamble(rng.randrange(2), llid)
+    if rng.random() < 0.1:
+        preamble[-1] ^= 0x21
+    line = frame_line(preamble, frame, good_fcs=rng.random() > 0.1)
+    if rate == RATE_1G:
+        errors = [rng.randrange(len(line))] if rng.random() < 0.1 else []
+        return gmii_frame(line, errors), len(line)
+    octets = [(START, 1)] + [(b, 0) for b in line[1:]] + [(0xFD, 1)]
+    return octets, len(line)
+
+
+def noise(env, rate):
+    rng = env.rng
+    if rate == RATE_1G:
+        return gmii_carrier(rng.randrange(1, 4)) + gmii_idle(rng.randrange(6, 20), rng)
+    return [(rng.randrange(256), rng.randrange(2)) for _ in range(4 * rng.randrange(1, 6))]
+
+
+@cocotb.test()
+async def test_random_windows(dut):
+    """Random windows of both rates: frames on the selected path, noise on the other, and
+    switches that sometimes cut the last frame of a window."""
+    env = await bench(dut, 1400, enabled=(1, 2, 3))
+    rng = env.rng
+    cuts = 0
+    for index in range(14):
+        rate = rng.choice([RATE_10G, RATE_1G])
+        other = RATE_1G - rate
+        await env.wait_gmii()
+        await env.wait(30)
+        q = env.pulse(rate, env.cycle + 2)
+
+        # Noise on the other path, ending well inside a window that no switch cuts
+        cut = rng.random() < 0.35
+        for _ in range(0 if cut else rng.randrange(3)):
+            if other == RATE_1G:
+                env.gmii(noise(env, other))
+            else:
+                env.rx_words.extend(
+                    [pack(item) for item in zip(*[iter(noise(env, other))] * LANES)])
+
+        # Frames on the selected path after the sync time, the last one maybe cut
+        count = rng.randrange(1, 4)
+        free = q + 20
+        for number in range(count):
+            octets, length = random_frame(env, rate)
+            last = number == count - 1
+            if rate == RATE_1G:
+                start = max(len(env.edges) + len(env.gmii_bytes),
+                            first_edge_after(env, env.r0 + CLK_PS * free))
+                queue_at_edge(env, start, octets + gmii_idle(rng.randrange(12, 40), rng))
+                if last and cut:
+                    env.pulse(other, pin_of_word(env, start, rng.randrange(length // 4))
+                              + rng.randrange(10))
+            else:
+                at = max(free, env.cycle + 2 + len(env.rx_words))
+                gap = rng.randrange(3, 30)
+                env.at(at, lambda o=octets, g=gap: env.receive(o, idle_after=g))
+                free = at + -(-len(octets) // LANES) + gap
+                if last and cut:
+                    env.pulse(other, at + rng.randrange(1, length // 4 + 1))
+        cuts += int(cut)
+        dut._log.info(f"window {index}: {count} frames at "
+                      f"{'1 Gb/s' if rate else '10 Gb/s'} from clock {q}"
+                      f"{', last one cut' if cut else ''}")
+    await with_timeout(env.drain(), TIMEOUT_US, "us")
+
+    expect = check_all(env, dut, "random windows", enabled=(1, 2, 3))
+    made = sum(1 for _, _, c in expect.changes if c)
+    counted = rs_ids(env, CNT_RS_RX_CUT)
+    assert len(counted) == made, f"{len(counted)} cuts counted, the model gives {made}"
+    kinds = {f.outcome for f in expect.frames}
+    dut._log.info(f"{len(expect.frames)} frames ({sorted(kinds)}), {made} of {cuts} planned "
+                  f"cuts caught a frame in progress")
