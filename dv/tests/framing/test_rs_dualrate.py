@@ -335,7 +335,8 @@ async def test_select_switch_idle(dut):
              + gmii_idle(300))
     await env.wait_gmii()
 
-    # Back to 10 Gb/s one clock after a 1 Gb/s word's clock, so that word is still taken
+    # Back to 10 Gb/s one clock after a 1 Gb/s word's clock, so that word is still taken, and a
+    # pulse naming 10 Gb/s inside the next frame
     start = len(env.edges) + 4
     queue_at_edge(env, start, gmii_frame(frame_line(gmii_preamble(0, 2),
                                                     make_frame(64, rng=env.rng)))
@@ -348,6 +349,7 @@ async def test_select_switch_idle(dut):
     env.at(switch + 140, lambda: env.receive(rx_burst(epon_preamble(0, 1),
                                                      make_frame(64, rng=env.rng)),
                                              idle_after=40))
+    env.pulse(RATE_10G, switch + 28)
     dut._log.info(f"switching back to 10 Gb/s in clock {switch}")
     await with_timeout(env.drain(), TIMEOUT_US, "us")
 
