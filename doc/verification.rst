@@ -508,7 +508,14 @@ and ``mac_rx_valid``, the sideband of every Start word, the gep_rs counter
 events with their clocks, the burst events with their arrival times, and the
 frames and counters of gep_mac. Where the pages leave a clock open (a
 discarded 1 Gb/s Start word, a false-carrier event, a cut event), the check
-takes the range that the pages allow.
+takes the range that the pages allow. The grid of idle words between a reset
+of the GMII side and its first frame is also left open, and so is
+``burst_first`` of the first frame after a GMII reset alone. The timing of
+beats and counter events on the gep_mac side of a 1 Gb/s frame is not
+checked.
+
+Every test passes at seeds 1, 2, 3 and 7 on the simulator and at seed 1 on
+Verilator with the GMII path of gep_rs in place.
 
 =========================================== ===================================================
 test                                        checks
@@ -549,6 +556,9 @@ test_first_edge_after_reset                 RX_DV rising on the first edge after
 test_select_meets_gmii_reset                an ``rx_sel`` pulse from two clocks before to six
                                             after a GMII reset, which meets its arrival at the
                                             core side in one of them: one end and one count
+test_random_windows                         random windows of both rates with faulty frames,
+                                            noise on the other path and switches that cut the
+                                            last frame of a window
 =========================================== ===================================================
 
 Downstream encryption

@@ -9,7 +9,7 @@ from dualrate_env import (
     CLK_PS, CNT_RS_FALSE_CARRIER, CNT_RS_RX_CUT, CUT_WORD, GMII_PS, INFINITE, LANES, RATE_10G,
     RATE_1G,
     RS_BURST_GAP_1G, RS_RX_PATH, RX_LATENCY, DualRateEnv, Expect, frame_line, gmii_carrier,
-    gmii_frame, gmii_idle, lanes, model_packer,
+    gmii_frame, gmii_idle, lanes, model_packer, pack,
 )
 from framing_env import (
     CNT_MAC_RX_DATA, CNT_MAC_RX_FCS_ERR, CNT_MAC_RX_RUNT, CNT_RS_SLD_DISCARD, LLID_BCAST, RS_BURST_GAP, RS_RX_LATENCY, START,
@@ -309,21 +309,23 @@ async def test_select_switch_idle(dut):
     the selected path."""
     env = await bench(dut, 200, enabled=(1, 2))
 
-    # 10 Gb/s frames, then a switch to 1 Gb/s that takes a word at exactly its clock
-    for _ in range(2):
-        env.receive(rx_burst(epon_preamble(0, 1), make_frame(64, rng=env.rng)), idle_after=20)
-    await env.wait(80)
+    # 10 Gb/s frames, then a switch to 1 Gb/s that takes a word at exactly its clock. The runs
+    # on both sides of the switch stay under both limits, so only the switch marks the frame.
+    await env.wait(20)
     line = frame_line(gmii_preamble(0, 2), make_frame(64, rng=env.rng))
-    start = env.gmii(gmii_idle(12) + gmii_frame(line) + gmii_idle(200)) + 12
-    switch = pin_of_word(env, start, 25)
+    start = env.gmii(gmii_frame(line) + gmii_idle(40))
+    switch = up = pin_of_word(env, start, 25)
+    for lead in (80, 40):
+        env.at(switch - lead, lambda: env.receive(
+            rx_burst(epon_preamble(0, 1), make_frame(64, rng=env.rng)), idle_after=10))
     env.pulse(RATE_1G, switch)
-    env.at(switch + 5, lambda: env.gmii(
-        gmii_frame(frame_line(gmii_preamble(0, 2), make_frame(64, rng=env.rng)))
-        + gmii_idle(16) + gmii_frame(frame_line(gmii_preamble(0, 2),
-                                                make_frame(64, rng=env.rng)))
-        + gmii_idle(40)))
+    for _ in range(2):
+        env.gmii(gmii_frame(frame_line(gmii_preamble(0, 2), make_frame(64, rng=env.rng)))
+                 + gmii_idle(16))
+    env.gmii(gmii_idle(24))
     await env.wait_gmii()
     await env.wait(60)
+    dut._log.info(f"switched to 1 Gb/s in clock {switch}, two 10 Gb/s and two 1 Gb/s frames")
 
     # A pulse naming the selected path inside a frame and between frames changes nothing
     line = frame_line(gmii_preamble(0, 2), make_frame(200, rng=env.rng))
@@ -333,12 +335,13 @@ async def test_select_switch_idle(dut):
              + gmii_idle(300))
     await env.wait_gmii()
 
-    # Back to 10 Gb/s one clock after a 1 Gb/s word's clock, so that word is still taken
+    # Back to 10 Gb/s one clock after a 1 Gb/s word's clock, so that word is still taken, and a
+    # pulse naming 10 Gb/s inside the next frame
     start = len(env.edges) + 4
     queue_at_edge(env, start, gmii_frame(frame_line(gmii_preamble(0, 2),
                                                     make_frame(64, rng=env.rng)))
                   + gmii_idle(80))
-    switch = pin_of_word(env, start, 30) + 1
+    switch = down = pin_of_word(env, start, 30) + 1
     env.pulse(RATE_10G, switch)
     env.at(switch + 20, lambda: env.receive(rx_burst(epon_preamble(0, 1),
                                                     make_frame(64, rng=env.rng)),
@@ -346,9 +349,13 @@ async def test_select_switch_idle(dut):
     env.at(switch + 140, lambda: env.receive(rx_burst(epon_preamble(0, 1),
                                                      make_frame(64, rng=env.rng)),
                                              idle_after=40))
+    env.pulse(RATE_10G, switch + 28)
+    dut._log.info(f"switching back to 10 Gb/s in clock {switch}")
     await with_timeout(env.drain(), TIMEOUT_US, "us")
 
     expect = check_all(env, dut, "switches between frames", enabled=(1, 2))
+    ones = [t.pin for t in expect.taken if t.path == RATE_1G]
+    assert ones[0] == up and max(ones) == down - 1, "the switches miss the word boundaries"
     firsts = [(b["llid"], b["first"]) for b in env.bursts]
     dut._log.info(f"burst events (LLID, first): {firsts}")
     want = [(1, 1), (1, 0), (2, 1), (2, 0), (2, 0), (2, 0), (2, 1), (1, 1), (1, 0)]
@@ -595,7 +602,7 @@ async def test_core_reset_fifo(dut):
     await select(env, RATE_1G, settle=10)
     line = frame_line(gmii_preamble(0, 2), make_frame(200, rng=env.rng))
     start = env.gmii(gmii_frame(line) + gmii_idle(20))
-    reset_at = pin_of_word(env, start, 12) + 1
+    reset_at = pin_of_word(env, start, 12) - 1
     env.core_reset(reset_at, 6, 12)
     await env.wait(reset_at + 6 - env.cycle + 2)
     path = await read_path(env)
@@ -677,3 +684,89 @@ async def test_select_meets_gmii_reset(dut):
         assert [f["err"] for f in frames] == [1], f"pulse {offset:+d}: frames {frames}"
     fcs_errors = [c for c, i, _, _ in env.mac_cnt if i == CNT_MAC_RX_FCS_ERR]
     assert len(fcs_errors) == 9, f"{len(fcs_errors)} FCS errors for 9 cut frames"
+
+
+# Random windows
+
+def random_frame(env, rate):
+    """One frame of either path with a random LLID, preamble fault, FCS or RX_ER."""
+    rng = env.rng
+    llid = rng.choice([1, 2, 3, 9, LLID_BCAST])
+    frame = make_frame(rng.randrange(64, 260), rng=rng)
+    if rng.random() < 0.15:
+        preamble = realigned_preamble(0, llid)
+    else:
+        preamble = gmii_preamble(rng.randrange(2), llid)
+    if rng.random() < 0.1:
+        preamble[-1] ^= 0x21
+    line = frame_line(preamble, frame, good_fcs=rng.random() > 0.1)
+    if rate == RATE_1G:
+        errors = [rng.randrange(len(line))] if rng.random() < 0.1 else []
+        return gmii_frame(line, errors), len(line)
+    octets = [(START, 1)] + [(b, 0) for b in line[1:]] + [(0xFD, 1)]
+    return octets, len(line)
+
+
+def noise(env, rate):
+    rng = env.rng
+    if rate == RATE_1G:
+        return gmii_carrier(rng.randrange(1, 4)) + gmii_idle(rng.randrange(6, 20), rng)
+    return [(rng.randrange(256), rng.randrange(2)) for _ in range(4 * rng.randrange(1, 6))]
+
+
+@cocotb.test()
+async def test_random_windows(dut):
+    """Random windows of both rates: frames on the selected path, noise on the other, and
+    switches that sometimes cut the last frame of a window."""
+    env = await bench(dut, 1400, enabled=(1, 2, 3))
+    rng = env.rng
+    cuts = 0
+    for index in range(14):
+        rate = rng.choice([RATE_10G, RATE_1G])
+        other = RATE_1G - rate
+        await env.wait_gmii()
+        await env.wait(30)
+        q = env.pulse(rate, env.cycle + 2)
+
+        # Noise on the other path, ending well inside a window that no switch cuts
+        cut = rng.random() < 0.35
+        for _ in range(0 if cut else rng.randrange(3)):
+            if other == RATE_1G:
+                env.gmii(noise(env, other))
+            else:
+                env.rx_words.extend(
+                    [pack(item) for item in zip(*[iter(noise(env, other))] * LANES)])
+
+        # Frames on the selected path after the sync time, the last one maybe cut
+        count = rng.randrange(1, 4)
+        free = q + 20
+        for number in range(count):
+            octets, length = random_frame(env, rate)
+            last = number == count - 1
+            if rate == RATE_1G:
+                start = max(len(env.edges) + len(env.gmii_bytes),
+                            first_edge_after(env, env.r0 + CLK_PS * free))
+                queue_at_edge(env, start, octets + gmii_idle(rng.randrange(12, 40), rng))
+                if last and cut:
+                    env.pulse(other, pin_of_word(env, start, rng.randrange(length // 4))
+                              + rng.randrange(10))
+            else:
+                at = max(free, env.cycle + 2 + len(env.rx_words))
+                gap = rng.randrange(3, 30)
+                env.at(at, lambda o=octets, g=gap: env.receive(o, idle_after=g))
+                free = at + -(-len(octets) // LANES) + gap
+                if last and cut:
+                    env.pulse(other, at + rng.randrange(1, length // 4 + 1))
+        cuts += int(cut)
+        dut._log.info(f"window {index}: {count} frames at "
+                      f"{'1 Gb/s' if rate else '10 Gb/s'} from clock {q}"
+                      f"{', last one cut' if cut else ''}")
+    await with_timeout(env.drain(), TIMEOUT_US, "us")
+
+    expect = check_all(env, dut, "random windows", enabled=(1, 2, 3))
+    made = sum(1 for _, _, c in expect.changes if c)
+    counted = rs_ids(env, CNT_RS_RX_CUT)
+    assert len(counted) == made, f"{len(counted)} cuts counted, the model gives {made}"
+    kinds = {f.outcome for f in expect.frames}
+    dut._log.info(f"{len(expect.frames)} frames ({sorted(kinds)}), {made} of {cuts} planned "
+                  f"cuts caught a frame in progress")
