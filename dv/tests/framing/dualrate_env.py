@@ -792,17 +792,18 @@ class Expect:
         log.info(f"{label}: {len(want)} gep_rs counter events as the model gives")
 
     def arrival_pin(self, frame):
-        """Clock whose time is the frame's arrival, or None where it is not given."""
-        restored = frame.result.restored
-        if restored[3] == 0xD5:
-            return None
+        """Clock whose time is the frame's arrival."""
+        # An SFD in byte 4 puts the DA in lane 0 of the second word
+        early = frame.result.restored[3] == 0xD5
         if frame.path == RATE_10G:
-            return frame.words[0].pin + (1 if frame.result.realigned else 2)
+            return frame.words[0].pin + (1 if frame.result.realigned or early else 2)
+        if early:
+            return frame.words[1].pin
         if frame.result.realigned:
             return frame.words[1].pin + 8
         return frame.words[2].pin
 
-    def check_mac(self, log, label, arrival=True):
+    def check_mac(self, log, label):
         """Burst events, delivered frames and gep_mac counters of the passed-up frames."""
         env = self.env
         passed = self.passed()
@@ -824,11 +825,10 @@ class Expect:
                 f"{label}: burst event {burst}, model LLID {llid:#x} "
                 f"accepted {int(frame.outcome == ACCEPT)} first {frame.first}")
             pin = self.arrival_pin(frame)
-            if arrival and pin is not None:
-                want = env.time_at(pin)
-                assert (burst["arrival"], burst["phase"]) == want, (
-                    f"{label}: LLID {llid:#x} arrival {burst['arrival']}.{burst['phase']}, "
-                    f"time at clock {pin} is {want[0]}.{want[1]}")
+            want = env.time_at(pin)
+            assert (burst["arrival"], burst["phase"]) == want, (
+                f"{label}: LLID {llid:#x} arrival {burst['arrival']}.{burst['phase']}, "
+                f"time at clock {pin} is {want[0]}.{want[1]}")
         for frame, got in zip(accepted, delivered):
             body, (ident, amount) = mac_body(frame)
             llid = frame.result.llid
@@ -840,12 +840,12 @@ class Expect:
                 assert got["err"] == 1, f"{label}: LLID {llid:#x}: errored frame without err"
             want_cnt.append((ident, llid, amount))
             pin = self.arrival_pin(frame)
-            if arrival and pin is not None:
-                first = got["first"]
-                want = env.time_at(pin)
-                assert (first["arrival"], first["phase"]) == want, (
-                    f"{label}: LLID {llid:#x}: rx arrival {first['arrival']}.{first['phase']}, "
-                    f"time at clock {pin} is {want[0]}.{want[1]}")
+            first = got["first"]
+            want = env.time_at(pin)
+            assert (first["arrival"], first["phase"]) == want, (
+                f"{label}: LLID {llid:#x}: rx arrival {first['arrival']}.{first['phase']}, "
+                f"time at clock {pin} is {want[0]}.{want[1]}")
+
         # Leave out the counter event of a frame that began before the window, its first after
         # that frame's eof
         events = [e for e in env.mac_cnt if lo <= e[0] < hi + 8]
