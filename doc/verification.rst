@@ -510,9 +510,10 @@ frames and counters of gep_mac. Where the pages leave a clock open (a
 discarded 1 Gb/s Start word, a false-carrier event, a cut event), the check
 takes the range that the pages allow. The grid of idle words between a reset
 of the GMII side and its first frame is also left open, and so is
-``burst_first`` of the first frame after a GMII reset alone. The timing of
-beats and counter events on the gep_mac side of a 1 Gb/s frame is not
-checked.
+``burst_first`` of the first frame after a GMII reset alone. On the gep_mac
+side the timing tests check that a 1 Gb/s word leaves on ``rx_beat`` two clocks
+after the third valid word behind it, and the clocks of its counter events are
+not checked.
 
 Every test passes at seeds 1, 2, 3 and 7 on the simulator and at seed 1 on
 Verilator with the GMII path of gep_rs in place.
@@ -543,7 +544,7 @@ test_burst_gap_1g                           RS_BURST_GAP_1G against the 1 Gb/s r
 test_timing_1g_early_phase,                 one ``mac_rx_valid`` per 1 Gb/s word, the Start word
 test_timing_1g_late_phase                   and second word in consecutive clocks, every other
                                             word ``RX_LATENCY`` after its pin-equivalent clock,
-                                            arrival of normal and realigned frames
+                                            arrival of normal and realigned frames, beat timing
 test_timing_10g_unchanged                   every XGMII word ``RX_LATENCY`` after the pins with
                                             GMII traffic, before and after a 1 Gb/s visit
 test_gmii_reset_mid_frame                   a GMII reset alone in mid-frame (cut, counted), the

@@ -9,7 +9,7 @@ from dualrate_env import (
     CLK_PS, CNT_RS_FALSE_CARRIER, CNT_RS_RX_CUT, CUT_WORD, GMII_PS, INFINITE, LANES, RATE_10G,
     RATE_1G,
     RS_BURST_GAP_1G, RS_RX_PATH, RX_LATENCY, DualRateEnv, Expect, frame_line, gmii_carrier,
-    gmii_frame, gmii_idle, lanes, model_packer, pack,
+    gmii_frame, gmii_idle, lanes, mac_body, model_packer, pack,
 )
 from framing_env import (
     CNT_MAC_RX_DATA, CNT_MAC_RX_FCS_ERR, CNT_MAC_RX_RUNT, CNT_RS_SLD_DISCARD, LLID_BCAST, RS_BURST_GAP, RS_RX_LATENCY, START,
@@ -478,7 +478,25 @@ async def run_timing(dut, offset):
         following = [c for c in valid if c > clock + 1][:3]
         spacing = [b - a for a, b in zip([clock + 1] + following, following)]
         assert spacing == [10, 10, 10], f"words after the Start at {clock} spaced {spacing}"
-    dut._log.info(f"{len(valid)} words, Start and second word adjacent, arrival checked")
+
+    # A word leaves on rx_beat two clocks after the third valid word behind it
+    beats = {b["cycle"]: b for b in env.rx_beats}
+    checked = 0
+    for frame in expect.passed():
+        if frame.result.realigned:
+            continue
+        # Take the words before the last beat, whose data are the frame's own bytes
+        payload = len(mac_body(frame)[0])
+        for index, slot in enumerate(frame.slots[2:], 2):
+            if LANES * (index - 1) >= payload:
+                break
+            later = valid[valid.index(slot) + 3]
+            beat = beats.get(later + 2)
+            assert beat is not None and not beat["eof"] and beat["data"] == env.rxd[slot], (
+                f"word at clock {slot}: no beat with its data at clock {later + 2}")
+            checked += 1
+    dut._log.info(f"{len(valid)} words, Start and second word adjacent, arrival checked, "
+                  f"{checked} beats two clocks after the third valid word behind them")
 
 
 @cocotb.test()
