@@ -508,15 +508,15 @@ and ``mac_rx_valid``, the sideband of every Start word, the gep_rs counter
 events with their clocks, the burst events with their arrival times, and the
 frames and counters of gep_mac. Where the pages leave a clock open (a
 discarded 1 Gb/s Start word, a false-carrier event, a cut event), the check
-takes the range that the pages allow. The grid of idle words between a reset
+accepts a short range of clocks instead. The grid of idle words between a reset
 of the GMII side and its first frame is also left open, and so is
 ``burst_first`` of the first frame after a GMII reset alone. On the gep_mac
 side the timing tests check that a 1 Gb/s word leaves on ``rx_beat`` two clocks
-after the third valid word behind it, and the clocks of its counter events are
-not checked.
+after the third valid word behind it, and the clocks of the gep_mac counter
+events are not checked.
 
-Every test passes at seeds 1, 2, 3 and 7 on the simulator and at seed 1 on
-Verilator with the GMII path of gep_rs in place.
+Every test passes at seeds 1, 2, 3 and 7 on the simulator and at seeds 1 and 2
+on Verilator with the GMII path of gep_rs in place.
 
 =========================================== ===================================================
 test                                        checks
