@@ -28,12 +28,12 @@ module gep_rs
     output gep_rs_rx_meta_t mac_rx_meta,
 
     // GMII receive and the receive select
-    input logic        gmii_rx_clk,
-    input logic        gmii_rx_rst_n,
-    input logic  [7:0] gmii_rxd,
-    input logic        gmii_rx_dv,
-    input logic        gmii_rx_er,
-    input gep_rx_sel_t rx_sel,
+    input logic              gmii_rx_clk,
+    input logic              gmii_rx_rst_n,
+    input logic        [7:0] gmii_rxd,
+    input logic              gmii_rx_dv,
+    input logic              gmii_rx_er,
+    input gep_rx_sel_t       rx_sel,
 
     // OLT filter lookup on the link table
     output gep_lookup_req_t lookup_req,
@@ -83,12 +83,12 @@ module gep_rs
 
   // Configuration registers
 
-  logic        cfg_hit;
-  logic        cfg_served;
-  logic [15:0] burst_gap;
-  logic [15:0] burst_gap_1g;
-  gep_rate_e   path;
-  logic        gmii_in_reset;
+  logic             cfg_hit;
+  logic             cfg_served;
+  logic      [15:0] burst_gap;
+  logic      [15:0] burst_gap_1g;
+  gep_rate_e        path;
+  logic             gmii_in_reset;
 
   assign cfg_hit = cfg_req.valid && (cfg_req.unit == GEP_U_RS);
 
@@ -181,12 +181,12 @@ module gep_rs
 
   // Receive select: XGMII pins or the GMII packer
 
-  gep_xgmii_t          rx_in0;
-  logic                rx_in0_valid;
-  gep_rate_e           rx_in0_rate;
-  logic                path_change;
-  logic                sel_cut;
-  logic       [   2:0] sel_carrier;
+  gep_xgmii_t       rx_in0;
+  logic             rx_in0_valid;
+  gep_rate_e        rx_in0_rate;
+  logic             path_change;
+  logic             sel_cut;
+  logic       [2:0] sel_carrier;
 
   gep_rs_rx_select #(
       .GMII(IsOlt)
@@ -218,11 +218,13 @@ module gep_rs
   logic       rx_in1_fresh;
   logic       line_in_valid;
 
+  // The idle words held at reset belong to the 10 Gb/s path, which reset
+  // selects, so they and the line behind them reset as valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_in1       <= XGMII_IDLE_WORD;
       rx_in1_rate  <= RATE_10G;
-      rx_in1_fresh <= 1'b0;
+      rx_in1_fresh <= 1'b1;
     end else begin
       rx_in1_fresh <= rx_in0_valid;
       if (rx_in0_valid) begin
@@ -353,7 +355,7 @@ module gep_rs
       for (int stage = 0; stage <= DecideStage; stage++) tag_q[stage] <= '0;
       for (int stage = 0; stage < LineDepth; stage++) begin
         line_q[stage]       <= XGMII_IDLE_WORD;
-        line_valid_q[stage] <= 1'b0;
+        line_valid_q[stage] <= 1'b1;
       end
       lookup_req   <= '0;
       lookup_rsp_q <= '0;
@@ -482,7 +484,7 @@ module gep_rs
       out_realign  <= 1'b0;
       out_restore  <= 1'b0;
       mac_rx       <= XGMII_IDLE_WORD;
-      mac_rx_valid <= 1'b0;
+      mac_rx_valid <= 1'b1;
       mac_rx_meta  <= '0;
     end else if (!decide_valid) begin
       mac_rx       <= XGMII_IDLE_WORD;
