@@ -33,6 +33,7 @@ class OnuResponder:
         self.bench = bench
         self.onus = [Onu(mac) for mac in macs]
         self.base_cycle = None
+        self.resets = 0
         self.base_tq = None
         self.downstream = []
         self.enabled = True
@@ -96,13 +97,19 @@ class OnuResponder:
                 self.schedule(arrival, [(onu, "report")])
 
     def schedule(self, tq, items):
-        cocotb.start_soon(self._send(tq, items))
+        cocotb.start_soon(self._send(tq, items, self.resets))
 
-    async def _send(self, tq, items):
+    async def _send(self, tq, items, resets):
         bench = self.bench
         wait = self.cycle_of(tq) - DA_OFFSET - 1 - bench.cycle
         if wait > 0:
             await rising_edges(bench.dut.clk, wait, CLOCK_PS)
+
+        # Drop frames planned before a reset of the OLT, whose grants are gone
+        if resets != self.resets:
+            bench.say(f"responder dropped {', '.join(kind for _, kind in items)} planned "
+                      f"before the reset")
+            return
         stamp = tq
         for onu, kind in items:
             sa = frames.mac_text(onu.mac)
@@ -126,6 +133,7 @@ class OnuResponder:
             onu.llid = None
             onu.state = "unregistered"
         self.base_cycle = None
+        self.resets += 1
 
     def registered(self):
         return [onu for onu in self.onus if onu.state == "registered"]

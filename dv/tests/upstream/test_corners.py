@@ -271,7 +271,13 @@ async def test_drift_kept_registered(dut):
     onu = bench.onus[1]
     onu.shift_clock(TQ_CLOCKS * (bench.cfg.drift_guard + 4))
     bench.collisions_expected = True
-    await bench.run_clocks(30000, "polling with drift")
+
+    # Poll until two windows of the drifted link have passed, so that its REPORT was judged
+    shifted = bench.cycle
+    await bench.wait_for(lambda: sum(1 for gate in bench.gates if gate.llid == onu.llid
+                                     and not gate.discovery and gate.window_cycle is not None
+                                     and shifted < gate.window_cycle < bench.cycle - 2000) >= 2,
+                         120000, "two windows of the drifted link")
     drift = await bench.counter("MPCP_DRIFT", onu.llid)
     entry = await bench.link_entry(onu.llid)
     bench.check(drift >= 1, "CNT_MPCP_DRIFT did not count")
