@@ -4,8 +4,11 @@ from collections import deque
 from dataclasses import dataclass
 
 from env.burst_pcs import IDLE_WORD, frame_clocks, frame_words
+from env.gmii_pcs import (BYTES_PER_TQ, CLOCKS_PER_BYTE, GmiiBurst, fec_parity, frame_line_clocks,
+                          gmii_frame)
 from model import mpcp
 from model.mpcp import CLOCK_MOD, TQ_CLOCKS, Mpcpdu, clock_diff
+from model.rates import RATE_1G, RATE_10G
 
 ETHERTYPE_TEST = 0x88B5
 REPORT_CAP = 0xFFFF
@@ -24,6 +27,7 @@ class SentFrame:
     pdu: Mpcpdu = None
     grant_start: int = 0
     grant_length: int = 0
+    lost: bool = False   # sent at the wrong rate, so no PCS takes it
 
 
 @dataclass
@@ -43,8 +47,14 @@ class OnuEmulator:
     """One ONU: loop-timed clock, discovery, registration, REPORTs and bursts."""
 
     def __init__(self, index, mac, rng, log=None, laser_on=8, laser_off=8,
-                 pending_grants=4, processing_clocks=200, max_backoff=3):
+                 pending_grants=4, processing_clocks=200, max_backoff=3, rate=RATE_10G,
+                 disc_info=None):
         self.index = index
+        self.rate = rate
+        if disc_info is None:
+            disc_info = mpcp.DISC_CAP_1G | mpcp.DISC_INFO_1G if rate == RATE_1G else mpcp.ONU_DISC_INFO
+        self.disc_info = disc_info
+        self.answer_rate = rate
         self.mac = mac
         self.rng = rng
         self.log = log
@@ -88,6 +98,9 @@ class OnuEmulator:
         self.ignore_deregister = False
         self.registered_at = None
         self.skip_sync = False
+        self.wrong_rate_bursts = 0
+        self.error_byte = None
+        self.last_burst = None
 
     # Clock
 
@@ -119,7 +132,21 @@ class OnuEmulator:
             queued += size
 
     def frame_tq_clocks(self, size):
+        if self.rate == RATE_1G:
+            return frame_line_clocks(size, self.gap_bytes)
         return frame_clocks(size, self.gap_bytes)
+
+    def answers(self, disc_info):
+        """Whether a discovery GATE opens a window that this ONU answers.
+
+        A 10 Gb/s ONU passes by only a GATE that names a 1 Gb/s window alone,
+        so a GATE of release 1.1 without the window bits is still answered.
+        """
+        one = bool(disc_info & mpcp.DISC_INFO_1G)
+        ten = bool(disc_info & mpcp.DISC_INFO_10G)
+        if self.answer_rate == RATE_1G:
+            return one
+        return ten or not one
 
     def report_sets(self):
         """Queue-set totals in TQ of whole frames up to each threshold."""
@@ -200,7 +227,7 @@ class OnuEmulator:
                 self.send_data(seen)
 
     def on_discovery(self, seen, pdu):
-        if not self.discovery_enabled:
+        if not self.discovery_enabled or not self.answers(pdu.disc_info):
             return
         if self.state == "requested":
             self.state = "idle"
@@ -212,9 +239,10 @@ class OnuEmulator:
             return
         self.sync_time = pdu.sync_time
         request = Mpcpdu(opcode=mpcp.OP_REGISTER_REQ, sa=self.mac, flags=mpcp.REQ_REGISTER,
-                         pending_grants=self.pending_grants, disc_info=mpcp.DISC_INFO_10G,
+                         pending_grants=self.pending_grants, disc_info=self.disc_info,
                          laser_on=self.laser_on, laser_off=self.laser_off)
-        need = self.laser_on + self.sync_time + 5 + self.laser_off
+        need = self.laser_on + self.sync_time + self.laser_off
+        need += -(-self.frame_tq_clocks(64) // TQ_CLOCKS) if self.rate == RATE_1G else 5
         room = max(0, seen.length - need)
         offset = self.forced_offset if self.forced_offset is not None else self.rng.randint(0, room)
         light_on = seen.light_on + TQ_CLOCKS * offset
@@ -273,6 +301,15 @@ class OnuEmulator:
         """Lay out a burst: laser-on and sync idle, frames, then darkness."""
         shift = self.burst_shift.popleft() if self.burst_shift else 0
         light_on += shift
+        rate = self.rate
+        self.sending_lost = False
+        if self.wrong_rate_bursts:
+            self.wrong_rate_bursts -= 1
+            rate = RATE_10G if rate == RATE_1G else RATE_1G
+            self.sending_lost = True
+            self.say(f"burst at the wrong rate, light on at clock {light_on}")
+        if rate == RATE_1G:
+            return self.burst_1g(seen, light_on, items, llid)
         guard = self.laser_on + (0 if self.skip_sync else self.sync_time)
         words = [IDLE_WORD] * (TQ_CLOCKS * guard)
         base_local = self.local_clocks(light_on)
@@ -298,12 +335,65 @@ class OnuEmulator:
         limit = TQ_CLOCKS * (seen.length - self.laser_off)
         if len(words) > limit and kind != "register_req":
             self.say(f"burst of {len(words)} clocks overruns its grant of {seen.length} TQ")
-        return self.fiber.upstream(self, light_on, words, tag=seen)
+        self.last_burst = self.fiber.upstream(self, light_on, words, tag=seen)
+        return self.last_burst
+
+    def burst_1g(self, seen, light_on, items, llid):
+        """A 1 Gb/s burst as line bytes, 2 a TQ, with each frame's FEC parity after it.
+
+        The gap after a frame holds its parity and the 12-byte gap, so the
+        decoder hands the frame over whole and RX_DV stays low through both.
+        """
+        guard = self.laser_on + (0 if self.skip_sync else self.sync_time)
+        lanes = [None] * (BYTES_PER_TQ * guard)
+        base_local = self.local_clocks(light_on)
+        starts = []
+        for kind, item in items:
+            if kind == "data":
+                frame, size, tag = item
+                depart = light_on + CLOCKS_PER_BYTE * len(lanes)
+                starts.append((len(lanes), kind, tag))
+                self.lay_frame(lanes, gmii_frame(frame, llid), self.error_byte)
+                self.error_byte = None
+                self.record(kind, llid, size, depart, tag, None, seen)
+                continue
+
+            # Hold the MPCPDU until its DA, byte 8, leaves at a TQ boundary
+            for _ in range(2):
+                if (base_local + CLOCKS_PER_BYTE * (len(lanes) + 8)) % TQ_CLOCKS == 0:
+                    break
+                lanes.append(None)
+            else:
+                self.say(f"local clock {base_local} leaves no byte on a TQ boundary")
+            depart = light_on + CLOCKS_PER_BYTE * len(lanes)
+            da_local = base_local + CLOCKS_PER_BYTE * (len(lanes) + 8)
+            item.timestamp = int(da_local // TQ_CLOCKS) % (1 << 32)
+            item.sa = self.mac
+            if kind == "register_req":
+                item.da = mpcp.MAC_CONTROL_DA
+            starts.append((len(lanes), kind, b""))
+            self.lay_frame(lanes, gmii_frame(mpcp.encode(item), llid))
+            self.record(kind, llid, 64, depart, b"", item, seen)
+        limit = BYTES_PER_TQ * (seen.length - self.laser_off)
+        if len(lanes) > limit and kind != "register_req":
+            self.say(f"burst of {len(lanes)} bytes overruns its grant of {seen.length} TQ")
+        burst = GmiiBurst(self, light_on + self.up_clocks, lanes, tag=seen)
+        burst.starts = starts
+        self.fiber.pcs.submit(burst)
+        self.last_burst = burst
+        return burst
+
+    def lay_frame(self, lanes, data, error_byte=None):
+        """Append one frame's bytes, then its parity and gap as light without RX_DV."""
+        for offset, byte in enumerate(data):
+            lanes.append((byte, 1 if offset == error_byte else 0))
+        lanes.extend([None] * (fec_parity(len(data)) + self.gap_bytes))
 
     def record(self, kind, llid, size, depart, tag, pdu, seen):
         self.sent.append(SentFrame(self.index, llid, kind, size,
                                    self.frame_tq_clocks(size), depart, depart + self.up_clocks,
-                                   tag, pdu, seen.start, seen.length))
+                                   tag, pdu, seen.start, seen.length,
+                                   getattr(self, "sending_lost", False)))
 
     def say(self, text):
         if self.log:
