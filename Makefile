@@ -19,7 +19,7 @@ TEST_VARIANTS := $(if $(filter command line environment,$(origin VARIANT)),$(VAR
 
 # Self-checking unit and top-level tests, after the models' own checks
 test:
-	python3 -m pytest -q dv/tests/upstream/test_models.py dv/tests/upstream/test_models_dualrate.py dv/tests/upstream/test_loopback.py dv/tests/crypt/test_crypt_model.py
+	python3 -m pytest -q dv/tests/upstream/test_models.py dv/tests/upstream/test_models_dualrate.py dv/tests/upstream/test_gmii_models.py dv/tests/upstream/test_loopback.py dv/tests/crypt/test_crypt_model.py
 	python3 dv/run_suite.py --variant $(TEST_VARIANTS) --seed $(SEED) --jobs $(JOBS)
 
 # Verilator -Wall and slang on each shipped build

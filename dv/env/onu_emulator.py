@@ -28,6 +28,7 @@ class SentFrame:
     grant_start: int = 0
     grant_length: int = 0
     lost: bool = False   # sent at the wrong rate, so no PCS takes it
+    data: bytes = b""    # data frame from the DA, no FCS
 
 
 @dataclass
@@ -101,6 +102,7 @@ class OnuEmulator:
         self.wrong_rate_bursts = 0
         self.error_byte = None
         self.last_burst = None
+        self.report_train = False
 
     # Clock
 
@@ -272,7 +274,12 @@ class OnuEmulator:
         room -= report_clocks
         items = []
         used = 0
-        while self.queue:
+        if self.report_train:
+            # Fill the window with REPORTs alone
+            while used + 2 * report_clocks <= room:
+                used += report_clocks
+                items.append(("report", self.make_report()))
+        while self.queue and not self.report_train:
             frame, size, tag = self.queue[0]
             clocks = self.frame_tq_clocks(size)
             if used + clocks > room:
@@ -318,7 +325,7 @@ class OnuEmulator:
                 frame, size, tag = item
                 depart = light_on + len(words)
                 words += frame_words(frame, llid, 0, gap_bytes=self.gap_bytes)
-                self.record(kind, llid, size, depart, tag, None, seen)
+                self.record(kind, llid, size, depart, tag, None, seen, frame)
                 continue
 
             # Hold the MPCPDU until its DA leaves at phase 0
@@ -355,7 +362,7 @@ class OnuEmulator:
                 starts.append((len(lanes), kind, tag))
                 self.lay_frame(lanes, gmii_frame(frame, llid), self.error_byte)
                 self.error_byte = None
-                self.record(kind, llid, size, depart, tag, None, seen)
+                self.record(kind, llid, size, depart, tag, None, seen, frame)
                 continue
 
             # Hold the MPCPDU until its DA, byte 8, leaves at a TQ boundary
@@ -389,11 +396,11 @@ class OnuEmulator:
             lanes.append((byte, 1 if offset == error_byte else 0))
         lanes.extend([None] * (fec_parity(len(data)) + self.gap_bytes))
 
-    def record(self, kind, llid, size, depart, tag, pdu, seen):
+    def record(self, kind, llid, size, depart, tag, pdu, seen, data=b""):
         self.sent.append(SentFrame(self.index, llid, kind, size,
                                    self.frame_tq_clocks(size), depart, depart + self.up_clocks,
                                    tag, pdu, seen.start, seen.length,
-                                   getattr(self, "sending_lost", False)))
+                                   getattr(self, "sending_lost", False), data))
 
     def say(self, text):
         if self.log:

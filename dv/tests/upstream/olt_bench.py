@@ -2,14 +2,17 @@
 
 import os
 import random
+from fractions import Fraction
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from env.burst_pcs import BurstPcs, fcs
 from env.cover import cover
 from env.fiber import EventQueue, Fiber, one_way_clocks
+from env.gmii_pcs import DualRateReceiver
 from env.onu_emulator import OnuEmulator
 from env.regmap import counter_ids
 from env.waits import rising_edges, sample
@@ -17,10 +20,12 @@ from model.gep_model.rs import crc8
 from model import mpcp
 from model.dba import Allowance, TokenRange, grant_is_legal
 from model.mpcp import CLOCK_MOD, TQ_CLOCKS, clock_diff, tq_diff
+from model.rates import GMII_PERIOD, RATE_1G, RATE_10G, arrival_clocks
 
 CLK_NS = 3.2
 CLOCK_PS = 3200
 PCLK_NS = 6.4
+GMII_NS = 8
 
 # Unit windows
 U_HOST, U_MPCP, U_DBA, U_USCHED, U_USMON = 0, 5, 6, 7, 8
@@ -50,6 +55,13 @@ US_BURST_LEAD, US_DISC_LASER = 0x14, 0x18
 
 # gep_usmon registers, byte offsets
 MON_TOL, MON_CLOSE_MARGIN, MON_MISS_LIMIT = 0x00, 0x04, 0x08
+
+# Dual-rate registers, byte offsets in the units of gep_rs, gep_mpcp, gep_dba and gep_usched
+U_RS = 1
+RS_BURST_GAP_1G, RS_RX_PATH = 0x008, 0x00C
+MPCP_DISC_INFO, MPCP_SYNC_TIME_1G = 0x0A, 0x11
+DBA_DISC_RATES, DBA_DISC_LEN_1G, DBA_REPORT_1G, DBA_MAX_FRAME_1G = 0x24, 0x28, 0x2C, 0x30
+US_SYNC_1G, US_BURST_LEAD_1G, US_RX_DELAY_10G, US_RX_DELAY_1G = 0x24, 0x28, 0x2C, 0x30
 
 # Counter ids
 CNT = {name[4:]: value for name, value in counter_ids().items()}
@@ -95,11 +107,36 @@ class Config:
         self.timeout = 3125000
         self.quarantine = 6250000
         self.max_window = 614
+
+        # Dual-rate settings, at their reset values
+        self.sync_1g = 53
+        self.report_1g = 52
+        self.max_frame_1g = 825
+        self.disc_len_1g = None
+        self.disc_rates = 0x1
+        self.burst_lead_1g = 64
+        self.rx_delay_10g = 0
+        self.rx_delay_1g = 653
+        self.gmii_phase = Fraction(1, 16)
         self.__dict__.update(kw)
+        if self.disc_len_1g is None:
+            self.disc_len_1g = self.disc_len
 
     @property
     def guards(self):
         return self.laser_on + self.sync + self.laser_off
+
+    def sync_at(self, rate):
+        return self.sync_1g if rate == RATE_1G else self.sync
+
+    def guards_at(self, rate):
+        return self.laser_on + self.sync_at(rate) + self.laser_off
+
+    def report_at(self, rate):
+        return self.report_1g if rate == RATE_1G else self.report_tq
+
+    def burst_lead_at(self, rate):
+        return self.burst_lead_1g if rate == RATE_1G else self.burst_lead
 
     @property
     def ahead_limit(self):
@@ -124,7 +161,8 @@ class Config:
 
 
 class GateRecord:
-    def __init__(self, cycle, llid, pdu, window_cycle, rtt_model):
+    def __init__(self, cycle, llid, pdu, window_cycle, rtt_model, rate=RATE_10G):
+        self.rate = rate
         self.cycle = cycle
         self.llid = llid
         self.ts = pdu.timestamp
@@ -138,15 +176,29 @@ class GateRecord:
 class OltBench:
     """Clocks, APB, XGMII on both sides, ONU emulators and the checks."""
 
-    def __init__(self, dut, cfg=None, log=None):
+    def __init__(self, dut, cfg=None, log=None, dual_rate=False):
         self.dut = dut
         self.cfg = cfg or Config()
         self.log = log or dut._log
         self.rng = random.Random(seed())
         self.cycle = 0
         self.events = EventQueue()
-        self.pcs = BurstPcs(lock_clocks=TQ_CLOCKS * self.cfg.sync - 20, rng=self.rng)
-        self.fiber = Fiber(self.events, self.pcs)
+        self.receiver = None
+        self.gmii_edge = 0
+        self.gmii_driven = None
+        self.gmii_actions = {}
+        self.burst_rates = []
+        if dual_rate:
+            cfg = self.cfg
+            self.receiver = DualRateReceiver(
+                leads=(cfg.burst_lead, cfg.burst_lead_1g), phase=cfg.gmii_phase,
+                lock_clocks=(TQ_CLOCKS * cfg.sync - 20, TQ_CLOCKS * cfg.sync_1g - 20),
+                rng=self.rng)
+            self.pcs = self.receiver.ten
+            self.fiber = Fiber(self.events, self.receiver)
+        else:
+            self.pcs = BurstPcs(lock_clocks=TQ_CLOCKS * self.cfg.sync - 20, rng=self.rng)
+            self.fiber = Fiber(self.events, self.pcs)
         self.onus = []
         self.llids = 512
         self.errors = []
@@ -169,6 +221,8 @@ class OltBench:
         self.configured = False
         self.ingress_frames = 0
         self.collisions_expected = False
+        self.disc_info = 0x0003
+        self.disc_gates = []
 
     # Errors
 
@@ -197,6 +251,12 @@ class OltBench:
             self.fail(f"bursts of onu {first.source.index} (grant {first.tag.start:#x}) and onu "
                       f"{second.source.index} (grant {second.tag.start:#x}) overlapped at "
                       f"clock {cycle}")
+        if self.receiver is not None and not self.collisions_expected:
+            for first, second, edge in self.receiver.one.collision_pairs:
+                if first.tag.discovery and second.tag.discovery:
+                    continue
+                self.fail(f"1 Gb/s bursts of onu {first.source.index} and onu "
+                          f"{second.source.index} overlapped at GMII edge {edge}")
         if self.errors:
             raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
 
@@ -215,6 +275,7 @@ class OltBench:
         dut.rst_n.value = 0
         dut.presetn.value = 0
         await Timer(1, unit="ns")
+        self.clock_origin = get_sim_time(unit="ps")
         cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns", impl="gpi").start())
         cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns", impl="gpi").start())
         dut.xgmii_rxd.value = 0x07070707
@@ -233,12 +294,70 @@ class OltBench:
         dut.pstrb.value = 0xF
         dut.pprot.value = 0
         dut.mdio_i.value = 1
+        if self.receiver is not None:
+            dut.gmii_rx_rst_n.value = 0
+            dut.gmii_rxd.value = 0
+            dut.gmii_rx_dv.value = 0
+            dut.gmii_rx_er.value = 0
+            dut.gmii_rx_clk.value = 0
+            cocotb.start_soon(self.gmii_clock())
         for _ in range(10):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         dut.presetn.value = 1
+        if self.receiver is not None:
+            dut.gmii_rx_rst_n.value = 1
         cocotb.start_soon(self.loop())
         await self.wait_ready()
+
+    async def gmii_clock(self):
+        """gmii_rx_clk with rising edge k at bench clock phase + 2.5k.
+
+        Bench clock n is the clk edge that samples the word driven in bench
+        cycle n, so the edges fall 0.2 ns or 1.4 ns after clk edges and the
+        PCS model's grid holds in simulated time.
+        """
+        dut = self.dut
+        period = GMII_NS * 1000
+        origin = self.clock_origin + int(self.cfg.gmii_phase * CLOCK_PS)
+        now = get_sim_time(unit="ps")
+        first = max(0, -(-(now - origin) // period))
+        wait = origin + first * period - now
+        if wait:
+            await Timer(wait, unit="ps")
+        cocotb.start_soon(Clock(dut.gmii_rx_clk, GMII_NS, unit="ns", impl="gpi").start())
+        self.gmii_edge = first
+        await self.gmii_loop()
+
+    async def gmii_loop(self):
+        """Drive each GMII byte half a period ahead of the edge that takes it."""
+        dut = self.dut
+        one = self.receiver.one
+        falling = FallingEdge(dut.gmii_rx_clk)
+        rxd, dv, er = dut.gmii_rxd, dut.gmii_rx_dv, dut.gmii_rx_er
+        driven = (0, 0, 0)
+        while True:
+            await falling
+            self.gmii_edge += 1
+            action = self.gmii_actions.pop(self.gmii_edge, None)
+            if action is not None:
+                action(self.gmii_edge)
+            value = one.byte_at(self.gmii_edge)
+            if value != driven:
+                if value[0] != driven[0]:
+                    rxd.value = value[0]
+                if value[1] != driven[1]:
+                    dv.value = value[1]
+                if value[2] != driven[2]:
+                    er.value = value[2]
+                driven = value
+            self.gmii_driven = value
+
+    def at_gmii_edge(self, edge, action):
+        """Call action(edge) at the falling edge just before rising edge edge."""
+        if edge <= self.gmii_edge:
+            raise TestFailure(f"GMII edge {edge} has passed, the loop is at {self.gmii_edge}")
+        self.gmii_actions[edge] = action
 
     async def wait_ready(self, limit=40000):
         self.log.info("waiting for core ready")
@@ -367,6 +486,7 @@ class OltBench:
             "mac": ((entry >> 48) & ((1 << 48) - 1)).to_bytes(6, "big"),
             "gen": (entry >> 96) & 0xF,
             "state": (entry >> 100) & 0x7,
+            "rate": (entry >> 105) & 0x1,
         }
 
     async def counter(self, name, llid=None):
@@ -412,10 +532,30 @@ class OltBench:
         await self.unit_write(U_DBA, DBA_AHEAD_LIMIT, cfg.ahead_limit)
         await self.unit_write(U_DBA, DBA_CYCLE, cfg.cycle)
         await self.unit_write(U_DBA, DBA_EXCESS, cfg.excess)
+        if self.receiver is not None:
+            await self.configure_dual_rate()
 
         # Let frames already queued leave before the checks start
         await self.clocks(3000)
         self.configured = True
+
+    async def configure_dual_rate(self):
+        cfg = self.cfg
+        self.log.info(f"programming both rates, DISC_RATES {cfg.disc_rates:#x}, 1 Gb/s D "
+                      f"{cfg.rx_delay_1g} clocks, GMII edges {float(cfg.gmii_phase * 3.2):.1f} ns "
+                      f"after clk edges")
+        await self.mpcp_write(MPCP_SYNC_TIME_1G, cfg.sync_1g)
+        await self.unit_write(U_USCHED, US_SYNC_1G, cfg.sync_1g)
+        await self.unit_write(U_USCHED, US_BURST_LEAD_1G, cfg.burst_lead_1g)
+        await self.unit_write(U_USCHED, US_RX_DELAY_10G, cfg.rx_delay_10g)
+        await self.unit_write(U_USCHED, US_RX_DELAY_1G, cfg.rx_delay_1g)
+        await self.unit_write(U_DBA, DBA_DISC_LEN_1G, cfg.disc_len_1g)
+        await self.unit_write(U_DBA, DBA_REPORT_1G, cfg.report_1g)
+        await self.unit_write(U_DBA, DBA_MAX_FRAME_1G, cfg.max_frame_1g)
+        await self.unit_write(U_DBA, DBA_DISC_RATES, cfg.disc_rates)
+        self.disc_info = await self.mpcp_read(MPCP_DISC_INFO) & 0xFFFF
+        self.check(self.disc_info == 0x0003, f"DISC_INFO reads {self.disc_info:#06x}, reset "
+                                             f"value 0x0003")
 
     async def set_allowance(self, llids, committed, peak, g_bucket, p_bucket, max_grant):
         value = (committed | (peak << 16) | (g_bucket << 32) | (p_bucket << 48)
@@ -432,8 +572,9 @@ class OltBench:
     def add_onu(self, km=2.0, down=None, up=None, **kw):
         index = len(self.onus)
         mac = bytes([0x02, 0x00, 0x00, 0x01, index >> 8, index & 0xFF])
-        onu = OnuEmulator(index, mac, random.Random(self.rng.getrandbits(32)), self.log,
-                          laser_on=self.cfg.laser_on, laser_off=self.cfg.laser_off, **kw)
+        laser = {"laser_on": self.cfg.laser_on, "laser_off": self.cfg.laser_off}
+        laser.update(kw)
+        onu = OnuEmulator(index, mac, random.Random(self.rng.getrandbits(32)), self.log, **laser)
         down = one_way_clocks(km) if down is None else down
         up = one_way_clocks(km) if up is None else up
         self.fiber.attach(onu, down, up)
@@ -441,6 +582,12 @@ class OltBench:
         return onu
 
     def rtt_model_tq(self, onu):
+        if self.rate_of(onu) == RATE_1G and self.time_ref is not None:
+            # Count the GMII edge phase from an OLT TQ boundary, where the DA leaves the ONU
+            boundary = (self.time_ref[0] - self.time_ref[1]) % TQ_CLOCKS
+            phase = (self.cfg.gmii_phase - boundary) % GMII_PERIOD
+            arrival = arrival_clocks(RATE_1G, onu.down_clocks + onu.up_clocks, phase)
+            return mpcp.rtt_tq(arrival // TQ_CLOCKS, arrival % TQ_CLOCKS, 0, self.cfg.rx_delay_1g)
         return (onu.down_clocks + onu.up_clocks + 2) // TQ_CLOCKS
 
     def onu_by_llid(self, llid):
@@ -468,6 +615,8 @@ class OltBench:
         falling = FallingEdge(dut.clk)
         xgmii_txd, xgmii_txc = dut.xgmii_txd, dut.xgmii_txc
         burst_start, tvalid = dut.burst_start, dut.m_axis_tvalid
+        receiver = self.receiver
+        burst_rate = dut.burst_rate if receiver is not None else None
         while True:
             await falling
             self.cycle += 1
@@ -492,13 +641,20 @@ class OltBench:
             # Strobe and egress
             if sample(burst_start):
                 self.burst_starts.append(cycle)
+                if receiver is not None:
+                    rate = sample(burst_rate)
+                    if rate is None:
+                        self.fail(f"clock {cycle}: burst_rate is X with burst_start")
+                        rate = RATE_10G
+                    self.burst_rates.append((cycle, rate))
+                    receiver.strobe(cycle, rate)
             if sample(tvalid):
                 self.egress_beat(cycle)
 
             if self.events.heap and self.events.heap[0][0] <= cycle:
                 self.events.run_until(cycle)
             if cycle % 50000 == 0:
-                self.pcs.prune(cycle)
+                (receiver or self.pcs).prune(cycle)
 
     # Downstream parsing
 
@@ -580,8 +736,9 @@ class OltBench:
                 self.check(pdu.port not in self.llid_owner,
                            f"LLID {pdu.port:#x} assigned while still owned")
                 self.llid_owner[pdu.port] = onu
-                self.check(pdu.sync_time == self.cfg.sync,
-                           f"REGISTER sync time {pdu.sync_time}, expected {self.cfg.sync}")
+                want = self.cfg.sync_at(self.rate_of(onu))
+                self.check(pdu.sync_time == want,
+                           f"REGISTER sync time {pdu.sync_time}, expected {want}")
             elif pdu.flags == mpcp.REG_DEREGISTER:
                 self.llid_owner.pop(pdu.port, None)
         else:
@@ -589,15 +746,19 @@ class OltBench:
 
     def on_gate(self, cycle, llid, mode, pdu):
         cfg = self.cfg
+        rate = RATE_10G
         if pdu.discovery:
             self.check(llid == mpcp.BCAST_LLID and mode == 1,
                        f"discovery GATE with LLID {llid:#x} mode {mode}")
             rtt = 0
+            if self.receiver is not None:
+                rate = self.check_disc_info(cycle, pdu)
         else:
             self.check(mode == 0 and llid != mpcp.BCAST_LLID,
                        f"normal GATE with LLID {llid:#x} mode {mode}")
             onu = self.onu_by_llid(llid)
             rtt = self.rtt_model_tq(onu) if onu else None
+            rate = self.rate_of(onu)
         if not self.check(len(pdu.grants) == 1, f"GATE with {len(pdu.grants)} grants"):
             return
         grant = pdu.grants[0]
@@ -605,7 +766,7 @@ class OltBench:
         if rtt is not None:
             window_cycle = cycle + TQ_CLOCKS * tq_diff((grant.start + rtt) % mpcp.TIME_MOD,
                                                        pdu.timestamp)
-        record = GateRecord(cycle, llid, pdu, window_cycle, rtt)
+        record = GateRecord(cycle, llid, pdu, window_cycle, rtt, rate)
         self.gates.append(record)
 
         # Deadline: the GATE leaves by start - ONU_PROC - GATE
@@ -616,13 +777,32 @@ class OltBench:
             self.log.info(f"clock {cycle}: discovery GATE, start {grant.start:#010x}, "
                           f"length {grant.length} TQ, {tq_diff(grant.start, pdu.timestamp)} TQ "
                           f"ahead")
-            want = cfg.disc_laser_on + cfg.sync + cfg.disc_len + cfg.disc_laser_off
+            disc_len = cfg.disc_len_1g if rate == RATE_1G else cfg.disc_len
+            want = cfg.disc_laser_on + cfg.sync_at(rate) + disc_len + cfg.disc_laser_off
             self.check(grant.length == want, f"discovery GATE length {grant.length}, "
                                              f"expected {want}")
         else:
-            self.check(grant.length >= cfg.guards + cfg.report_tq,
+            self.check(grant.length >= cfg.guards_at(rate) + cfg.report_at(rate),
                        f"GATE to {llid:#x} of {grant.length} TQ is shorter than its guards "
                        f"and REPORT allowance")
+
+    def rate_of(self, onu):
+        return getattr(onu, "rate", RATE_10G) if onu is not None else RATE_10G
+
+    def check_disc_info(self, cycle, pdu):
+        """Rate of a discovery GATE, from its window bit, with its sync time and capability bits."""
+        info = pdu.disc_info
+        window = info & mpcp.DISC_WINDOW_BITS
+        self.check(window in (mpcp.DISC_INFO_1G, mpcp.DISC_INFO_10G),
+                   f"discovery GATE at clock {cycle} carries {info:#06x}, not one window bit")
+        rate = RATE_1G if window == mpcp.DISC_INFO_1G else RATE_10G
+        want = mpcp.window_disc_info(self.disc_info, rate)
+        self.check(info == want, f"discovery GATE at clock {cycle} carries {info:#06x}, "
+                                 f"expected {want:#06x}")
+        self.check(pdu.sync_time == self.cfg.sync_at(rate),
+                   f"discovery GATE of rate {rate} with sync time {pdu.sync_time}")
+        self.disc_gates.append((cycle, rate))
+        return rate
 
     # Egress
 
@@ -691,10 +871,11 @@ class OltBench:
                 continue
             if start + TQ_CLOCKS * 20 > self.cycle:
                 continue
-            if start - self.cfg.burst_lead not in strobes:
+            lead = self.cfg.burst_lead_at(gate.rate)
+            if start - lead not in strobes:
                 missing += 1
                 if missing <= 3:
-                    self.fail(f"no burst_start {self.cfg.burst_lead} clocks before the window "
+                    self.fail(f"no burst_start {lead} clocks before the window "
                               f"of {gate.llid:#x} at clock {start}")
         return missing
 
@@ -783,7 +964,7 @@ class OltBench:
         """Every data frame that reached the OLT before settle_cycle left on the egress."""
         delivered = {frame[3][14:19] for frame in self.egress if not frame[2]}
         missing = [f for f in self.data_sent() if f.arrival < settle_cycle
-                   and f.tag not in delivered]
+                   and f.tag not in delivered and not f.lost]
         self.check(not missing, f"{len(missing)} upstream frames never left the egress, "
                                 f"first from onu {missing[0].onu} at clock {missing[0].arrival}"
                    if missing else "")
