@@ -425,6 +425,119 @@ The model leaves out the pending places of REGISTER_REQ, the strobe of a
 window placed with less time than its lead, and a burst that runs past its
 window into a window of the other rate.
 
+Dual-rate top level
+-------------------
+
+The dual-rate tests run ``gep_olt`` with ONU emulators of both rates. The
+bench drives ``gmii_rx_clk`` at 125 MHz with its rising edges 0.2 ns (or
+1.4 ns) after a ``clk`` edge, and it feeds the GMII port from the 1 Gb/s PCS
+model and the XGMII from the 10 Gb/s one, both behind a model of the
+dual-rate receiver. The bench samples ``burst_rate`` at every
+``burst_start`` and hands it to the receiver.
+
+============================ ====================================================
+Part                         Function
+============================ ====================================================
+1 Gb/s PCS model             puts a byte whose first bit reached the receiver at
+                             clock t on the first ``gmii_rx_clk`` edge at or after
+                             t + 640 clocks, carries RS(255,239) parity on the
+                             line only, drives RX_ER with RX_DV where two 1 Gb/s
+                             bursts are lit at once, and loses bytes in its lock
+                             time of ``5 x SYNC_1G_TQ - 20`` clocks
+Dual-rate receiver           from each window's start (strobe plus the strobe lead
+                             of its rate) routes light to the PCS of the rate on
+                             ``burst_rate``, so light at the wrong rate reaches
+                             neither path, and puts noise on the other path
+                             (random RXD with RX_DV and RX_ER low, idle or data
+                             words without a Start on the XGMII)
+1 Gb/s ONU emulator          the 10 Gb/s emulator with a rate: 2 bytes a TQ, 16
+                             parity bytes for each started 239 bytes of preamble
+                             and frame, answers only discovery GATEs that open a
+                             window of its rate, sends 0x0011 (0x0013 when it can
+                             send at both rates), and its DA on a TQ boundary
+10 Gb/s ONU emulator         unchanged, except that its REGISTER_REQ carries
+                             0x0022 and it passes by a GATE that opens a 1 Gb/s
+                             window alone
+============================ ====================================================
+
+The expected RTT of a 1 Gb/s link comes from ``rates.arrival_1g`` with the
+GMII phase counted from an OLT TQ boundary, less the 653 clocks of D, so the
+stored RTT is compared exactly with the model and within 1 TQ of the fiber.
+Every check of the release 1.1 tests runs too, with the guards, sync time and
+REPORT allowance of each window's rate. Two placement invariants are checked
+on the whole timeline with ``timeline.fiber_faults``, using the RTTs read
+from the link table.
+
+The model checks of these parts run without the simulator::
+
+  python3 -m pytest dv/tests/upstream/test_gmii_models.py
+
+====================================== =================================================
+Test                                   What it shows
+====================================== =================================================
+test_byte_timing_both_phases           edges 0.2 ns and 1.4 ns after ``clk`` edges, every
+                                       byte on the first edge at or after t + P
+test_fec_stretch                       16 and 112 parity bytes for 64 and 1,518-byte
+                                       frames, the 52 and 825 TQ of the gep_dba page, a
+                                       gap of 31 words after a 1,518-byte frame
+test_receive_delay_budget              D = 640 + 13 = 653 clocks, the worked example of
+                                       the top-level page through the PCS model, RTT
+                                       error at most 0.8 TQ over a sweep
+test_overlap_and_noise                 two lit bursts give RX_ER with RX_DV, noise never
+                                       carries RX_DV or RX_ER
+test_routing_by_rate                   bursts of each rate in windows of each rate, noise
+                                       without a Start, 1 Gb/s light over a 10 Gb/s burst
+test_onu_answers_its_rate              REGISTER_REQs of 0x0011, 0x0013 and 0x0022 only in
+                                       windows of the ONU's rate
+test_onu_1g_burst_layout               laser-on and sync at 2 bytes a TQ, the DA on a TQ
+                                       boundary, the REGISTER_REQ on the GMII
+test_onu_1g_data_and_report            REPORT totals in 1 Gb/s line time, a burst that
+                                       fits its grant, RX_ER on one byte
+test_wrong_rate_burst_reaches_nothing  a burst at the wrong rate reaches no PCS
+====================================== =================================================
+
+The top-level module is ``test_dualrate``. Each test registers its links
+once, with DISC_RATES = 3 and discovery offsets chosen so that no two
+REGISTER_REQs meet unless the test wants them to, and then runs its cases
+one after the other on those links.
+
+============================== =================================================
+Test                           What it shows
+============================== =================================================
+test_register_and_traffic      8 links of each rate register, the 1 Gb/s ones at
+                               0 to 3 km with fiber lengths spread inside one
+                               byte time; RTT exact to the model and within 1 TQ;
+                               link rate bit; two 1 Gb/s REGISTER_REQs collide
+                               and both retry; REGISTER_REQs with 0x0020 and with
+                               0x0023 on the 1 Gb/s path count
+                               CNT_MPCP_RATE_DROP once each; a 1 Gb/s ONU
+                               answering 10 Gb/s windows is seen nowhere; traffic
+                               of both rates checked frame by frame on the
+                               egress; laser-on and laser-off of 1 TQ; switches
+                               between back-to-back windows at gaps of 0 and
+                               131 TQ; ``burst_rate`` at every strobe
+test_receive_faults            three false-carrier runs count three events and a
+                               frame that starts with RX_ER counts nothing; RX_ER
+                               in byte 40 of a frame counts CNT_MAC_RX_FCS_ERR
+                               and the frame is lost; a burst at the wrong rate
+                               closes its window missing; bursts moved by
+                               TOL_TQ + 12 TQ count early and late; bursts 60 TQ
+                               late count CNT_RS_RX_CUT where a 10 Gb/s window
+                               follows and a frame is in progress at its select
+test_resets_and_link_faults    a GMII reset alone in a frame counts one
+                               CNT_RS_RX_CUT, RS_RX_PATH shows it, and the frame
+                               whose RX_DV rises at the first edge after the
+                               release leaves whole; a REPORT train in a 1 Gb/s
+                               window straddles a deregistration and one REPORT
+                               counts stale; a 1 Gb/s link drifting past the
+                               guard is deregistered; a core reset during a
+                               1 Gb/s frame loses it without a count, the first
+                               egress transfer is a null beat and false carrier
+                               at the first edge after a GMII reset counts once
+test_time_wrap_both_rates      links of both rates granted on both sides of the
+                               2^32 TQ wrap with every check intact
+============================== =================================================
+
 Cover points
 ------------
 
@@ -460,6 +573,29 @@ cover point                          test                             condition
                                                                       least one maximum frame
 ``up_quarantine_expiry``             test_case3_dereg_quarantine      LLID freed after its quarantine and
                                                                       not reused in it
+``dual_rtt_10G``                     test_register_and_traffic        10 Gb/s link RTT within 1 TQ
+``dual_rtt_1G``                      test_register_and_traffic        1 Gb/s link RTT within 1 TQ
+``dual_register_collision_1g``       test_register_and_traffic        two 1 Gb/s REGISTER_REQs overlapped
+``dual_rate_drop``                   test_register_and_traffic        every rate-check failure counted once
+``dual_switch_10G_to_1G``            test_register_and_traffic        1 Gb/s window right behind a 10 Gb/s
+                                                                      one
+``dual_switch_1G_to_10G``            test_register_and_traffic        10 Gb/s window 131 TQ behind a 1 Gb/s
+                                                                      one
+``dual_false_carrier``               test_receive_faults              three false-carrier runs counted
+``dual_wrong_rate_missing``          test_receive_faults              wrong-rate burst closed its window
+                                                                      missing
+``dual_overrun_cut``                 test_receive_faults              overrun into a 10 Gb/s window cut
+``dual_gmii_reset_mid_frame``        test_resets_and_link_faults      GMII reset cut a frame
+``dual_gmii_first_edge_frame``       test_resets_and_link_faults      frame at the first edge after the GMII
+                                                                      reset left whole
+``dual_report_after_dereg_1g``       test_resets_and_link_faults      1 Gb/s REPORT counted stale
+``dual_drift_1g``                    test_resets_and_link_faults      1 Gb/s drift counted
+``dual_core_reset_1g_in_fifo``       test_resets_and_link_faults      1 Gb/s frame lost at a core reset
+                                                                      without a count
+``dual_wrap_10G``                    test_time_wrap_both_rates        10 Gb/s grant starts on both sides of
+                                                                      the wrap
+``dual_wrap_1G``                     test_time_wrap_both_rates        1 Gb/s grant starts on both sides of
+                                                                      the wrap
 ===================================  ===============================  ======================================
 
 Results
