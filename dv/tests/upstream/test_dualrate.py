@@ -8,8 +8,8 @@ from model import mpcp
 from model.mpcp import TIME_MOD, TQ_CLOCKS, tq_add, tq_diff
 from model.rates import RATE_1G, RATE_10G, RX_DELAYS, rate_gap
 from model.timeline import fiber_faults
-from olt_bench import (LINK_REGISTERED, MPCP_DEREG, MPCP_TIME_LOAD, MPCP_TIME_SET, RS_RX_PATH,
-                       U_RS, Config, OltBench)
+from olt_bench import (DBA_DISC_PERIOD, LINK_REGISTERED, MPCP_DEREG, MPCP_TIME_LOAD,
+                       MPCP_TIME_SET, RS_RX_PATH, U_DBA, U_RS, Config, OltBench)
 
 LLIDS = range(64)
 RATE_NAME = {RATE_10G: "10G", RATE_1G: "1G"}
@@ -46,9 +46,18 @@ async def dual_bench(dut, tens, ones, cfg=None, saturate=6000):
     return bench
 
 
+async def early_discovery(bench):
+    """Enable with a short discovery period so the first windows come at once, then restore it."""
+    await bench.unit_write(U_DBA, DBA_DISC_PERIOD, 200)
+    await bench.enable()
+    await bench.wait_for(lambda: bench.disc_gates, 100000, "the first discovery GATE", step=50)
+    await bench.unit_write(U_DBA, DBA_DISC_PERIOD, bench.cfg.disc_period)
+
+
 async def register(bench, onus, limit=600000):
     """Bring the bench up, register the ONUs and give the 1 Gb/s links a maximum frame."""
     await bench.bring_up()
+    await early_discovery(bench)
     await bench.register_all(limit=limit, onus=onus)
     ones = [onu.llid for onu in onus if onu.rate == RATE_1G]
     bench.log.info(f"maximum grant {ONE_G_ALLOWANCE[4]} TQ for the 1 Gb/s LLIDs {ones}")
@@ -160,7 +169,7 @@ async def test_register_and_traffic(dut):
     pair[1].forced_offset = pair[0].forced_offset
 
     await bench.bring_up()
-    await bench.enable()
+    await early_discovery(bench)
     await bench.wait_for(lambda: all(onu.register_reqs >= 1 for onu in pair), 300000,
                          "the colliding 1 Gb/s REGISTER_REQs")
     pair[1].forced_offset = spare
@@ -391,7 +400,7 @@ async def test_receive_faults(dut):
 
     # 1 Gb/s bursts that run past their window, cut where a 10 Gb/s window follows
     before = await counters(bench, ["RS_RX_CUT"], [])
-    expected, unsure, cut_tags = await overrun(bench, victim)
+    expected, unsure, cut_tags = await overrun(bench)
     await bench.clocks(10000)
     change = await deltas(bench, before, [])
     bench.log.info(f"after 1 Gb/s bursts 60 TQ late: {change}, {expected} cuts expected, "
@@ -411,17 +420,29 @@ def pin_clock(one, edge):
     return edge_clock(edge, one.phase) + 11
 
 
-async def overrun(bench, victim, attempts=6, late=60):
+def before_10g(bench):
+    """The 1 Gb/s ONU whose last window was followed by a 10 Gb/s one, if any."""
+    normal = [gate for gate in bench.gates if not gate.discovery]
+    for first, second in reversed(list(zip(normal, normal[1:]))):
+        onu = bench.onu_by_llid(first.llid)
+        if first.rate == RATE_1G and second.rate == RATE_10G and onu is not None:
+            return onu
+    return None
+
+
+async def overrun(bench, attempts=6, late=60):
     """Send bursts late so that their tails run past the window; return the expected cuts.
 
-    A tail frame is cut when it is in progress at gep_rs at the receive select of
-    the next window and that window is of 10 Gb/s. Cases within 15 clocks of
-    the select are left out of the count.
+    Each attempt moves the next burst of the 1 Gb/s ONU that a 10 Gb/s window
+    followed last. A tail frame is cut when it is in progress at gep_rs at the
+    receive select of the next window and that window is of 10 Gb/s. Cases
+    within 15 clocks of the select are left out of the count.
     """
     one = bench.receiver.one
     expected = unsure = 0
     cut_tags = []
     for attempt in range(attempts):
+        victim = before_10g(bench) or bench.onus[-1]
         victim.burst_shift.append(TQ_CLOCKS * late)
         burst = await next_burst(bench, victim, lambda b: isinstance(b, GmiiBurst),
                                  what="a late 1 Gb/s burst")
@@ -448,7 +469,7 @@ async def overrun(bench, victim, attempts=6, late=60):
                         frame.lost = True
             else:
                 unsure += 1
-        bench.log.info(f"late burst {attempt}: next window {after.llid:#x} of "
+        bench.log.info(f"late burst {attempt} of {victim.llid:#x}: next window {after.llid:#x} of "
                        f"{RATE_NAME[after.rate]}, {expected} cuts expected so far")
     return expected, unsure, cut_tags
 
@@ -612,6 +633,7 @@ async def test_time_wrap_both_rates(dut):
     for onu in bench.onus:
         onu.discovery_enabled = False
     await bench.bring_up()
+    await bench.unit_write(U_DBA, DBA_DISC_PERIOD, 200)
     await bench.enable(poll=False, discovery=True)
     await bench.wait_for(lambda: bench.time_ref is not None, 100000, "the first MPCPDU")
 
@@ -620,6 +642,7 @@ async def test_time_wrap_both_rates(dut):
         now = bench.olt_clocks(bench.cycle) // TQ_CLOCKS
         await load_time(bench, (now + (1 << 30)) % TIME_MOD)
     await load_time(bench, TIME_MOD - 40000)
+    await bench.unit_write(U_DBA, DBA_DISC_PERIOD, bench.cfg.disc_period)
     await bench.clocks(max(onu.down_clocks for onu in bench.onus) + 2000)
     for onu in bench.onus:
         onu.discovery_enabled = True
