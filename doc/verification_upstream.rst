@@ -518,8 +518,9 @@ test_register_and_traffic      8 links of each rate register, the 1 Gb/s ones at
                                131 TQ; ``burst_rate`` at every strobe
 test_receive_faults            three false-carrier runs count three events and a
                                frame that starts with RX_ER counts nothing; RX_ER
-                               in byte 40 of a frame counts CNT_MAC_RX_FCS_ERR
-                               and the frame is lost; a burst at the wrong rate
+                               in byte 100 of a frame counts CNT_MAC_RX_FCS_ERR
+                               (CNT_MAC_RX_RUNT or nothing for a frame too
+                               short) and the frame is lost; a burst at the wrong rate
                                closes its window missing; bursts moved by
                                TOL_TQ + 12 TQ count early and late; bursts 60 TQ
                                late count CNT_RS_RX_CUT where a 10 Gb/s window
@@ -582,6 +583,8 @@ cover point                          test                             condition
 ``dual_switch_1G_to_10G``            test_register_and_traffic        10 Gb/s window 131 TQ behind a 1 Gb/s
                                                                       one
 ``dual_false_carrier``               test_receive_faults              three false-carrier runs counted
+``dual_rx_er_in_frame``              test_receive_faults              RX_ER after 92 frame bytes counted as
+                                                                      an FCS error
 ``dual_wrong_rate_missing``          test_receive_faults              wrong-rate burst closed its window
                                                                       missing
 ``dual_overrun_cut``                 test_receive_faults              overrun into a 10 Gb/s window cut

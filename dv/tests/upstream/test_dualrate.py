@@ -358,20 +358,30 @@ async def test_receive_faults(dut):
     cover("dual_false_carrier", change["RS_FALSE_CARRIER"] == 3)
 
     # RX_ER inside the first data frame of a burst, after the preamble
+    names.append("MAC_RX_RUNT")
+    error_byte = 100
     before = await counters(bench, names, [llid])
-    victim.error_byte = 40
+    victim.error_byte = error_byte
     burst = await next_burst(bench, victim, lambda b: data_starts(b), what="a 1 Gb/s data burst")
     victim.error_byte = None
     marked = next(frame for frame in victim.sent if frame.kind == "data"
                   and frame.grant_start == burst.tag.start)
-    marked.lost = True
+
+    # The frame ends at the Error with the bytes before it, and the first matching row of
+    # the MAC's receive checks counts it
+    hit = error_byte < 8 + marked.size
+    length = error_byte - 8 if hit else marked.size
+    expect = {"MAC_RX_FCS_ERR": int(hit and length >= 64), "MAC_RX_RUNT": int(hit and length < 64)}
+    marked.lost = hit
     await bench.clocks(8000)
     change = await deltas(bench, before, [llid])
-    bench.log.info(f"after RX_ER in byte 40 of a frame: {change}")
-    bench.check(change["MAC_RX_FCS_ERR"] == 1, f"CNT_MAC_RX_FCS_ERR counted "
-                                               f"{change['MAC_RX_FCS_ERR']}, expected 1")
-    bench.check(not any(data[14:19] == marked.tag for _, _, _, data in bench.egress),
-                "the frame with RX_ER left the egress")
+    bench.log.info(f"after RX_ER in byte {error_byte} of a frame of {marked.size} bytes: {change}")
+    for name, count in expect.items():
+        bench.check(change[name] == count, f"CNT_{name} counted {change[name]}, expected {count}")
+    delivered = any(data[14:19] == marked.tag for _, _, _, data in bench.egress)
+    bench.check(delivered != hit, f"the frame {'with' if hit else 'without'} RX_ER "
+                                  f"{'left' if delivered else 'did not leave'} the egress")
+    cover("dual_rx_er_in_frame", hit and change["MAC_RX_FCS_ERR"] == 1)
 
     # A burst at the wrong rate: its window closes missing
     before = await counters(bench, names, [llid])
