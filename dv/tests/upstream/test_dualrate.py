@@ -46,18 +46,9 @@ async def dual_bench(dut, tens, ones, cfg=None, saturate=6000):
     return bench
 
 
-async def early_discovery(bench):
-    """Enable with a short discovery period so the first windows come at once, then restore it."""
-    await bench.unit_write(U_DBA, DBA_DISC_PERIOD, 200)
-    await bench.enable()
-    await bench.wait_for(lambda: bench.disc_gates, 100000, "the first discovery GATE", step=50)
-    await bench.unit_write(U_DBA, DBA_DISC_PERIOD, bench.cfg.disc_period)
-
-
 async def register(bench, onus, limit=600000):
     """Bring the bench up, register the ONUs and give the 1 Gb/s links a maximum frame."""
     await bench.bring_up()
-    await early_discovery(bench)
     await bench.register_all(limit=limit, onus=onus)
     ones = [onu.llid for onu in onus if onu.rate == RATE_1G]
     bench.log.info(f"maximum grant {ONE_G_ALLOWANCE[4]} TQ for the 1 Gb/s LLIDs {ones}")
@@ -169,7 +160,7 @@ async def test_register_and_traffic(dut):
     pair[1].forced_offset = pair[0].forced_offset
 
     await bench.bring_up()
-    await early_discovery(bench)
+    await bench.enable()
     await bench.wait_for(lambda: all(onu.register_reqs >= 1 for onu in pair), 300000,
                          "the colliding 1 Gb/s REGISTER_REQs")
     pair[1].forced_offset = spare
@@ -643,7 +634,7 @@ async def test_time_wrap_both_rates(dut):
     for onu in bench.onus:
         onu.discovery_enabled = False
     await bench.bring_up()
-    await bench.unit_write(U_DBA, DBA_DISC_PERIOD, 200)
+    await bench.unit_write(U_DBA, DBA_DISC_PERIOD, 2000)
     await bench.enable(poll=False, discovery=True)
     await bench.wait_for(lambda: bench.time_ref is not None, 100000, "the first MPCPDU")
 
