@@ -267,6 +267,8 @@ async def fault_bench(dut, cfg=None):
     """Two 10 Gb/s and three 1 Gb/s links at 2 km, registered, with traffic."""
     bench = await dual_bench(dut, [2.0, 2.01], [2.0, 2.02, 2.05],
                              cfg or dual_config(laser_on=8, laser_off=8))
+    for onu in bench.onus:
+        onu.thresholds = [1000, 500]
     space_offsets([onu for onu in bench.onus if onu.rate == RATE_10G], slot=60)
     space_offsets([onu for onu in bench.onus if onu.rate == RATE_1G], slot=150)
     await register(bench, bench.onus)
@@ -486,8 +488,7 @@ async def test_resets_and_link_faults(dut):
     # Reset the GMII side in the first frame and release it for the second to start at the
     # first edge that is taken whole
     before = await counters(bench, ["RS_RX_CUT", "MAC_RX_FCS_ERR", "RS_SLD_DISCARD"], [])
-    burst = await next_burst(bench, victim, lambda b: len(data_starts(b)) >= 2 and
-                             data_starts(b)[1] - data_starts(b)[0] > 300,
+    burst = await next_burst(bench, victim, lambda b: len(data_starts(b)) >= 2,
                              what="a 1 Gb/s burst with two data frames")
     first_edge = one.light_edge(burst.arrival)
     frame_one, frame_two = (first_edge + offset for offset in data_starts(burst)[:2])
@@ -503,12 +504,14 @@ async def test_resets_and_link_faults(dut):
     def release_reset(edge):
         dut_handle.gmii_rx_rst_n.value = 1
 
-    # Released before edge frame_two - 2, out of reset at frame_two - 1
-    bench.at_gmii_edge(frame_one + 100, assert_reset)
+    # Assert inside the first frame, at least 72 bytes long, and release before edge
+    # frame_two - 2, so the GMII side is out of reset at frame_two - 1
+    bench.at_gmii_edge(frame_one + 60, assert_reset)
     bench.at_gmii_edge(frame_two - 2, release_reset)
-    bench.log.info(f"GMII reset from edge {frame_one + 100} to {frame_two - 2}, frames at edges "
+    bench.log.info(f"GMII reset from edge {frame_one + 60} to {frame_two - 2}, frames at edges "
                    f"{frame_one} and {frame_two}")
-    await bench.wait_for(lambda: bench.gmii_edge > frame_one + 110, 20000, "the GMII reset")
+    await bench.wait_for(lambda: bench.gmii_edge > frame_one + 62, 20000, "the GMII reset",
+                         step=1)
     path.append(await bench.unit_read(U_RS, RS_RX_PATH))
     await bench.wait_for(lambda: bench.gmii_edge > frame_two + 50, 20000, "the GMII release")
     path.append(await bench.unit_read(U_RS, RS_RX_PATH))
