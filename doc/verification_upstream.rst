@@ -496,8 +496,9 @@ test_onu_1g_data_and_report            REPORT totals in 1 Gb/s line time, a burs
 test_wrong_rate_burst_reaches_nothing  a burst at the wrong rate reaches no PCS
 ====================================== =================================================
 
-The top-level module is ``test_dualrate``. Each test registers its links
-once, with DISC_RATES = 3 and discovery offsets chosen so that no two
+The top-level module is ``test_dualrate``. test_register_and_traffic runs
+the GMII edges 0.2 ns after the ``clk`` edges and the other tests 1.4 ns
+after them. Each test registers its links once, with DISC_RATES = 3 and discovery offsets chosen so that no two
 REGISTER_REQs meet unless the test wants them to, and then runs its cases
 one after the other on those links.
 

@@ -1,5 +1,7 @@
 # Dual-rate upstream at the OLT top level
 
+from fractions import Fraction
+
 import cocotb
 
 from env.cover import cover
@@ -14,6 +16,9 @@ from olt_bench import (DBA_DISC_PERIOD, LINK_REGISTERED, MPCP_DEREG, MPCP_TIME_L
 LLIDS = range(64)
 RATE_NAME = {RATE_10G: "10G", RATE_1G: "1G"}
 ONE_G_ALLOWANCE = (0x0400, 0x0C00, 2048, 2048, 1024)
+
+# GMII edges 1.4 ns after clk edges, the other end of the crossing term
+LATE_PHASE = Fraction(7, 16)
 
 
 def dual_config(**kw):
@@ -266,7 +271,7 @@ def check_strobe_rates(bench, rtts):
 async def fault_bench(dut, cfg=None):
     """Two 10 Gb/s and three 1 Gb/s links at 2 km, registered, with traffic."""
     bench = await dual_bench(dut, [2.0, 2.01], [2.0, 2.02, 2.05],
-                             cfg or dual_config(laser_on=8, laser_off=8))
+                             cfg or dual_config(laser_on=8, laser_off=8, gmii_phase=LATE_PHASE))
     for onu in bench.onus:
         onu.thresholds = [1000, 500]
     space_offsets([onu for onu in bench.onus if onu.rate == RATE_10G], slot=60)
@@ -631,7 +636,8 @@ async def load_time(bench, tq):
 async def test_time_wrap_both_rates(dut):
     """Links of both rates are granted across the 2^32 TQ wrap."""
     bench = await dual_bench(dut, [2.0, 2.01], [2.0, 2.03],
-                             dual_config(laser_on=8, laser_off=8, disc_len_1g=1024))
+                             dual_config(laser_on=8, laser_off=8, disc_len_1g=1024,
+                                         gmii_phase=LATE_PHASE))
     space_offsets([onu for onu in bench.onus if onu.rate == RATE_10G], slot=60)
     space_offsets([onu for onu in bench.onus if onu.rate == RATE_1G], slot=150)
     for onu in bench.onus:
