@@ -103,6 +103,8 @@ class OnuEmulator:
         self.error_byte = None
         self.last_burst = None
         self.report_train = False
+        self.register_wait = None
+        self.request_light = None
 
     # Clock
 
@@ -231,6 +233,12 @@ class OnuEmulator:
     def on_discovery(self, seen, pdu):
         if not self.discovery_enabled or not self.answers(pdu.disc_info):
             return
+
+        # With register_wait set, a GATE that comes before the REGISTER could is no sign of loss
+        if (self.state == "requested" and self.register_wait is not None
+                and seen.da_cycle < self.request_light + self.up_clocks + self.down_clocks
+                + self.register_wait):
+            return
         if self.state == "requested":
             self.state = "idle"
             self.backoff = self.rng.randint(1, self.max_backoff)
@@ -252,6 +260,7 @@ class OnuEmulator:
             self.late_grants.append(seen)
             return
         self.state = "requested"
+        self.request_light = light_on
         self.register_reqs += 1
         self.burst(seen, light_on, [("register_req", request)], mpcp.BCAST_LLID)
 

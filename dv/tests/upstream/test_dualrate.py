@@ -45,6 +45,7 @@ async def dual_bench(dut, tens, ones, cfg=None, saturate=6000):
     for km in ones:
         bench.add_onu(km=km, rate=RATE_1G)
     for onu in bench.onus:
+        onu.register_wait = 5000
         onu.saturate_bytes = saturate
         onu.thresholds = [600, 300]
         onu.top_up()
@@ -154,6 +155,8 @@ async def test_register_and_traffic(dut):
     release = bench.add_onu(km=2.0, disc_info=mpcp.DISC_INFO_10G)
     other = bench.add_onu(km=2.0, rate=RATE_1G, disc_info=0x0023)
     wrong = bench.add_onu(km=2.0, rate=RATE_1G)
+    for onu in (release, other, wrong):
+        onu.register_wait = 5000
     wrong.answer_rate = RATE_10G
     space_offsets([onu for onu in bench.onus if onu.answer_rate == RATE_10G], slot=60)
     space_offsets([onu for onu in bench.onus if onu.answer_rate == RATE_1G], slot=150)
