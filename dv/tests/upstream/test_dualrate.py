@@ -15,7 +15,7 @@ from olt_bench import (DBA_DISC_PERIOD, LINK_REGISTERED, MPCP_DEREG, MPCP_TIME_L
 
 LLIDS = range(64)
 RATE_NAME = {RATE_10G: "10G", RATE_1G: "1G"}
-ONE_G_ALLOWANCE = (0x0400, 0x0C00, 2048, 2048, 1024)
+ONE_G_ALLOWANCE = (0x1000, 0x2000, 4096, 4096, 1024)
 
 # GMII edges 1.4 ns after clk edges, the other end of the crossing term
 LATE_PHASE = Fraction(7, 16)
