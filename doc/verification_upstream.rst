@@ -523,7 +523,7 @@ test_receive_faults            three false-carrier runs count three events and a
                                (CNT_MAC_RX_RUNT or nothing for a frame too
                                short) and the frame is lost; a burst at the wrong rate
                                closes its window missing; bursts moved by
-                               TOL_TQ + 12 TQ count early and late; bursts 60 TQ
+                               TOL_TQ + 12 TQ count early and late; bursts 131 TQ
                                late count CNT_RS_RX_CUT where a 10 Gb/s window
                                follows and a frame is in progress at its select
 test_resets_and_link_faults    a GMII reset alone in a frame counts one

@@ -414,7 +414,7 @@ async def test_receive_faults(dut):
     expected, unsure, cut_tags = await overrun(bench)
     await bench.clocks(10000)
     change = await deltas(bench, before, [])
-    bench.log.info(f"after 1 Gb/s bursts 60 TQ late: {change}, {expected} cuts expected, "
+    bench.log.info(f"after 1 Gb/s bursts 131 TQ late: {change}, {expected} cuts expected, "
                    f"{unsure} too close to call")
     bench.check(expected >= 1, "no late burst ran into a 10 Gb/s window")
     bench.check(expected <= change["RS_RX_CUT"] <= expected + unsure,
@@ -441,7 +441,7 @@ def before_10g(bench):
     return None
 
 
-async def overrun(bench, attempts=6, late=60):
+async def overrun(bench, attempts=6, late=131):
     """Send bursts late so that their tails run past the window; return the expected cuts.
 
     Each attempt moves the next burst of the 1 Gb/s ONU that a 10 Gb/s window
@@ -599,6 +599,10 @@ async def core_reset_in_frame(bench, victim):
     before = len(bench.egress)
     dut.rst_n.value = 0
     bench.egress_state = None
+
+    # Stop checking MPCPDUs, which leave with reset values after the core reset
+    bench.configured = False
+    bench.time_ref = None
     bench.log.info(f"core reset at clock {bench.cycle}, GMII byte {edge} of a frame in flight")
     await bench.clocks(20)
     dut.rst_n.value = 1
