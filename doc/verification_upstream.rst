@@ -540,6 +540,18 @@ test_time_wrap_both_rates      links of both rates granted on both sides of the
                                2^32 TQ wrap with every check intact
 ============================== =================================================
 
+The module needs the GMII port and ``burst_rate`` of ``gep_olt``. With the
+units' dual-rate changes joined, it does not pass yet. In a discovery pair
+(DISC_RATES = 3) RS_RX_PATH reads 1 from the start of the 10 Gb/s window,
+although ``burst_rate`` is 0 at its strobe and the 1 Gb/s window starts
+3,120 TQ later, so every 10 Gb/s REGISTER_REQ is lost without a count. With
+the 10 Gb/s links registered in 10 Gb/s windows first, the 10 Gb/s windows
+are lost in traffic as well and both links are deregistered by the burst
+monitor. The 1 Gb/s checks that do not need a 10 Gb/s window (false carrier,
+the wrong-rate burst, early and late bursts, the GMII reset and the frame at
+its first edge, the REPORT after deregistration and the core reset) passed
+in that run.
+
 Cover points
 ------------
 
