@@ -550,7 +550,13 @@ are lost in traffic as well and both links are deregistered by the burst
 monitor. The 1 Gb/s checks that do not need a 10 Gb/s window (false carrier,
 the wrong-rate burst, early and late bursts, the GMII reset and the frame at
 its first edge, the REPORT after deregistration and the core reset) passed
-in that run.
+in that run. Three 1 Gb/s checks failed as well. The drifting 1 Gb/s link was
+deregistered with CNT_MPCP_DRIFT unchanged in its row and in the global row.
+RX_ER in byte 100 of a 1,423-byte frame, with the GMII edges 1.4 ns after
+the ``clk`` edges, lost the frame without a count, while the same error with
+the edges 0.2 ns after them counted CNT_MAC_RX_FCS_ERR. After the time was
+loaded to 40,000 TQ before the wrap, no 1 Gb/s ONU registered in 1 Gb/s
+discovery windows on either side of it.
 
 Cover points
 ------------
