@@ -551,7 +551,8 @@ monitor. The 1 Gb/s checks that do not need a 10 Gb/s window (false carrier,
 the wrong-rate burst, early and late bursts, the GMII reset and the frame at
 its first edge, the REPORT after deregistration, the core reset, and a late
 1 Gb/s burst cut at the switch to a 10 Gb/s window before that link was
-lost) passed in that run, on the simulator and under Verilator. Three 1 Gb/s checks failed as well. The drifting 1 Gb/s link was
+lost) passed in that run on the simulator, and test_receive_faults gave the
+same results under Verilator. Three 1 Gb/s checks failed as well. The drifting 1 Gb/s link was
 deregistered with CNT_MPCP_DRIFT unchanged in its row and in the global row.
 RX_ER in byte 100 of a 1,423-byte frame, with the GMII edges 1.4 ns after
 the ``clk`` edges, lost the frame without a count, while the same error with
