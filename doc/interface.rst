@@ -197,8 +197,6 @@ the host, and bit 16 (CRYPT) from gep_crypt in both builds.
 Dual-rate upstream
 ------------------
 
-The RTL of this release does not yet implement the dual-rate upstream.
-
 The OLT build can also serve 10/1G-EPON asymmetric ONUs, which receive the
 same 10 Gb/s downstream and send their bursts at 1 Gb/s on the upstream
 wavelength of the 10 Gb/s ONUs. The dual-rate burst-mode receiver hands each
@@ -401,7 +399,7 @@ Targets with both rates
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 These targets are added to those of the README. None is measured yet, because
-the feature is not built.
+the top-level tests of the feature do not pass yet (known issues).
 
 ================================ =====================================================
 Target                           Figure

@@ -110,18 +110,26 @@ failing the run.
        checked bound, and the other reads of the test 0 or 1 cycle inside
        it. The bound of 4 cycles after the request never decided a read of
        this test, because the estimated write always came later.
-   * - Dual-rate upstream not built
-     - No build has the dual-rate upstream yet. It is specified in the
-       sections "Dual-rate upstream" of the interface page and of the pages
-       of ``gep_rs``, ``gep_mpcp``, ``gep_dba``, ``gep_usched``,
-       ``gep_usmon`` and ``gep_host``, and the reference model has its rate
-       rules with their own checks. Of its RTL, the asynchronous FIFO
-       (``gep_async_fifo``) and the GMII packer (``gep_rs_gmii``) are written
-       and tested alone, and no top instantiates them. The design review's
-       findings D1 to D4 have no covering test yet. The register header, the
-       counter ids and the ONU emulators still follow release 1.1, whose
-       REGISTER_REQ discovery information (0x0020) the specified rate check
-       would drop.
+   * - Dual-rate upstream at the top level
+     - The OLT build has the dual-rate upstream in every unit, and the unit
+       tests of each pass on both simulators, but the four top-level cases
+       of ``test_dualrate`` fail and stay in the suite. In
+       ``test_dualrate.test_register_and_traffic`` not all 16 ONUs of both
+       rates register within 600,000 clocks. In
+       ``test_dualrate.test_receive_faults`` a 1 Gb/s burst that runs into the
+       next window counts two CNT_RS_RX_CUT where the test expects three, and
+       a 1 Gb/s discovery GATE is 1,317 TQ long where the test expects 1,120.
+       In ``test_dualrate.test_resets_and_link_faults`` 7 of 15 REPORTs of a
+       1 Gb/s link are filtered, and its drift is not counted. In
+       ``test_dualrate.test_time_wrap_both_rates`` three 1 Gb/s windows have
+       no burst-start strobe 64 clocks before them, and one 1 Gb/s RTT is
+       1.00 TQ below the fiber's. Whether the RTL or the bench is at fault is
+       not yet decided for any of them. The efficiency run with both rates,
+       the 1 Gb/s RTT at 10 and 20 km at the top level, realigned 1 Gb/s
+       frames at the top level and unequal strobe leads are not yet tested,
+       and the design review's findings D1 to D4 have no covering test named
+       yet. The changed units are not laid out again, and their new lines
+       have no mutant rows yet.
    * - Open points of the dual-rate specification
      - The reference documents of the project define neither the discovery
        information field, GMII nor the 1 Gb/s FEC, so those parts of the
@@ -135,15 +143,22 @@ failing the run.
        reset maximum grant (512 TQ), so software must raise the grant of a
        1 Gb/s link.
    * - Checks of the dual-rate pieces
-     - ``test_rs_gmii`` and the packer were written by the same engineer.
-       The packer drops a frame's tail and Terminate when RX_DV rises again
-       within three bytes of its end, as the specified word grid requires,
-       and its properties are checked in simulation only. ``syn/unit.sdc``
-       has no ``gmii_rx_clk``, so ``make synth UNIT=rs_gmii`` is untimed.
+     - The packer drops a frame's tail and Terminate when RX_DV rises again
+       within three bytes of its end, as the specified word grid requires.
        The proof of ``gep_async_fifo`` is bounded at 40 steps with no reset
        after the start, and neither it nor the simulation models
-       metastability. The FIFO's reset rule assumes that each input reset is
-       released synchronously to its own clock, which nothing checks.
+       metastability. The FIFO's write side takes its reset from an AND of
+       two resets synchronized to its clock, which synthesis reports as a
+       possible pulse on the reset, and its reset rule assumes that each
+       input reset is released synchronously to its own clock, which nothing
+       checks. The errored end of a 1 Gb/s frame cut by a reset of the GMII
+       side waits in gep_mac for three more valid words, so it stays open
+       while the 1 Gb/s path stays selected with the GMII side in reset. The
+       placement proof with free rates is bounded at 8 clocks, one pair of
+       windows with its gap, and that the rate-change gap is the least one
+       is checked by an assertion and the unit tests only. A run of two or
+       more burst-start strobes forced late by unequal leads can fire up to
+       six cycles late, because the strobe counts only two windows ahead.
    * - Timing margins after this release
      - The layout of ``gep_dsq`` meets setup by 36.4 ps, on a path from the
        ``core_ready`` port whose delay is mostly the router's hold buffers on
