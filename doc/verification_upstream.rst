@@ -622,6 +622,48 @@ cover point                          test                             condition
                                                                       the wrap
 ===================================  ===============================  ======================================
 
+Cover points not reached
+------------------------
+
+==============================  ==========================================================
+cover point                     reason
+==============================  ==========================================================
+``dual_rtt_10G``                the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_rtt_1G``                 the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_register_collision_1g``  the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_rate_drop``              the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_switch_10G_to_1G``       the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_switch_1G_to_10G``       the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_false_carrier``          the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_rx_er_in_frame``         the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_wrong_rate_missing``     the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_overrun_cut``            the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_gmii_reset_mid_frame``   the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_gmii_first_edge_frame``  the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_report_after_dereg_1g``  the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_drift_1g``               the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_core_reset_1g_in_fifo``  the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_wrap_10G``               the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+``dual_wrap_1G``                the cases of ``test_dualrate`` fail (known issues), so a
+                                point after a case's first failed check is not reached
+==============================  ==========================================================
+
 Results
 -------
 
