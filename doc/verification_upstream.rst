@@ -595,13 +595,13 @@ cover point                          test                             condition
                                                                       least one maximum frame
 ``up_quarantine_expiry``             test_case3_dereg_quarantine      LLID freed after its quarantine and
                                                                       not reused in it
-``dual_rtt_10G``                     test_register_and_traffic        10 Gb/s link RTT within 1 TQ
-``dual_rtt_1G``                      test_register_and_traffic        1 Gb/s link RTT within 1 TQ
+``dual_rtt_10g``                     test_register_and_traffic        10 Gb/s link RTT within 1 TQ
+``dual_rtt_1g``                      test_register_and_traffic        1 Gb/s link RTT within 1 TQ
 ``dual_register_collision_1g``       test_register_and_traffic        two 1 Gb/s REGISTER_REQs overlapped
 ``dual_rate_drop``                   test_register_and_traffic        every rate-check failure counted once
-``dual_switch_10G_to_1G``            test_register_and_traffic        1 Gb/s window right behind a 10 Gb/s
+``dual_switch_10g_to_1g``            test_register_and_traffic        1 Gb/s window right behind a 10 Gb/s
                                                                       one
-``dual_switch_1G_to_10G``            test_register_and_traffic        10 Gb/s window 131 TQ behind a 1 Gb/s
+``dual_switch_1g_to_10g``            test_register_and_traffic        10 Gb/s window 131 TQ behind a 1 Gb/s
                                                                       one
 ``dual_false_carrier``               test_receive_faults              three false-carrier runs counted
 ``dual_rx_er_in_frame``              test_receive_faults              RX_ER after 92 frame bytes counted as
@@ -616,9 +616,9 @@ cover point                          test                             condition
 ``dual_drift_1g``                    test_resets_and_link_faults      1 Gb/s drift counted
 ``dual_core_reset_1g_in_fifo``       test_resets_and_link_faults      1 Gb/s frame lost at a core reset
                                                                       without a count
-``dual_wrap_10G``                    test_time_wrap_both_rates        10 Gb/s grant starts on both sides of
+``dual_wrap_10g``                    test_time_wrap_both_rates        10 Gb/s grant starts on both sides of
                                                                       the wrap
-``dual_wrap_1G``                     test_time_wrap_both_rates        1 Gb/s grant starts on both sides of
+``dual_wrap_1g``                     test_time_wrap_both_rates        1 Gb/s grant starts on both sides of
                                                                       the wrap
 ===================================  ===============================  ======================================
 
@@ -628,17 +628,17 @@ Cover points not reached
 ==============================  ==========================================================
 cover point                     reason
 ==============================  ==========================================================
-``dual_rtt_10G``                the cases of ``test_dualrate`` fail (known issues), so a
+``dual_rtt_10g``                the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
-``dual_rtt_1G``                 the cases of ``test_dualrate`` fail (known issues), so a
+``dual_rtt_1g``                 the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ``dual_register_collision_1g``  the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ``dual_rate_drop``              the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
-``dual_switch_10G_to_1G``       the cases of ``test_dualrate`` fail (known issues), so a
+``dual_switch_10g_to_1g``       the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
-``dual_switch_1G_to_10G``       the cases of ``test_dualrate`` fail (known issues), so a
+``dual_switch_1g_to_10g``       the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ``dual_false_carrier``          the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
@@ -658,9 +658,9 @@ cover point                     reason
                                 point after a case's first failed check is not reached
 ``dual_core_reset_1g_in_fifo``  the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
-``dual_wrap_10G``               the cases of ``test_dualrate`` fail (known issues), so a
+``dual_wrap_10g``               the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
-``dual_wrap_1G``                the cases of ``test_dualrate`` fail (known issues), so a
+``dual_wrap_1g``                the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ==============================  ==========================================================
 

@@ -81,7 +81,7 @@ async def check_links(bench, onus):
                                     f"off the fiber")
         bench.check(entry["rtt"] == model, f"onu {onu.index}: RTT {entry['rtt']} TQ, the "
                                            f"model of the receive path gives {model}")
-        cover(f"dual_rtt_{RATE_NAME[onu.rate]}", abs(error) < 1)
+        cover(f"dual_rtt_{RATE_NAME[onu.rate].lower()}", abs(error) < 1)
     return worst
 
 
@@ -230,7 +230,7 @@ async def test_register_and_traffic(dut):
         bench.log.info(f"{len(gaps)} switches {name}, {tight} at the smallest gap, smallest "
                        f"{min(gaps) if gaps else None} TQ")
         bench.check(gaps and tight, f"no switch {name} between back-to-back windows")
-        cover(f"dual_switch_{name.replace(' ', '_')}", bool(tight))
+        cover(f"dual_switch_{name.replace(' ', '_').lower()}", bool(tight))
     check_strobe_rates(bench, rtts)
     bench.check_steady()
 
@@ -678,7 +678,7 @@ async def test_time_wrap_both_rates(dut):
     bench.log.info(f"grant starts before and after the wrap by rate {wrapped}")
     for rate, sides in wrapped.items():
         bench.check(all(sides), f"no {RATE_NAME[rate]} grant start on both sides of the wrap")
-        cover(f"dual_wrap_{RATE_NAME[rate]}", all(sides))
+        cover(f"dual_wrap_{RATE_NAME[rate].lower()}", all(sides))
     bench.check_steady()
     await check_links(bench, bench.onus)
     await bench.check_counters_zero(["USMON_EARLY", "USMON_LATE", "USMON_MISSING",
