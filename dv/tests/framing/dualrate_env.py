@@ -11,7 +11,7 @@ from cocotb.utils import get_sim_time
 from framing_env import (
     CLK_NS, CNT_MAC_RX_DATA, CNT_MAC_RX_FCS_ERR, CNT_MAC_RX_OVERSIZE, CNT_MAC_RX_RUNT,
     CNT_RS_CRC8_DISCARD, CNT_RS_LLID_DISCARD,
-    CNT_RS_SLD_DISCARD, ERROR, IDLE, LLID_BCAST, START, TERM, FramingEnv, fcs,
+    CNT_RS_SLD_DISCARD, ERROR, IDLE, LLID_BCAST, START, TERM, FramingEnv, drive_idle_inputs, fcs,
 )
 from model.gep_model.rs import ACCEPT, CRC8_DISCARD, LLID_REJECT, OLT, SLD_DISCARD, RsReceiver
 
@@ -115,19 +115,7 @@ class DualRateEnv(FramingEnv):
     async def start(self, link_enabled=0, onu_llid=LLID_BCAST, onu_registered=0, tx_delay=0,
                     decrypt_en=0):
         dut = self.dut
-        for name, value in (
-            ("rst_n", 0), ("core_ready", 0), ("cfg_valid", 0), ("cfg_unit", 0),
-            ("cfg_is_table", 0), ("cfg_index", 0), ("cfg_write", 0), ("cfg_wdata", 0),
-            ("time_load", 0), ("time_load_tq", 0), ("time_load_phase", 0),
-            ("tx_delay_clocks", tx_delay), ("tx_data", 0), ("tx_keep", 0), ("tx_sof", 0),
-            ("tx_eof", 0), ("tx_err", 0), ("tx_llid", 0), ("tx_mpcpdu", 0), ("tx_valid", 0),
-            ("xgmii_rxd", 0x07070707), ("xgmii_rxc", 0xF), ("link_enabled", link_enabled),
-            ("onu_llid", onu_llid), ("onu_registered", onu_registered),
-            ("decrypt_en", decrypt_en), ("gmii_rx_clk", 0), ("gmii_rx_rst_n", 0),
-            ("gmii_rxd", 0), ("gmii_rx_dv", 0), ("gmii_rx_er", 0), ("rx_sel_valid", 0),
-            ("rx_sel_rate", 0),
-        ):
-            getattr(dut, name).value = value
+        drive_idle_inputs(dut, link_enabled, onu_llid, onu_registered, tx_delay, decrypt_en)
 
         # Arm the assertions with a falling reset edge before the clocks start
         dut.rst_n.value = 1

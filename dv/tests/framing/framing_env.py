@@ -85,6 +85,23 @@ def rx_burst(preamble, frame, good_fcs=True):
     return octets
 
 
+def drive_idle_inputs(dut, link_enabled, onu_llid, onu_registered, tx_delay, decrypt_en):
+    """Drive every input of the wrapper to its idle value, the GMII side in reset."""
+    for name, value in (
+        ("rst_n", 0), ("core_ready", 0), ("cfg_valid", 0), ("cfg_unit", 0),
+        ("cfg_is_table", 0), ("cfg_index", 0), ("cfg_write", 0), ("cfg_wdata", 0),
+        ("time_load", 0), ("time_load_tq", 0), ("time_load_phase", 0),
+        ("tx_delay_clocks", tx_delay), ("tx_data", 0), ("tx_keep", 0), ("tx_sof", 0),
+        ("tx_eof", 0), ("tx_err", 0), ("tx_llid", 0), ("tx_mpcpdu", 0), ("tx_valid", 0),
+        ("xgmii_rxd", 0x07070707), ("xgmii_rxc", 0xF), ("link_enabled", link_enabled),
+        ("onu_llid", onu_llid), ("onu_registered", onu_registered),
+        ("decrypt_en", decrypt_en), ("gmii_rx_clk", 0), ("gmii_rx_rst_n", 0),
+        ("gmii_rxd", 0), ("gmii_rx_dv", 0), ("gmii_rx_er", 0), ("rx_sel_valid", 0),
+        ("rx_sel_rate", 0),
+    ):
+        getattr(dut, name).value = value
+
+
 class FramingEnv:
     """Drives and samples every port once per clock, at the falling edge."""
 
@@ -113,19 +130,7 @@ class FramingEnv:
     async def start(self, link_enabled=0, onu_llid=LLID_BCAST, onu_registered=0, tx_delay=0,
                     decrypt_en=0):
         dut = self.dut
-        for name, value in (
-            ("rst_n", 0), ("core_ready", 0), ("cfg_valid", 0), ("cfg_unit", 0),
-            ("cfg_is_table", 0), ("cfg_index", 0), ("cfg_write", 0), ("cfg_wdata", 0),
-            ("time_load", 0), ("time_load_tq", 0), ("time_load_phase", 0),
-            ("tx_delay_clocks", tx_delay), ("tx_data", 0), ("tx_keep", 0), ("tx_sof", 0),
-            ("tx_eof", 0), ("tx_err", 0), ("tx_llid", 0), ("tx_mpcpdu", 0), ("tx_valid", 0),
-            ("xgmii_rxd", 0x07070707), ("xgmii_rxc", 0xF), ("link_enabled", link_enabled),
-            ("onu_llid", onu_llid), ("onu_registered", onu_registered),
-            ("decrypt_en", decrypt_en), ("gmii_rx_clk", 0), ("gmii_rx_rst_n", 0),
-            ("gmii_rxd", 0), ("gmii_rx_dv", 0), ("gmii_rx_er", 0), ("rx_sel_valid", 0),
-            ("rx_sel_rate", 0),
-        ):
-            getattr(dut, name).value = value
+        drive_idle_inputs(dut, link_enabled, onu_llid, onu_registered, tx_delay, decrypt_en)
         # Give reset a falling edge before the clock starts, which also arms the
         # assertions that the wrapper holds off while flops carry random values
         dut.rst_n.value = 1

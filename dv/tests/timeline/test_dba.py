@@ -163,6 +163,23 @@ async def next_grant(dut, bench, model, llid, gen, totals, now, report_gen=None)
     return check_grant(model, bench.grants[-1], now)
 
 
+async def close_windows(dut, bench, model, rng, llids, gens, now, checked):
+    """Move time to now, close every window, eight with a stale generation, and wait."""
+    await freeze(dut, now)
+    model.time_moved(now)
+    await bench.cycles(3)
+    stale = set(rng.sample(llids, 8))
+    for llid in llids:
+        gen = (gens[llid] + 3) % 16 if llid in stale else gens[llid]
+        model.window_closed(llid, gen)
+        await bench.wclose(llid, gen)
+    await bench.wait_grants(checked + len(llids) - len(stale))
+    await bench.cycles(200)
+    assert len(bench.grants) == checked + len(llids) - len(stale), \
+        "a link with a stale window-closed message was granted"
+    return stale
+
+
 @cocotb.test()
 async def test_reset_values(dut):
     """Registers and the allowance table reset to a working configuration."""
@@ -230,18 +247,7 @@ async def test_grant_limits(dut):
             model.report(llid, gen, totals)
             await bench.report(llid, gen, totals)
         now = (now + rng.randrange(10, 4000)) % TIME_MOD
-        await freeze(dut, now)
-        model.time_moved(now)
-        await bench.cycles(3)
-        stale = set(rng.sample(llids, 8))
-        for llid in llids:
-            gen = (gens[llid] + 3) % 16 if llid in stale else gens[llid]
-            model.window_closed(llid, gen)
-            await bench.wclose(llid, gen)
-        await bench.wait_grants(checked + len(llids) - len(stale))
-        await bench.cycles(200)
-        assert len(bench.grants) == checked + len(llids) - len(stale), \
-            "a link with a stale window-closed message was granted"
+        stale = await close_windows(dut, bench, model, rng, llids, gens, now, checked)
         for grant in bench.grants[checked:]:
             check_grant(model, grant, now)
         checked = len(bench.grants)
@@ -631,18 +637,7 @@ async def test_dual_rate_grants(dut):
             model.report(llid, gen, totals)
             await bench.report(llid, gen, totals)
         now = (now + rng.randrange(200, 4000)) % TIME_MOD
-        await freeze(dut, now)
-        model.time_moved(now)
-        await bench.cycles(3)
-        stale = set(rng.sample(llids, 8))
-        for llid in llids:
-            gen = (gens[llid] + 3) % 16 if llid in stale else gens[llid]
-            model.window_closed(llid, gen)
-            await bench.wclose(llid, gen)
-        await bench.wait_grants(checked + len(llids) - len(stale))
-        await bench.cycles(200)
-        assert len(bench.grants) == checked + len(llids) - len(stale), \
-            "a link with a stale window-closed message was granted"
+        stale = await close_windows(dut, bench, model, rng, llids, gens, now, checked)
         for llid in stale:
             model.window_closed(llid, gens[llid])
             await bench.wclose(llid, gens[llid])
