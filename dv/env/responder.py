@@ -212,7 +212,7 @@ class QuickResponder(OnuResponder):
             self.asked[id(onu)] = None
             self.schedule(start + 200 + slot * self.SPACING_TQ, [(onu, "register_req")])
 
-    async def _send(self, tq, items):
+    async def _send(self, tq, items, resets):
         bench = self.bench
         wait = self.cycle_of(tq) - DA_OFFSET - 1 - bench.cycle
         if wait > 0:
@@ -226,7 +226,7 @@ class QuickResponder(OnuResponder):
             if kind == "register_req":
                 self.asked[id(onu)] = bench.cycle
         if kept:
-            await super()._send(tq, kept)
+            await super()._send(tq, kept, resets)
 
 
 async def register_quick(bench, count, limit=200000, disc_period=2000, per_window=8):
