@@ -24,40 +24,54 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    327.0                  18,410               86     150,160           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   144.0                  19,116               144    218,516           ``make synth VARIANT=olt LLIDS=512``
-ONU build      64    138.7                  12,970               25     37,896            ``make synth VARIANT=onu``
-``gep_rs``     512   636.5                  339                  0      0                 ``make synth UNIT=rs``
-``gep_mac``    512   88.8                   875                  0      0                 ``make synth UNIT=mac``
+OLT build      64    269.9                  19,298               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   150.3                  19,955               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+ONU build      64    59.5                   12,986               25     37,896            ``make synth VARIANT=onu``
+``gep_rs``     512   432.8                  513                  0      0                 ``make synth UNIT=rs``
+``gep_mac``    512   300.6                  929                  0      0                 ``make synth UNIT=mac``
 ``gep_dsq``    512   115.6                  2,252                46     111,176           ``make synth UNIT=dsq``
 ``gep_dss``    512   16.1                   1,978                15     4,103             ``make synth UNIT=dss``
-``gep_mpcp``   512   305.8                  3,212                9      2,477             ``make synth UNIT=mpcp``
-``gep_dba``    512   439.7                  1,072                22     6,467             ``make synth UNIT=dba``
-``gep_usched`` 512   103.1                  767                  9      2,477             ``make synth UNIT=usched``
-``gep_usmon``  512   37.4                   693                  2      688               ``make synth UNIT=usmon``
-``gep_usq``    512   910.9                  926                  8      26,831            ``make synth UNIT=usq``
-``gep_host``   512   362.3                  2,735                25     56,093            ``make synth UNIT=host``
+``gep_mpcp``   512   281.9                  3,273                9      2,477             ``make synth UNIT=mpcp``
+``gep_dba``    512   393.5                  1,134                22     6,467             ``make synth UNIT=dba``
+``gep_usched`` 512   10.3                   1,210                9      2,477             ``make synth UNIT=usched``
+``gep_usmon``  512   45.8                   758                  2      688               ``make synth UNIT=usmon``
+``gep_usq``    512   883.7                  926                  8      26,831            ``make synth UNIT=usq``
+``gep_host``   512   126.6                  2,845                25     56,093            ``make synth UNIT=host``
 ``gep_ogate``  512   155.3                  1,307                2      550               ``make synth UNIT=ogate``
 ``gep_orpt``   512   66.1                   2,798                12     28,207            ``make synth UNIT=orpt``
 ``gep_crypt``  512   282.3                  4,832                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
-The build rows were measured on the RTL of release 1.1.1 as it landed, and
-so were the rows of ``gep_dsq``, ``gep_mpcp`` and ``gep_crypt``, the three
-units whose RTL this release changed. The rows of ``gep_dss`` were measured
-on release 1.1, and those of the other units, in the area scaling table
-below and in the column of each unit alone in the slack-by-unit table, on
-release 1.0, and none of them was repeated. The worst path of the OLT build
-is inside ``gep_host`` at both LLID counts (+327.0 ps at 64 and +144.0 ps at
-512, the latter by the estimate of the layout), and that of the ONU build
-inside ``gep_orpt``. Release 1.1 missed the clock by 68.4 ps at 64 LLIDs on
-a path from the link table of ``gep_mpcp`` through the forwarding of an
-entry into the drift and timeout arithmetic. The forwarding source is now
-chosen in the stage before, and the paths that end in ``gep_mpcp`` have
-776.4 ps and 812.4 ps to spare. A keystream path of ``gep_crypt``, from the
-context head into an engine's state, then came to -7.7 ps at 512 LLIDs with
-no change to its RTL, so both candidates' first states are now formed beside
-the pick, and the paths that end in ``gep_crypt`` have 523.6 ps and 296.2 ps.
+The build rows and the rows of ``gep_rs``, ``gep_mac``, ``gep_mpcp``,
+``gep_dba``, ``gep_usched``, ``gep_usmon``, ``gep_usq`` and ``gep_host`` were
+measured on the RTL as it landed with the dual-rate upstream. The rows of
+``gep_dsq`` and ``gep_crypt`` were measured on release 1.1.1 before the
+dual-rate changes, which left their RTL alone, those of ``gep_dss`` on
+release 1.1, and those of ``gep_ogate`` and ``gep_orpt``, in the area scaling
+table below and in the column of each unit alone in the slack-by-unit table,
+on release 1.0, and none of them was repeated. With the dual-rate upstream
+the OLT build grows by 888 µm² at 64 LLIDs and 839 µm² at 512, and the area
+growth from 64 to 512 LLIDs is 3.4 %. ``syn/constraints.sdc`` and
+``syn/unit.sdc`` time ``gmii_rx_clk`` at 125 MHz, with the crossing into
+``clk`` as one asynchronous clock group, because every path between the two
+clocks passes through the synchronizer wrapper or the gray-coded pointers of
+the FIFO. ``make synth UNIT=rs`` meets it with 4,775.3 ps to spare on the
+GMII input registers. The worst path of the OLT build is inside ``gep_mpcp``
+at 64 LLIDs (+269.9 ps by the estimate of the layout, from local time into
+the quarantine arithmetic of the link pipeline) and inside ``gep_host`` at 512
+(+150.3 ps), and that of the
+ONU build inside ``gep_orpt`` (+59.5 ps), whose RTL has not changed since
+release 1.0 and whose path moved with the rest of the build. ``gep_usched``
+alone has 10.3 ps, on the path from its ``ring_head`` port to its
+``grant_ready`` port against the 40 % port budgets. Its worst path between
+registers has 678.6 ps.
+
+Release 1.1 missed the clock by 68.4 ps at 64 LLIDs on a path from the link
+table of ``gep_mpcp`` through the forwarding of an entry into the drift and
+timeout arithmetic. The forwarding source is now chosen in the stage before.
+A keystream path of ``gep_crypt``, from the context head into an engine's
+state, then came to -7.7 ps at 512 LLIDs with no change to its RTL, so both
+candidates' first states are now formed beside the pick.
 
 ``gep_crypt`` is synthesized alone in its OLT configuration.
 Its key table (513 x 256 bits) takes two ``fakeram7_256x256`` and one
@@ -118,8 +132,10 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build grows from
-18,410 µm² to 19,116 µm², which is 3.8 %, so the target of growth under 5 %
-is met. Release 1.1 grew from 18,204 µm² to 18,931 µm² (4.0 %). Release 1.0, without ``gep_crypt``, grew
+19,298 µm² to 19,955 µm², which is 3.4 %, so the target of growth under 5 %
+is met with the dual-rate upstream in. Release 1.1.1 before the dual-rate
+changes grew from 18,410 µm² to 19,116 µm² (3.8 %), and release 1.1 from
+18,204 µm² to 18,931 µm² (4.0 %). Release 1.0, without ``gep_crypt``, grew
 from 13,390 µm² to 14,019 µm² (4.7 %). Runs of the same RTL have moved single
 instances by up to 15 µm². The table gives the area of every unit instance in
 both builds of release 1.0, from ``hierarchy.txt`` of ``make synth
@@ -162,24 +178,24 @@ buffer is the instance ``u_egress``.
 ============== ============= ============= ============== ============= ========================
 Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured by
 ============== ============= ============= ============== ============= ========================
-``gep_rs``     636.5         678.6         849.5          945.4         ``make synth UNIT=rs``
-``gep_mac``    88.8          582.8         595.6          519.9         ``make synth UNIT=mac``
-``gep_dsq``    115.6         847.9         745.2                        ``make synth UNIT=dsq``
+``gep_rs``     432.8         733.6         563.4          947.4         ``make synth UNIT=rs``
+``gep_mac``    300.6         452.8         534.4          530.1         ``make synth UNIT=mac``
+``gep_dsq``    115.6         778.1         719.7                        ``make synth UNIT=dsq``
 ``gep_dss``    37.4          470.5         470.5                        ``make synth UNIT=dss``
-``gep_mpcp``   305.8         776.4         812.4          691.9         ``make synth UNIT=mpcp``
-``gep_dba``    439.7         480.7         398.2                        ``make synth UNIT=dba``
-``gep_usched`` 103.1         793.1         945.5                        ``make synth UNIT=usched``
-``gep_usmon``  37.4          592.7         786.8                        ``make synth UNIT=usmon``
-``gep_usq``    910.9         523.6         942.9          1,388.7       ``make synth UNIT=usq``
-``gep_host``   362.3         327.0         286.1          356.1         ``make synth UNIT=host``
-``gep_ogate``  155.3                                      377.8         ``make synth UNIT=ogate``
-``gep_orpt``   66.1                                       439.3         ``make synth UNIT=orpt``
-``gep_crypt``  282.3         523.6         296.2          594.7         ``make synth UNIT=crypt``
+``gep_mpcp``   281.9         797.7         302.4          753.3         ``make synth UNIT=mpcp``
+``gep_dba``    393.5         374.5         374.5                        ``make synth UNIT=dba``
+``gep_usched`` 10.3          664.2         632.0                        ``make synth UNIT=usched``
+``gep_usmon``  45.8          531.9         320.4                        ``make synth UNIT=usmon``
+``gep_usq``    883.7         918.4         940.7          1,152.0       ``make synth UNIT=usq``
+``gep_host``   126.6         357.4         150.3          510.0         ``make synth UNIT=host``
+``gep_ogate``  155.3                                      294.3         ``make synth UNIT=ogate``
+``gep_orpt``   66.1                                       59.5          ``make synth UNIT=orpt``
+``gep_crypt``  282.3         555.6         470.4          631.6         ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,
 ``make synth VARIANT=olt LLIDS=512`` and ``make synth VARIANT=onu LLIDS=64``.
-Every build column comes from the RTL of release 1.1.1 as it landed.
+Every build column comes from the RTL as it landed with the dual-rate upstream.
 
 Unit port paths
 ~~~~~~~~~~~~~~~
