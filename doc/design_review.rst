@@ -244,7 +244,10 @@ and the whole plan. The RTL does not implement it yet, so no row is covered.
        start plus its D, a gap of the difference of the D values rounded up
        to whole TQ where the earlier window's D is larger, and each window's
        D added in gep_usmon.
-     - Not yet run, because the feature is not built
+     - Unit tests ``test_usched.test_rate_change_gap``, the receive-select and
+       strobe cases of ``test_usched``, ``test_usmon.test_rate_outcomes`` and
+       ``test_mpcp_olt.test_rtt_both_rates``. The top-level case
+       ``test_dualrate.test_register_and_traffic`` fails (known issues)
    * - D2
      - A fiber RTT of 999.85 TQ puts the DA on the GMII 7.2 ns after its
        arrival, and the crossing takes its extra clock, so with the nominal
@@ -254,7 +257,9 @@ and the whole plan. The RTL does not implement it yet, so no row is covered.
        (653 clocks), which leaves at most 0.8 TQ with every term stated. The
        RTT test moves the fiber length in steps under 8 ns at two GMII clock
        phases.
-     - Not yet run, because the feature is not built
+     - ``test_mpcp_olt.test_rtt_both_rates`` at the reset D with a phase
+       borrow. The top-level sweep of the fiber length in steps under 8 ns is
+       not yet written
    * - D3
      - With both discovery rates enabled and the 1 Gb/s window first, the
        ONU build answers the 1 Gb/s window at 10 Gb/s. Its REGISTER_REQ is
@@ -265,7 +270,8 @@ and the whole plan. The RTL does not implement it yet, so no row is covered.
      - The ONU answers only a discovery GATE with the 10 Gb/s window-open bit
        and sends 0x0022 (10 Gb/s capability and attempt bits). The end-to-end
        test runs with both discovery rates enabled.
-     - Not yet run, because the feature is not built
+     - ``test_mpcp_onu.test_onu_discovery_rates``. The end-to-end test does
+       not yet run with both discovery rates
    * - D4
      - The receiver routes each burst to the PCS of its window's rate, so a
        10 Gb/s burst in a 1 Gb/s window reaches a PCS that cannot lock, and
@@ -274,4 +280,5 @@ and the whole plan. The RTL does not implement it yet, so no row is covered.
      - Diagnostic that never fires
      - No such count. A burst at the wrong rate is seen nowhere and its
        window closes missing.
-     - Not yet run, because the feature is not built
+     - ``test_dualrate.test_receive_faults``, which fails on another check
+       (known issues)

@@ -159,12 +159,17 @@ failing the run.
        is checked by an assertion and the unit tests only. A run of two or
        more burst-start strobes forced late by unequal leads can fire up to
        six cycles late, because the strobe counts only two windows ahead.
-   * - Timing margins after this release
+   * - Timing margins
      - The layout of ``gep_dsq`` meets setup by 36.4 ps, on a path from the
        ``core_ready`` port whose delay is mostly the router's hold buffers on
        the input net. The keystream fix of ``gep_crypt`` costs about 140 µm²
        in every build, and its issue decision still comes combinationally
-       from the context head in the issue clock.
+       from the context head in the issue clock. With the dual-rate upstream
+       ``gep_usched`` alone meets its port budgets by only 10.3 ps, on the path
+       from its ``ring_head`` port to its ``grant_ready`` port, and the ONU
+       build meets the clock by 59.5 ps, on a path inside ``gep_orpt`` whose
+       RTL has not changed since release 1.0 (``make synth UNIT=usched`` and
+       ``make synth VARIANT=onu``).
    * - Forwarding order of the link table
      - No unit test of ``gep_mpcp`` has two older writes to one LLID, three
        and two cycles before an event, with no write between. A probe that
