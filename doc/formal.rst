@@ -501,10 +501,13 @@ The ``single`` and ``rates`` tasks of the placement proof and the delay proof
 were last run on their own, two tasks at once beside a simulation, and the
 table gives those times.
 
-No task uses more than one core, and the tasks add up to about 900 CPU
-seconds, so on a quiet 8-core machine the run takes about as long as its
-slowest task. That is the ``single`` task of the placement proof, at 324 s
-CPU in its last run, which fits the 8-minute CI budget with little margin.
+No task uses more than one core. In the clean-clone CI run on 8 cores of the
+commit that added the dual-rate upstream, the 23 tasks added up to 1,950 CPU
+seconds beside the tests, and the slowest file, ``formal/dsq/conserve.sby``,
+took 744 s of wall-clock time. On two cores the proofs therefore need at
+least about 16 minutes after the tests. The buffer's ``cover`` task runs on
+boolector, which reached every cover point in 27 s of CPU where yices took
+242 s.
 
 Limits
 ------
