@@ -16,18 +16,6 @@ failing the run.
      - The ONU build has 94,049 cells after layout, past the 40,000 up to
        which a block is laid out whole, and ``make pnr VARIANT=onu`` still
        lays it out whole, as release 1.0 did with 62,489 cells.
-   * - CI time on 2 cores
-     - A clean-clone ``.ci/run`` took 6,571 s on 2 cores, on an earlier
-       commit of this release and sharing its cores for 35 minutes with
-       another run. That is inside the 120-minute limit but not well inside
-       it. The landed commit's run on 8 cores (1,495 s) used 11,030 s of CPU
-       time, so two cores need at least 5,515 s, about 92 minutes. The test
-       step runs every case on the simulator and the coverage step runs
-       every case again under Verilator, and these two steps take 1,376 s
-       of the 1,495 s on 8 cores. The longest cases are the upstream
-       efficiency test of ``test_efficiency`` and the registration tests,
-       whose first registration completes only about 70,000 clocks after
-       reset.
    * - Layout of the OLT top level
      - The OLT build has about 90,000 cells, so ``make pnr VARIANT=olt``
        lays out its eleven units one by one against ``syn/unit.sdc``. The logic
