@@ -329,10 +329,10 @@ burst of one rate gets through only where both name its rate.
 ``rates.arrival_1g`` gives the arrival of a 1 Gb/s frame for a fiber model.
 You pass the clock at which the first bit of the DA reached the receiver,
 counted from the TQ boundary of the frame's timestamp, and the phase of the
-GMII clock. The helper adds the PCS latency of 640 clocks, moves to the next
+GMII clock. The function adds the PCS latency of 640 clocks, moves to the next
 ``gmii_rx_clk`` edge, adds the 10 clocks to the FIFO write, takes the first
 ``clk`` edge after the write and adds 1 clock. A realigned frame has its DA
-in lane 3, so the helper takes the word's lane 0 three bytes earlier and adds
+in lane 3, so the function takes the word's lane 0 three bytes earlier and adds
 8 clocks. Times are fractions, so the two phases of the testbench (edges
 0.2 ns and 1.4 ns after a ``clk`` edge) stay exact. ``rates.arrival_clocks``
 gives the same for both rates, and at 10 Gb/s it is the fiber RTT itself.
