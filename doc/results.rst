@@ -47,7 +47,8 @@ The build rows and the rows of ``gep_rs``, ``gep_mac``, ``gep_mpcp``,
 measured on the RTL as it landed with the dual-rate upstream. The rows of
 ``gep_dsq`` and ``gep_crypt`` were measured on release 1.1.1 before the
 dual-rate changes, which left their RTL alone, those of ``gep_dss`` on
-release 1.1, and those of ``gep_ogate`` and ``gep_orpt``, in the area scaling
+release 1.1 and again, with the same figures, on the RTL with the dual-rate
+upstream, which left it alone, and those of ``gep_ogate`` and ``gep_orpt``, in the area scaling
 table below and in the column of each unit alone in the slack-by-unit table,
 on release 1.0, and none of them was repeated. With the dual-rate upstream
 the OLT build grows by 888 µm² at 64 LLIDs and 839 µm² at 512, and the area
@@ -181,7 +182,7 @@ Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured
 ``gep_rs``     432.8         733.6         563.4          947.4         ``make synth UNIT=rs``
 ``gep_mac``    300.6         452.8         534.4          530.1         ``make synth UNIT=mac``
 ``gep_dsq``    115.6         778.1         719.7                        ``make synth UNIT=dsq``
-``gep_dss``    37.4          470.5         470.5                        ``make synth UNIT=dss``
+``gep_dss``    16.1          470.5         470.5                        ``make synth UNIT=dss``
 ``gep_mpcp``   281.9         797.7         302.4          753.3         ``make synth UNIT=mpcp``
 ``gep_dba``    393.5         374.5         374.5                        ``make synth UNIT=dba``
 ``gep_usched`` 10.3          664.2         632.0                        ``make synth UNIT=usched``
