@@ -34,10 +34,27 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|else|case|state|valid|ready|busy|full|empty|enable|done|ack|req)\b")
 
 
-def candidate_lines(unit):
+def added_lines(path, since):
+    """Numbers of the lines of a file that are new or changed since a git revision."""
+    # Ignore whitespace so that lines only reformatted since then do not count as new
+    command = ["git", "diff", "-U0", "-w", "--no-color", since, "--", str(path)]
+    diff = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidate_lines(unit, files=(), since=None):
     """Lines of logic in a unit's own files: no comments, declarations or assertions."""
     lines = []
-    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    paths = sorted((ROOT / "rtl" / unit).glob("*.sv"))
+    if files:
+        wanted = {(ROOT / name).resolve() for name in files}
+        paths = [path for path in paths if path.resolve() in wanted]
+    for path in paths:
+        fresh = added_lines(path, since) if since else None
         in_assert = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             stripped = text.strip()
@@ -53,6 +70,8 @@ def candidate_lines(unit):
                 continue
             # Reset tests are left out, because every test kills them at once
             if "rst_n" in stripped or "presetn" in stripped:
+                continue
+            if fresh is not None and number not in fresh:
                 continue
             if any(apply_operator(stripped, op) for op in OPERATORS):
                 lines.append((path.relative_to(ROOT).as_posix(), number, text))
@@ -83,6 +102,12 @@ def main():
     parser.add_argument("unit")
     parser.add_argument("count", type=int)
     parser.add_argument("--seed", default="groton-epon")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only among lines added or changed since this git revision")
+    parser.add_argument("--file", action="append", default=[],
+                        help="draw only in this file of the unit, relative to the repository")
+    parser.add_argument("--first", choices=["control", "data"], default="control",
+                        help="kind of the first line drawn")
     args = parser.parse_args()
 
     rows = []
@@ -91,7 +116,11 @@ def main():
             rows = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in rows}
 
-    lines = [entry for entry in candidate_lines(args.unit) if (entry[0], str(entry[1])) not in taken]
+    lines = [entry for entry in candidate_lines(args.unit, args.file, args.since)
+             if (entry[0], str(entry[1])) not in taken]
+    print(f"[draw] {len(lines)} candidate lines in {args.unit}")
+    if not lines:
+        raise SystemExit(f"draw: no candidate line in {args.unit}")
     listing = "\n".join(f"{index}" for index in range(len(lines))) + "\n"
     seed_source = subprocess.run(["bash", "-c", f"yes '{args.seed}-{args.unit}' | head -c 65536"],
                                  capture_output=True).stdout
@@ -102,7 +131,7 @@ def main():
                            capture_output=True, text=True, check=True).stdout.split()
 
     # Alternate control and data lines so that half of the draws are control logic
-    wanted_control = True
+    wanted_control = args.first == "control"
     chosen = []
     pool = [lines[int(index)] for index in order]
     while len(chosen) < args.count and pool:
