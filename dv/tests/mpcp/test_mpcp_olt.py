@@ -35,6 +35,18 @@ def timed_arrival(timestamp, clocks):
     return tq & 0xFFFFFFFF, phase
 
 
+def check_interrupts(env):
+    """Every interrupt pulse of the run came with the counter event it pulses with."""
+    pairs = ((IRQ_REGISTERED, ("REG",)), (IRQ_DEREGISTERED, ("DEREG",)),
+             (IRQ_DRIFT, ("DRIFT",)), (IRQ_REG_DROP, ("REG_DROP", "RATE_DROP")))
+    for bit, names in pairs:
+        pulses = env.irq_cycles(bit)
+        counts = sorted(c for name in names for c in env.counted(name))
+        assert len(pulses) == len(counts), \
+            f"interrupt bit {bit} pulsed at {pulses}, its counters {names} at {counts}"
+    env.dut._log.info("every interrupt pulse came with its counter event")
+
+
 async def register_onu(env, index, rtt=100, laser=(8, 8), ack=True, rate=RATE_10G, delay=0):
     """Run one ONU through REGISTER_REQ and REGISTER_ACK; return its LLID and generation.
 
@@ -619,6 +631,9 @@ async def test_reset_mid_traffic(dut):
     new_llid, gen = await register_onu(env, 7)
     assert new_llid == 0 and gen == 1, (new_llid, gen)
     dut._log.info("registration works again after the reset")
+
+    # Check that neither reset release raised an interrupt of its own
+    check_interrupts(env)
 
 
 @cocotb.test()
