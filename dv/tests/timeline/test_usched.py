@@ -614,6 +614,21 @@ async def test_rx_delay_split(dut):
     dut._log.info("swept %d values of D; the split follows %d cycles after the acknowledge",
                   len(sweep), changed - taken)
     assert changed - taken <= 3, f"rx_delay took {changed - taken} cycles after the acknowledge"
+
+    # Check that the receive select of each rate follows A by the D now written
+    params.rx_delay_10g, params.rx_delay_1g = 1203, 657
+    await reg_write(dut, UNIT_USCHED, REG_RX_DELAY_10G, params.rx_delay_10g)
+    await reg_write(dut, UNIT_USCHED, REG_RX_DELAY_1G, params.rx_delay_1g)
+    await bench.write_ltim(3, RTT_2KM, 4, 4, RATE_10G)
+    await bench.write_ltim(4, RTT_2KM, 4, 4, RATE_1G)
+    for llid in (3, 4, 3, 4):
+        await bench.grant(llid, 0, 40)
+    await bench.settle()
+    results = bench.check(PlacementModel(params))
+    await wait_for_clock(bench, results[-1][1].rx_select)
+    pulses = check_pulses(bench, results)
+    dut._log.info("%d receive selects at A + D with D of %d and %d clocks", pulses,
+                  params.rx_delay_10g, params.rx_delay_1g)
     dog.stop()
 
 
