@@ -464,6 +464,69 @@ drops the newer announcement instead of the cancelled one (step 9, the
 ``newer_q`` register of ``gep_crypt_olt_ann`` held at 0). These times come from
 ``sby -f tables.sby`` run alone, not from the timed run below.
 
+Receive select
+--------------
+
+The harness ``formal_rs_select`` (``formal/rs/select.sby``) drives the receive
+select of gep_rs, ``gep_rs_rx_select`` of the OLT build, with free XGMII words
+and free ``rx_sel`` pulses, and with the core reset in the first clock only.
+The GMII crossing is cut out of the proof. The outputs of the packer, of the
+FIFO and of the GMII-side reset synchronizer are free in every clock, so the
+proof covers every word stream, spacing and reset timing that the crossing
+can present, and the FIFO has a proof of its own. The harness keeps its own
+model of the path that the pulses name and of the XGMII input register, and it
+follows the frames that leave the select stage and every change of path inside
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 12 22 8 8
+
+   * - property
+     - unit
+     - kind
+     - result
+     - run time
+   * - Only the selected path enters the shared datapath: the 10 Gb/s path
+       passes the registered pins in every clock, and the 1 Gb/s path passes
+       every FIFO word and nothing else, apart from the Error word of a cut
+     - gep_rs
+     - unbounded, k-induction of 8
+     - pass
+     - under 1 s CPU, 1 s
+   * - No frame is spliced across a change of path: every word passed inside
+       a frame after a change of path is ``FE 07 07 07`` and is counted as a
+       cut
+     - gep_rs
+     - unbounded, k-induction of 8
+     - pass
+     - under 1 s CPU, 1 s
+   * - A reset of the GMII side ends a 1 Gb/s frame in progress with
+       ``FE 07 07 07`` in the clock in which it reaches the core side
+     - gep_rs
+     - unbounded, k-induction of 8
+     - pass
+     - under 1 s CPU, 1 s
+   * - Every cut ends a frame in progress, so a cut frame is counted once
+     - gep_rs
+     - unbounded, k-induction of 8
+     - pass
+     - under 1 s CPU, 1 s
+
+The induction closes with four more assertions that tie the model to the
+unit's own state: the frame flag, the pending cut, the input register and the
+delayed GMII-side reset. The ``cover`` task reaches a cut by a change to
+either path, a cut by a GMII reset and a 1 Gb/s frame word, each at step 4.
+The harness fails on a cut that never replaces a word (``a_no_splice``), on a
+pending cut taken from the frame state before the word of the pulse's clock
+(``a_no_splice``, step 4 of the base case), on a 1 Gb/s path that passes a
+word in every clock (``a_1g_only``) and on a reset cut without a frame in
+progress (``a_cut_in_frame``). The ``cover`` task takes 1 s of CPU time. Both
+times come from ``sby -f select.sby`` run alone. The same properties are
+concurrent assertions
+at the end of ``gep_rs_rx_select``, where the framing tests check them with
+the crossing in place.
+
 Asynchronous FIFO
 -----------------
 

@@ -203,6 +203,58 @@ module gep_rs_rx_select
 
     a_cut_ends_frame :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cut |=> !in_frame);
+
+    // Follow changes of path inside the frame at the select stage
+    logic switched;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        switched <= 1'b0;
+      end else begin
+        if (sel_valid && sel_word.ctrl[0] && (sel_word.data[7:0] == XGMII_START)) switched <= 1'b0;
+        if (changes) switched <= 1'b1;
+      end
+    end
+
+    // Only the selected path enters the shared datapath
+    a_path_named :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      rx_sel.valid |=> path == $past(
+        rx_sel.rate
+    ));
+
+    a_path_held :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !rx_sel.valid |=> $stable(
+        path
+    ));
+
+    a_10g_only :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      path == RATE_10G |-> sel_valid && (sel_word == xgmii_q || sel_word == CutWord));
+
+    a_1g_only :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      (path == RATE_1G && sel_valid) |->
+        (fifo_valid && sel_word == fifo_word.word) || sel_word == CutWord);
+
+    a_1g_taken :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      (path == RATE_1G && fifo_valid) |-> sel_valid);
+
+    // No frame is spliced across a change of path
+    a_no_splice :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      (sel_valid && in_frame && switched) |-> cut && sel_word == CutWord);
+
+    // A GMII reset ends a 1 Gb/s frame in its own clock
+    a_reset_cut :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      (reset_arrival && path == RATE_1G && in_frame) |-> sel_valid && cut && sel_word == CutWord);
+
+    // Every cut ends a frame in progress, so each is counted once
+    a_cut_in_frame :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      cut |-> sel_valid && in_frame && sel_word == CutWord);
 `endif
   end else begin : g_no_gmii
     assign sel_word      = xgmii_q;
