@@ -532,17 +532,43 @@ Asynchronous FIFO
 
 The harness ``formal_async_fifo`` drives ``gep_async_fifo`` of depth 4 with
 two free clocks (``multiclock on``), a write enable and a pop that are free
-in every step, and each reset released at its side's first edge. The writer
-stores the count of its accepted words, so the reader checks that every word
-it sees is the next one in order, which covers loss and duplication, and the
-harness checks that at most four words are held, that a refused write raises
-``wr_drop`` and that both pointers are gray codes of their binary counts.
-The ``bmc`` task proves this to a depth of 40 steps with ABC's ``bmc3``, and
-the ``cover`` task reaches a full FIFO (step 12) and a word read after the
-pointers wrap (step 39). No reset is applied after the start, so the resets
-in mid-traffic are checked by the unit test and the module's assertions
-alone. An unbounded run with ABC's ``pdr`` did not finish in about 4 minutes
-and is not part of the run.
+in every step, and two resets that are asserted until each side's first edge
+and free after it, so either can be asserted and released in any step, in
+mid-traffic too. The writer stores the count of its accepted words, and both
+counts restart with the FIFO's own side resets, so the reader checks in every
+step that every word it sees is the next one in order, which covers loss and
+duplication across resets. The harness also checks that at most four words
+are held, that a refused write raises ``wr_drop``, that both pointers are gray
+codes of their binary counts, and that either reset puts both sides into
+reset in the same step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 12 22 8 8
+
+   * - property
+     - unit
+     - kind
+     - result
+     - run time
+   * - Words leave in order, each once, at most four are held, a refused
+       write raises ``wr_drop``, and either reset empties both sides at once,
+       with resets free in every step
+     - gep_async_fifo
+     - bounded, depth 42
+     - pass
+     - 76 s CPU, 1 min 29 s
+
+The ``cover`` task (12 s CPU) reaches a full FIFO (step 13), a word read after
+a reset in mid-traffic (step 22) and a word read after the pointers wrap (step
+40), so the depth of 42 holds a full lap of the pointers. Each side now leaves
+reset two edges of its own clock after both resets are high, which moved the
+wrap from step 39 to step 40. The harness fails at step 5 when the read side
+takes its reset from its own input alone. The times come from
+``sby -f async_fifo.sby`` run alone, beside a simulation. The previous harness,
+with no reset after the start, took 38 s CPU at depth 40. An unbounded
+run with ABC's ``pdr`` did not finish in about 4 minutes and is not part of
+the run. Metastability is not modelled.
 
 Run times
 ---------

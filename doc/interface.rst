@@ -428,8 +428,8 @@ Asynchronous FIFO
 written for the 1 Gb/s receive path of the dual-rate upstream, where it takes
 32-bit XGMII-format words from ``gmii_rx_clk`` (125 MHz) into ``clk`` inside
 gep_rs of the OLT build. Its read and write pointers cross
-in gray code through the synchronizer wrapper, and each reset reaches the other
-side through the reset synchronizer wrapper.
+in gray code through the synchronizer wrapper, and each side takes its reset
+from a reset synchronizer of its own clock.
 
 ========== ================== =====================================================
 Parameter  Default            Meaning
@@ -442,13 +442,13 @@ Parameter  Default            Meaning
 Port         Dir   Clock        Function
 ============ ===== ============ ============================================================
 ``wr_clk``   in                 Write clock.
-``wr_rst_n`` in    ``wr_clk``   Write-side reset, active low, released synchronously.
+``wr_rst_n`` in    (any)        Write-side reset, active low, asynchronous.
 ``wr_en``    in    ``wr_clk``   Offer ``wr_data`` in this clock.
 ``wr_data``  in    ``wr_clk``   Word to write.
 ``wr_full``  out   ``wr_clk``   No word can be taken in this clock.
 ``wr_drop``  out   ``wr_clk``   ``wr_en`` with ``wr_full``. The word is not stored.
 ``rd_clk``   in                 Read clock.
-``rd_rst_n`` in    ``rd_clk``   Read-side reset, active low, released synchronously.
+``rd_rst_n`` in    (any)        Read-side reset, active low, asynchronous.
 ``rd_valid`` out   ``rd_clk``   A word is at ``rd_data``.
 ``rd_data``  out   ``rd_clk``   Oldest word not yet taken.
 ``rd_pop``   in    ``rd_clk``   Take the word at ``rd_data`` in this clock.
@@ -478,21 +478,10 @@ returns to zero on one side alone would let the other side read or overwrite
 stale words. Both sides enter reset as soon as either reset is asserted.
 ``rd_valid`` falls, ``wr_full`` rises and every stored word is discarded.
 While a side is held in reset it takes no word and presents none, so every
-word offered then is refused with ``wr_drop``. Each side leaves reset
-synchronously to its own clock, and both come back empty:
-
-=================== ================================== ==================================
-Reset released      Write side                         Read side
-=================== ================================== ==================================
-``wr_rst_n``        takes a word at the first          leaves reset after 2 ``rd_clk``
-                    ``wr_clk`` edge after the release   edges
-``rd_rst_n``        leaves reset after 2 ``wr_clk``    leaves reset at once
-                    edges, so the first two words
-                    offered are refused
-=================== ================================== ==================================
-
-Where both resets overlap, each side leaves reset at the later of the two
-releases as seen in its own clock.
+word offered then is refused with ``wr_drop``. Each side leaves reset on the
+second edge of its own clock at which both resets are high, so neither reset
+input needs a synchronous release. Both sides come back empty, and the first
+two words offered after the release of either reset are refused.
 
 Unit pages
 ----------

@@ -133,13 +133,8 @@ failing the run.
    * - Checks of the dual-rate pieces
      - The packer drops a frame's tail and Terminate when RX_DV rises again
        within three bytes of its end, as the specified word grid requires.
-       The proof of ``gep_async_fifo`` is bounded at 40 steps with no reset
-       after the start, and neither it nor the simulation models
-       metastability. The FIFO's write side takes its reset from an AND of
-       two resets synchronized to its clock, which synthesis reports as a
-       possible pulse on the reset, and its reset rule assumes that each
-       input reset is released synchronously to its own clock, which nothing
-       checks. The errored end of a 1 Gb/s frame cut by a reset of the GMII
+       The proof of ``gep_async_fifo`` is bounded at 42 steps, and neither
+       it nor the simulation models metastability. The errored end of a 1 Gb/s frame cut by a reset of the GMII
        side waits in gep_mac for three more valid words, so it stays open
        while the 1 Gb/s path stays selected with the GMII side in reset. The
        placement proof with free rates is bounded at 8 clocks, one pair of

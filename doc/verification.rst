@@ -478,8 +478,8 @@ test_async_fifo.test_full_rate_bursts  bursts at the full write rate against rea
 test_async_fifo.                       exactly 4 words held, ``wr_drop`` on every refused write
 test_write_when_full_is_refused
 test_async_fifo.test_write_reset_*,    a reset of one side alone in mid-traffic: both sides
-test_async_fifo.test_read_reset_*      empty at once, no stale word, a write in the first cycle
-                                       after the release
+test_async_fifo.test_read_reset_*      empty at once, no stale word, writes offered from the
+                                       release on refused at the first two write edges
 test_rs_gmii.test_frame_phases         frames of 64 to 1,518 bytes started at each of the four
                                        byte phases of the word grid
 test_rs_gmii.test_back_to_back         frames with the shortest gaps

@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 42
 cover: mode cover
-cover: depth 40
+cover: depth 42
 multiclock on
 
 [engines]

@@ -35,28 +35,26 @@ module gep_async_fifo #(
     return bin ^ (bin >> 1);
   endfunction
 
-  // Reset both sides on either reset
-  logic rd_rst_at_wr_n;
-  logic wr_rst_at_rd_n;
+  // Reset both sides on either reset, each side released by its own clock
+  logic both_rst_n;
   logic wr_side_rst_n;
   logic rd_side_rst_n;
 
-  gep_rst_sync u_rd_rst_at_wr (
+  // The AND reaches only the clears of the two synchronizers, so a glitch on
+  // it can put a side into reset but never release one.
+  assign both_rst_n = wr_rst_n & rd_rst_n;
+
+  gep_rst_sync u_wr_side_rst (
       .clk      (wr_clk),
-      .rst_in_n (rd_rst_n),
-      .rst_out_n(rd_rst_at_wr_n)
+      .rst_in_n (both_rst_n),
+      .rst_out_n(wr_side_rst_n)
   );
 
-  gep_rst_sync u_wr_rst_at_rd (
+  gep_rst_sync u_rd_side_rst (
       .clk      (rd_clk),
-      .rst_in_n (wr_rst_n),
-      .rst_out_n(wr_rst_at_rd_n)
+      .rst_in_n (both_rst_n),
+      .rst_out_n(rd_side_rst_n)
   );
-
-  // Each input reset is released synchronously to its own clock, so the AND
-  // releases synchronously too and needs no further synchronizer.
-  assign wr_side_rst_n = wr_rst_n & rd_rst_at_wr_n;
-  assign rd_side_rst_n = rd_rst_n & wr_rst_at_rd_n;
 
   // Storage and pointers
   data_t entries[DEPTH];
@@ -181,6 +179,31 @@ module gep_async_fifo #(
 
   assign wr_unchecked = !wr_side_rst_n || !wr_checks_on;
   assign rd_unchecked = !rd_side_rst_n || !rd_checks_on;
+
+  // Enter reset with either input and leave it two own-clock edges after both
+  a_wr_enter_reset :
+  assert property (@(posedge wr_clk) disable iff (!wr_checks_on) !both_rst_n |-> !wr_side_rst_n);
+
+  a_rd_enter_reset :
+  assert property (@(posedge rd_clk) disable iff (!rd_checks_on) !both_rst_n |-> !rd_side_rst_n);
+
+  a_wr_leave_reset :
+  assert property (@(posedge wr_clk) disable iff (!wr_checks_on) $rose(
+      wr_side_rst_n
+  ) |-> $past(
+      both_rst_n
+  ) && $past(
+      both_rst_n, 2
+  ));
+
+  a_rd_leave_reset :
+  assert property (@(posedge rd_clk) disable iff (!rd_checks_on) $rose(
+      rd_side_rst_n
+  ) |-> $past(
+      both_rst_n
+  ) && $past(
+      both_rst_n, 2
+  ));
 
   // Check the write side
   a_wr_refused :

@@ -370,7 +370,7 @@ async def reset_in_traffic(dut, side, name):
             if bench.accepted > accepted:
                 break
         held = bench.refused - refused
-        first_edges = 0 if side == "wr" else RESET_RELEASE_CLOCKS
+        first_edges = RESET_RELEASE_CLOCKS
         bench.check(held == first_edges,
                     f"{held} writes refused after the {side} reset ended, expected {first_edges}")
 
