@@ -134,12 +134,10 @@ failing the run.
      - The packer drops a frame's tail and Terminate when RX_DV rises again
        within three bytes of its end, as the specified word grid requires.
        The proof of ``gep_async_fifo`` is bounded at 42 steps, and neither
-       it nor the simulation models metastability. The errored end of a 1 Gb/s frame cut by a reset of the GMII
-       side waits in gep_mac for three more valid words, so it stays open
-       while the 1 Gb/s path stays selected with the GMII side in reset. The
-       placement proof with free rates is bounded at 8 clocks, one pair of
-       windows with its gap, and that the rate-change gap is the least one
-       is checked by an assertion and the unit tests only. A run of two or
+       it nor the simulation models metastability. The placement proof with
+       free rates is bounded at 8 clocks, one pair of windows with its gap,
+       and that the rate-change gap is the least one is checked by an
+       assertion and the unit tests only. A run of two or
        more burst-start strobes forced late by unequal leads can fire up to
        six cycles late, because the strobe counts only two windows ahead.
    * - Timing margins

@@ -502,7 +502,8 @@ them, between two rising edges, and the tests pulse ``rx_sel`` and both
 resets at chosen clocks. The model in ``dualrate_env.py`` is written from the
 gep_rs page and the top-level page. It packs the sampled bytes by the packer
 table, places every word at its pin-equivalent clock, applies the receive
-select with its cut, and then the receive rules of the reference model
+select with its cuts and the idle words of the 1 Gb/s path while the GMII side
+is in reset, and then the receive rules of the reference model
 (``RsReceiver``). From that it gives every word on ``mac_rx`` with its clock
 and ``mac_rx_valid``, the sideband of every Start word, the gep_rs counter
 events with their clocks, the burst events with their arrival times, and the
@@ -527,7 +528,8 @@ test_gmii_llid_filter                       the seven OLT LLID cases on the 1 Gb
 test_gmii_length_phases                     frames ending in each lane, the Terminate in lane 0
                                             of the next word among them, realigned frames
 test_gmii_rx_er                             RX_ER in the preamble (SLD discard), after it
-                                            (errored frame) and on the first byte (ignored)
+                                            (errored frame, a runt when it leaves fewer than
+                                            64 bytes) and on the first byte (ignored)
 test_gmii_false_carrier                     one CNT_RS_FALSE_CARRIER per run, two runs in one
                                             word in consecutive clocks, with either path
                                             selected

@@ -148,7 +148,9 @@ gep_rs sets ``rs_rx_valid`` in every clock on the 10 Gb/s path and in the ONU
 build, so the timing above holds there unchanged. In general a word leaves on
 ``rx_beat`` two clocks after the third valid word behind it was on ``rs_rx``,
 so on the 1 Gb/s path beats and counter events follow the spacing of the
-words on ``rs_rx``.
+words on ``rs_rx``. A frame that gep_rs cuts on a reset of the GMII side is
+followed by idle words in every clock, so its eof beat leaves three clocks
+after the Error word was on ``rs_rx``.
 gep_mpcp, gep_usq and the host receive queue take each beat on its own valid
 and accept any number of clocks between beats.
 
@@ -180,7 +182,9 @@ An oversize frame is ended on ``rx_beat`` with ``err`` within its first
 MAC_MAX_FRAME bytes, and the rest of it is discarded. A frame of four bytes or
 fewer produces no beat and is only counted. All counters use the LLID from
 ``rs_rx_meta`` and are given when the frame's last word has passed the checks,
-at most two clocks after its eof beat.
+at most two clocks after its eof beat. Receive and transmit events then share
+a queue of four events in front of ``cnt_evt``, which passes one event a clock
+and adds two clocks when it is empty.
 
 Frames with ``rs_rx_meta.rejected`` set produce no beat and no counter event.
 

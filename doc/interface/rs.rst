@@ -265,9 +265,10 @@ grid of words moves only where a frame starts.
 A frame whose first byte carries RX_ER has no Start, so gep_rs treats it as
 noise between frames. It is neither passed up nor counted. RX_ER inside a
 frame puts an Error character in the shared datapath. In the preamble it
-discards the frame (CNT_RS_SLD_DISCARD), and after the preamble gep_mac ends
-the frame and counts it as any frame that ends in a control character other
-than Terminate (CNT_MAC_RX_FCS_ERR).
+discards the frame (CNT_RS_SLD_DISCARD). After the preamble gep_mac ends the
+frame with ``err`` and counts it by the first matching row of its receive
+checks (MAC framing page), so a frame that the Error leaves shorter than 64
+bytes counts CNT_MAC_RX_RUNT and a longer one CNT_MAC_RX_FCS_ERR.
 
 RX_ER with RX_DV low is false carrier. Each run of such bytes counts one
 CNT_RS_FALSE_CARRIER event, whatever RXD holds and whether or not the 1 Gb/s
@@ -328,7 +329,9 @@ Word-valid qualifier
 ``mac_rx_valid`` qualifies every word on ``mac_rx``, which carries idle in a
 clock where it is low. The 10 Gb/s path sets it
 in every clock. At the select stage the 1 Gb/s path sets it once for each
-word, at most once in ten clocks. gep_rs holds the Start word of a frame until
+word, at most once in ten clocks. While the GMII side reads as in reset, the
+1 Gb/s path carries idle with the qualifier set in every clock instead, as the
+10 Gb/s path does. gep_rs holds the Start word of a frame until
 the frame's second word has arrived, because the SLD, CRC-8 and LLID decision
 needs both, and then sends it in the clock before the second word. Every other
 word leaves exactly ``RX_LATENCY`` clocks after its pin-equivalent clock, so
@@ -349,13 +352,15 @@ frame keeps its fixed latency of ``LOOKUP_LATENCY`` after the request.
 Resets
 ~~~~~~
 
-A reset of the GMII domain alone resets the write side of the FIFO at once
-and the read side within three clocks of ``clk``, so the FIFO is empty. When
-the reset reaches the core side with the 1 Gb/s path selected and a frame of
-it in progress (including a held Start word), gep_rs puts ``FE 07 07 07`` on
-the shared datapath in that clock and counts CNT_RS_RX_CUT. The 10 Gb/s path
-and the transmit side go on. The core side leaves reset two clocks after the
-GMII side, before the first word can be written.
+A reset of the GMII domain alone resets both sides of the FIFO at once, so
+the FIFO is empty. When the reset reaches the core side with the 1 Gb/s path
+selected and a frame of it in progress (including a held Start word), gep_rs
+puts ``FE 07 07 07`` on the shared datapath in that clock and counts
+CNT_RS_RX_CUT. The idle words that follow in every clock let gep_mac end the
+frame with ``err`` and count it at once (MAC framing page). The 10 Gb/s path and the transmit side go on. After the release, the write side
+of the FIFO leaves reset two ``gmii_rx_clk`` edges after the packer and the
+core side two clocks after the GMII side, both before the first word can be
+written.
 
 A core reset resets both sides at once and holds the GMII side in reset until
 ``core_ready`` has been high for two edges of ``gmii_rx_clk``. The select
@@ -366,9 +371,9 @@ When a pulse on ``rx_sel`` and the arrival of a GMII reset at the core side
 fall in the same clock, the frame in progress is ended once and counted once.
 The Error word then takes the place of the missing 1 Gb/s word in that clock,
 and the new path starts with its next word unaltered. A pulse that changes the
-path inside a 10 Gb/s frame while the GMII side is held in reset leaves the
-cut pending until the first 1 Gb/s word after the GMII side leaves reset, or
-until the GMII side is reset again after that, whichever comes first.
+path inside a 10 Gb/s frame while the GMII side is held in reset ends that
+frame in the next clock, because the Error word replaces the first idle word
+of the held path.
 
 The GMII side reads as in reset in RS_RX_PATH from the clock in which its reset
 reaches the core side to the clock in which the core side leaves reset, and
@@ -429,6 +434,10 @@ test_core_reset_holds_gmii    core reset: 10 Gb/s path selected again, GMII side
                               until ``core_ready``, lost words not counted
 test_select_meets_gmii_reset  pulse and GMII reset in one clock: one cut
 test_cut_held_start           reset while the Start word is held: SLD discard and cut
+test_gmii_reset_keeps_1g      GMII reset inside a 1 Gb/s frame with the 1 Gb/s path kept:
+                              Error word, idle in every clock, eof with ``err`` three
+                              clocks later, one CNT_MAC_RX_FCS_ERR and one cut, the next
+                              frame whole
 ============================= ==========================================================
 
 The ONU build's ``test_gmii_select`` in the MAC framing tests checks that the

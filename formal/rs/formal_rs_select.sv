@@ -118,9 +118,11 @@ module formal_rs_select
 
   logic from_10g;
   logic from_1g;
+  logic fill_1g;
 
   assign from_10g = sel_word == pins_q;
   assign from_1g  = fifo_valid && (sel_word == fifo_word);
+  assign fill_1g  = !gmii_up && (sel_word == IDLE_WORD);
 
   // Only the selected path enters the shared datapath
   a_rate :
@@ -132,10 +134,11 @@ module formal_rs_select
 
   a_1g_only :
   assert property (@(posedge clk) !rst_n || model_path != RATE_1G || !sel_valid || from_1g ||
-                   is_cut);
+                   fill_1g || is_cut);
 
   a_1g_taken :
-  assert property (@(posedge clk) !rst_n || model_path != RATE_1G || !fifo_valid || sel_valid);
+  assert property (@(posedge clk) !rst_n || model_path != RATE_1G || !(fifo_valid || !gmii_up) ||
+                   sel_valid);
 
   // No frame is spliced across a change of path
   a_no_splice :

@@ -118,14 +118,18 @@ module gep_rs_rx_select
     logic       in_frame;
     logic       in_frame_next;
     logic       cut_pending;
+    logic       fill;
     logic       taken;
     logic       inject;
     logic       replace;
     gep_xgmii_t taken_word;
     logic       changes;
 
-    assign taken      = (path == RATE_10G) || fifo_valid;
-    assign taken_word = (path == RATE_10G) ? xgmii_q : fifo_word.word;
+    // Carry idle on the 1 Gb/s path while its GMII side is in reset, so that a
+    // frame cut by that reset ends in gep_mac without waiting for more words.
+    assign fill       = (path == RATE_1G) && !gmii_up;
+    assign taken      = (path == RATE_10G) || fifo_valid || fill;
+    assign taken_word = (path == RATE_10G) ? xgmii_q : (fill ? XGMII_IDLE_WORD : fifo_word.word);
 
     // End a frame in progress once, whether a reset, a change of path or both cut it
     assign inject     = reset_arrival && (path == RATE_1G) && in_frame;
@@ -235,11 +239,16 @@ module gep_rs_rx_select
     a_1g_only :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
       (path == RATE_1G && sel_valid) |->
-        (fifo_valid && sel_word == fifo_word.word) || sel_word == CutWord);
+        (fifo_valid && sel_word == fifo_word.word) || (fill && sel_word == XGMII_IDLE_WORD) ||
+        sel_word == CutWord);
 
     a_1g_taken :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-      (path == RATE_1G && fifo_valid) |-> sel_valid);
+      (path == RATE_1G && (fifo_valid || fill)) |-> sel_valid);
+
+    // The FIFO is empty while the GMII side is in reset at the core side
+    a_fill_empty :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fill |-> !fifo_valid);
 
     // No frame is spliced across a change of path
     a_no_splice :

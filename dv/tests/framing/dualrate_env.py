@@ -447,8 +447,8 @@ class Taken:
 
 
 def reset_effects(env, packed):
-    """Drop the words that a GMII or core reset empties from the FIFO, and leave those it may
-    catch as optional."""
+    """Drop the words that a GMII or core reset empties from the FIFO: every word written before
+    the reset that would have reached the select stage in the clock of the reset or later."""
     asserts = []
     for name in ("gmii_rx_rst_n", "rst_n"):
         levels = env.levels[name]
@@ -456,13 +456,34 @@ def reset_effects(env, packed):
     kept = []
     for word in packed:
         caught = [env.cycle_of(t) for t in asserts if word.time_ps < t]
-        caught = [a for a in caught if word.pin + 1 >= a]
-        if any(word.pin + 1 > a + 3 for a in caught):
+        if any(word.pin + 1 >= a for a in caught):
             continue
-        if caught:
-            word.certain = False
         kept.append(word)
     return kept
+
+
+def core_side_resets(env):
+    """Select-stage clocks (first, last) in which the GMII side reads as in reset at the core
+    side: from the clock in which a reset input falls to the clock before the second clk edge
+    after the GMII side leaves reset, or to the end of the record."""
+    changes = sorted(t for name in env.levels for t, _ in env.levels[name])
+    falls = [t for t in changes if t and not env.gmii_up(t) and env.gmii_up(t - 1)]
+    spans = []
+    start = 0
+    for index, where in enumerate(edge_states(env)):
+        if where != "last":
+            continue
+        last_ps = env.edges[index][0]
+        before = [t for t in falls if t <= last_ps]
+        first = env.cycle_of(before[-1]) if before else 0
+        if spans and first == spans[-1][0]:
+            continue
+        spans.append((first, env.cycle_of(last_ps) + 1))
+        start = last_ps
+    later = [t for t in falls if t > start]
+    if later:
+        spans.append((env.cycle_of(later[0]), math.inf))
+    return spans
 
 
 def path_at(env, cycle):
@@ -476,19 +497,27 @@ def path_at(env, cycle):
 
 
 def model_select(env, since, until, packed):
-    """Words taken into the shared datapath with pin-equivalent clocks in [since, until)."""
+    """Words taken into the shared datapath with pin-equivalent clocks in [since, until), the
+    changes of path, and the pins of the Error words placed by a GMII reset."""
     pulses = sorted((q, rate) for q, rate in env.pulses if since < q < until)
-    streams = [(c, RATE_10G, (d, k), True) for c, d, k in env.rx_sent if since <= c < until]
-    streams += [(w.pin, RATE_1G, w.word, w.certain) for w in packed if since <= w.pin < until]
+    streams = [(c, RATE_10G, (d, k), True, False) for c, d, k in env.rx_sent if since <= c < until]
+    streams += [(w.pin, RATE_1G, w.word, w.certain, False) for w in packed
+                if since <= w.pin < until]
+
+    # The 1 Gb/s path carries idle in every clock while its GMII side is in reset
+    for first, last in core_side_resets(env):
+        for pin in range(max(first - 1, since), min(last, until)):
+            streams.append((pin, RATE_1G, IDLE_WORD, True, pin == first - 1))
     streams.sort(key=lambda item: item[0])
 
     taken = []
     changes = []
+    reset_cuts = []
     path = path_at(env, since)
     open_frame = False
     cut_pending = False
     pending = list(pulses)
-    for pin, source, word, certain in streams:
+    for pin, source, word, certain, arrival in streams:
         # Apply every pulse at or before this word's pin-equivalent clock
         while pending and pending[0][0] <= pin:
             q, rate = pending.pop(0)
@@ -498,6 +527,11 @@ def model_select(env, since, until, packed):
                 open_frame = False
                 path = rate
         if source != path:
+            continue
+        if arrival and open_frame:
+            taken.append(Taken(pin, path, CUT_WORD, certain, cut=True))
+            reset_cuts.append(pin)
+            open_frame = False
             continue
         if cut_pending:
             taken.append(Taken(pin, path, CUT_WORD, certain, cut=True))
@@ -512,7 +546,7 @@ def model_select(env, since, until, packed):
             open_frame = not any(c for _, c in octs[1:])
         elif open_frame and any(c for _, c in octs):
             open_frame = False
-    return taken, changes
+    return taken, changes, reset_cuts
 
 
 class Frame:
@@ -609,7 +643,7 @@ class Expect:
         self.until = until
         self.packed = reset_effects(env, model_packer(env) if packed is None else packed)
         self.spans = grid_spans(env, self.packed)
-        self.taken, self.changes = model_select(env, since, until, self.packed)
+        self.taken, self.changes, self.reset_cuts = model_select(env, since, until, self.packed)
         self.frames = model_frames(self.taken, enabled=enabled)
         mark_bursts(self.taken, self.frames, self.changes, gaps, run)
         self.slots = {}
@@ -749,6 +783,8 @@ class Expect:
             if cut:
                 slot = next(t.pin for t in self.taken if t.cut and t.pin >= q) + RX_LATENCY
                 events.append((CNT_RS_RX_CUT, LLID_BCAST, q, slot + 4))
+        for pin in self.reset_cuts:
+            events.append((CNT_RS_RX_CUT, LLID_BCAST, pin, pin + RX_LATENCY + 4))
         for word in self.packed:
             if self.since <= word.pin < self.until:
                 for order, _ in enumerate(word.runs):

@@ -290,6 +290,56 @@ async def test_gmii_reset_mid_frame(dut):
 
 
 @cocotb.test()
+async def test_gmii_reset_keeps_1g(dut):
+    """GMII reset inside a 1 Gb/s frame with the 1 Gb/s path kept: the frame ends at once."""
+    env = await started(dut)
+    await env.select(RATE_1G)
+    env.send_gmii(gmii_frame(gmii_preamble(0, LLID), make_frame(400, rng=env.rng)))
+    await env.wait(600)
+    await FallingEdge(dut.clk)
+    dut.gmii_rx_rst_n.value = 0
+    reset_cycle = env.cycle
+    env.gmii.clear()
+    await env.wait(60)
+    path, _ = await env.cfg(UNIT_RS, RS_RX_PATH)
+    assert path == 0b11, f"RS_RX_PATH {path:#x} in GMII reset"
+
+    # The Error word, then idle with the qualifier set in every clock of the reset
+    words = valid_words(env, reset_cycle)
+    cuts = [c for c, d, k, _ in words if k == 0xF and d == 0x070707FE]
+    assert len(cuts) == 1, f"cut words at {cuts}"
+    cut = cuts[0]
+    assert reset_cycle + RX_LATENCY - 1 <= cut <= reset_cycle + RX_LATENCY, (
+        f"cut word at {cut}, reset in clock {reset_cycle}")
+    held = [(c, d, k) for c, d, k, _ in words if cut < c <= cut + 40]
+    assert [c for c, _, _ in held] == list(range(cut + 1, cut + 41)), "a clock without a word"
+    assert all((d, k) == (0x07070707, 0xF) for _, d, k in held), "a word other than idle"
+
+    # The eof beat follows the third valid word behind it by two clocks, and its count passes
+    # the empty event queue within four
+    frames = env.rx_frames()
+    assert len(frames) == 1 and frames[0]["err"] == 1, f"{len(frames)} frames, first not cut"
+    eof = frames[0]["beats"][-1]["cycle"]
+    assert eof == cut + 3, f"eof beat at {eof}, cut word at {cut}"
+    counted = [(c, i, l) for c, i, l, _ in env.mac_cnt]
+    assert len(counted) == 1 and counted[0][1:] == (CNT_MAC_RX_FCS_ERR, LLID), f"{counted}"
+    assert eof < counted[0][0] <= eof + 4, f"count at {counted[0][0]}, eof at {eof}"
+    assert len(cut_events(env)) == 1, f"cut events {cut_events(env)}"
+    dut._log.info(f"cut word at {cut}, eof at {eof}, counted at {counted[0][0]}")
+
+    # A frame after the release is received whole
+    await env.release_gmii()
+    one = make_frame(80, rng=env.rng)
+    await env.wait(4)
+    env.send_gmii(gmii_frame(gmii_preamble(0, LLID), one), idle_after=20)
+    await with_timeout(env.wait_gmii_idle(), TIMEOUT_US, "us")
+    frames = env.rx_frames()
+    assert len(frames) == 2 and frames[1]["bytes"] == one and frames[1]["err"] == 0, (
+        "frame after the release")
+    assert len(cut_events(env)) == 1, f"cut events {cut_events(env)}"
+
+
+@cocotb.test()
 async def test_gmii_reset_frame_unseen(dut):
     """A frame already in progress when the GMII side leaves reset is ignored."""
     env = await started(dut)
