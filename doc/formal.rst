@@ -9,8 +9,9 @@ bounded proof (BMC) checks every trace from reset up to its stated depth in
 clocks. An unbounded proof (k-induction of k) holds in every reachable state.
 Each property is also written as concurrent SVA at the end of its RTL module,
 where the unit tests check it in simulation at the full size. The harnesses
-use immediate assertions, because that is what the Yosys front end takes, and
-read internal state through hierarchical references.
+use immediate assertions or a clocked ``assert property`` of one expression,
+because that is what the Yosys front end takes, and read internal state
+through hierarchical references.
 
 The four invariants of the requirements map onto the proofs as follows.
 
@@ -490,28 +491,30 @@ them.
    * - Only the selected path enters the shared datapath: the 10 Gb/s path
        passes the registered pins in every clock, and the 1 Gb/s path passes
        every FIFO word and nothing else, apart from the Error word of a cut
+       and the idle words that it carries in every clock while its GMII side
+       is in reset
      - gep_rs
      - unbounded, k-induction of 8
      - pass
-     - under 1 s CPU, 1 s
+     - 1 s CPU, 1 s
    * - No frame is spliced across a change of path: every word passed inside
        a frame after a change of path is ``FE 07 07 07`` and is counted as a
        cut
      - gep_rs
      - unbounded, k-induction of 8
      - pass
-     - under 1 s CPU, 1 s
+     - 1 s CPU, 1 s
    * - A reset of the GMII side ends a 1 Gb/s frame in progress with
        ``FE 07 07 07`` in the clock in which it reaches the core side
      - gep_rs
      - unbounded, k-induction of 8
      - pass
-     - under 1 s CPU, 1 s
+     - 1 s CPU, 1 s
    * - Every cut ends a frame in progress, so a cut frame is counted once
      - gep_rs
      - unbounded, k-induction of 8
      - pass
-     - under 1 s CPU, 1 s
+     - 1 s CPU, 1 s
 
 The induction closes with four more assertions that tie the model to the
 unit's own state: the frame flag, the pending cut, the input register and the
@@ -521,7 +524,7 @@ The harness fails on a cut that never replaces a word (``a_no_splice``), on a
 pending cut taken from the frame state before the word of the pulse's clock
 (``a_no_splice``, step 4 of the base case), on a 1 Gb/s path that passes a
 word in every clock (``a_1g_only``) and on a reset cut without a frame in
-progress (``a_cut_in_frame``). The ``cover`` task takes 1 s of CPU time. Both
+progress (``a_cut_in_frame``). The ``cover`` task takes under 1 s of CPU time. Both
 times come from ``sby -f select.sby`` run alone. The same properties are
 concurrent assertions
 at the end of ``gep_rs_rx_select``, where the framing tests check them with
@@ -594,7 +597,9 @@ No task uses more than one core. In the clean-clone CI run on 8 cores of the
 commit that added the dual-rate upstream, the 23 tasks added up to 1,950 CPU
 seconds beside the tests, and the slowest file, ``formal/dsq/conserve.sby``,
 took 744 s of wall-clock time. On two cores the proofs therefore need at
-least about 16 minutes after the tests. The buffer's ``cover`` task runs on
+least about 16 minutes after the tests. Since then the receive select proof
+has added two tasks of about 1 s of CPU each, and the FIFO proof with free
+resets takes about 40 s more than before. The buffer's ``cover`` task runs on
 boolector, which reached every cover point in 27 s of CPU where yices took
 242 s.
 

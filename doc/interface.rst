@@ -245,8 +245,9 @@ in frequency to ``clk``, because both derive from the OLT's one reference, but
 its phase is free. Every path between the two clocks passes through the
 synchronizer wrapper, so synthesis treats them as asynchronous clock groups.
 
-A reset of either domain resets both sides of the FIFO, and each reset is
-synchronized into the other domain for that purpose.
+A reset of either domain resets both sides of the FIFO, and each side takes
+the two resets through a reset synchronizer of its own clock for that
+purpose.
 
 * A reset of the GMII domain alone empties the FIFO. If the 1 Gb/s path is
   selected and a frame from it is in progress, gep_rs ends that frame with an

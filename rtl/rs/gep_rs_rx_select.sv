@@ -30,7 +30,7 @@ module gep_rs_rx_select
     output logic             gmii_in_reset
 );
 
-  localparam gep_xgmii_t CutWord = '{data: {{3{XGMII_IDLE}}, XGMII_ERROR}, ctrl: 4'hf};
+  localparam gep_xgmii_t CUT_WORD = '{data: {{3{XGMII_IDLE}}, XGMII_ERROR}, ctrl: 4'hf};
 
   typedef struct packed {
     gep_xgmii_t word;
@@ -135,7 +135,7 @@ module gep_rs_rx_select
     assign inject     = reset_arrival && (path == RATE_1G) && in_frame;
     assign replace    = cut_pending && taken && !inject;
     assign sel_valid  = taken || inject;
-    assign sel_word   = (inject || replace) ? CutWord : taken_word;
+    assign sel_word   = (inject || replace) ? CUT_WORD : taken_word;
     assign sel_rate   = path;
     assign cut        = inject || replace;
     assign changes    = rx_sel.valid && (rx_sel.rate != path);
@@ -234,13 +234,13 @@ module gep_rs_rx_select
 
     a_10g_only :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-      path == RATE_10G |-> sel_valid && (sel_word == xgmii_q || sel_word == CutWord));
+      path == RATE_10G |-> sel_valid && (sel_word == xgmii_q || sel_word == CUT_WORD));
 
     a_1g_only :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
       (path == RATE_1G && sel_valid) |->
         (fifo_valid && sel_word == fifo_word.word) || (fill && sel_word == XGMII_IDLE_WORD) ||
-        sel_word == CutWord);
+        sel_word == CUT_WORD);
 
     a_1g_taken :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
@@ -253,17 +253,17 @@ module gep_rs_rx_select
     // No frame is spliced across a change of path
     a_no_splice :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-      (sel_valid && in_frame && switched) |-> cut && sel_word == CutWord);
+      (sel_valid && in_frame && switched) |-> cut && sel_word == CUT_WORD);
 
     // A GMII reset ends a 1 Gb/s frame in its own clock
     a_reset_cut :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-      (reset_arrival && path == RATE_1G && in_frame) |-> sel_valid && cut && sel_word == CutWord);
+      (reset_arrival && path == RATE_1G && in_frame) |-> sel_valid && cut && sel_word == CUT_WORD);
 
     // Every cut ends a frame in progress, so each is counted once
     a_cut_in_frame :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-      cut |-> sel_valid && in_frame && sel_word == CutWord);
+      cut |-> sel_valid && in_frame && sel_word == CUT_WORD);
 `endif
   end else begin : g_no_gmii
     assign sel_word      = xgmii_q;
