@@ -357,10 +357,10 @@ the FIFO is empty. When the reset reaches the core side with the 1 Gb/s path
 selected and a frame of it in progress (including a held Start word), gep_rs
 puts ``FE 07 07 07`` on the shared datapath in that clock and counts
 CNT_RS_RX_CUT. The idle words that follow in every clock let gep_mac end the
-frame with ``err`` and count it at once (MAC framing page). The 10 Gb/s path and the transmit side go on. After the release, the write side
-of the FIFO leaves reset two ``gmii_rx_clk`` edges after the packer and the
-core side two clocks after the GMII side, both before the first word can be
-written.
+frame with ``err`` and count it at once (MAC framing page). The 10 Gb/s path
+and the transmit side go on. After the release, the write side of the FIFO
+leaves reset two ``gmii_rx_clk`` edges after the packer and the core side two
+clocks after the GMII side, both before the first word can be written.
 
 A core reset resets both sides at once and holds the GMII side in reset until
 ``core_ready`` has been high for two edges of ``gmii_rx_clk``. The select
