@@ -9,8 +9,9 @@ bounded proof (BMC) checks every trace from reset up to its stated depth in
 clocks. An unbounded proof (k-induction of k) holds in every reachable state.
 Each property is also written as concurrent SVA at the end of its RTL module,
 where the unit tests check it in simulation at the full size. The harnesses
-use immediate assertions, because that is what the Yosys front end takes, and
-read internal state through hierarchical references.
+use immediate assertions or a clocked ``assert property`` of one expression,
+because that is what the Yosys front end takes, and read internal state
+through hierarchical references.
 
 The four invariants of the requirements map onto the proofs as follows.
 
@@ -464,22 +465,113 @@ drops the newer announcement instead of the cancelled one (step 9, the
 ``newer_q`` register of ``gep_crypt_olt_ann`` held at 0). These times come from
 ``sby -f tables.sby`` run alone, not from the timed run below.
 
+Receive select
+--------------
+
+The harness ``formal_rs_select`` (``formal/rs/select.sby``) drives the receive
+select of gep_rs, ``gep_rs_rx_select`` of the OLT build, with free XGMII words
+and free ``rx_sel`` pulses, and with the core reset in the first clock only.
+The GMII crossing is cut out of the proof. The outputs of the packer, of the
+FIFO and of the GMII-side reset synchronizer are free in every clock, so the
+proof covers every word stream, spacing and reset timing that the crossing
+can present, and the FIFO has a proof of its own. The harness keeps its own
+model of the path that the pulses name and of the XGMII input register, and it
+follows the frames that leave the select stage and every change of path inside
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 12 22 8 8
+
+   * - property
+     - unit
+     - kind
+     - result
+     - run time
+   * - Only the selected path enters the shared datapath: the 10 Gb/s path
+       passes the registered pins in every clock, and the 1 Gb/s path passes
+       every FIFO word and nothing else, apart from the Error word of a cut
+       and the idle words that it carries in every clock while its GMII side
+       is in reset
+     - gep_rs
+     - unbounded, k-induction of 8
+     - pass
+     - 1 s CPU, 1 s
+   * - No frame is spliced across a change of path: every word passed inside
+       a frame after a change of path is ``FE 07 07 07`` and is counted as a
+       cut
+     - gep_rs
+     - unbounded, k-induction of 8
+     - pass
+     - 1 s CPU, 1 s
+   * - A reset of the GMII side ends a 1 Gb/s frame in progress with
+       ``FE 07 07 07`` in the clock in which it reaches the core side
+     - gep_rs
+     - unbounded, k-induction of 8
+     - pass
+     - 1 s CPU, 1 s
+   * - Every cut ends a frame in progress, so a cut frame is counted once
+     - gep_rs
+     - unbounded, k-induction of 8
+     - pass
+     - 1 s CPU, 1 s
+
+The induction closes with four more assertions that tie the model to the
+unit's own state: the frame flag, the pending cut, the input register and the
+delayed GMII-side reset. The ``cover`` task reaches a cut by a change to
+either path, a cut by a GMII reset and a 1 Gb/s frame word, each at step 4.
+The harness fails on a cut that never replaces a word (``a_no_splice``), on a
+pending cut taken from the frame state before the word of the pulse's clock
+(``a_no_splice``, step 4 of the base case), on a 1 Gb/s path that passes a
+word in every clock (``a_1g_only``) and on a reset cut without a frame in
+progress (``a_cut_in_frame``). The ``cover`` task takes under 1 s of CPU time. Both
+times come from ``sby -f select.sby`` run alone. The same properties are
+concurrent assertions
+at the end of ``gep_rs_rx_select``, where the framing tests check them with
+the crossing in place.
+
 Asynchronous FIFO
 -----------------
 
 The harness ``formal_async_fifo`` drives ``gep_async_fifo`` of depth 4 with
 two free clocks (``multiclock on``), a write enable and a pop that are free
-in every step, and each reset released at its side's first edge. The writer
-stores the count of its accepted words, so the reader checks that every word
-it sees is the next one in order, which covers loss and duplication, and the
-harness checks that at most four words are held, that a refused write raises
-``wr_drop`` and that both pointers are gray codes of their binary counts.
-The ``bmc`` task proves this to a depth of 40 steps with ABC's ``bmc3``, and
-the ``cover`` task reaches a full FIFO (step 12) and a word read after the
-pointers wrap (step 39). No reset is applied after the start, so the resets
-in mid-traffic are checked by the unit test and the module's assertions
-alone. An unbounded run with ABC's ``pdr`` did not finish in about 4 minutes
-and is not part of the run.
+in every step, and two resets that are asserted until each side's first edge
+and free after it, so either can be asserted and released in any step, in
+mid-traffic too. The writer stores the count of its accepted words, and both
+counts restart with the FIFO's own side resets, so the reader checks in every
+step that every word it sees is the next one in order, which covers loss and
+duplication across resets. The harness also checks that at most four words
+are held, that a refused write raises ``wr_drop``, that both pointers are gray
+codes of their binary counts, and that either reset puts both sides into
+reset in the same step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 12 22 8 8
+
+   * - property
+     - unit
+     - kind
+     - result
+     - run time
+   * - Words leave in order, each once, at most four are held, a refused
+       write raises ``wr_drop``, and either reset empties both sides at once,
+       with resets free in every step
+     - gep_async_fifo
+     - bounded, depth 42
+     - pass
+     - 76 s CPU, 1 min 29 s
+
+The ``cover`` task (12 s CPU) reaches a full FIFO (step 13), a word read after
+a reset in mid-traffic (step 22) and a word read after the pointers wrap (step
+40), so the depth of 42 holds a full lap of the pointers. Each side now leaves
+reset two edges of its own clock after both resets are high, which moved the
+wrap from step 39 to step 40. The harness fails at step 5 when the read side
+takes its reset from its own input alone. The times come from
+``sby -f async_fifo.sby`` run alone, beside a simulation. The previous harness,
+with no reset after the start, took 38 s CPU at depth 40. An unbounded
+run with ABC's ``pdr`` did not finish in about 4 minutes and is not part of
+the run. Metastability is not modelled.
 
 Run times
 ---------
@@ -505,7 +597,9 @@ No task uses more than one core. In the clean-clone CI run on 8 cores of the
 commit that added the dual-rate upstream, the 23 tasks added up to 1,950 CPU
 seconds beside the tests, and the slowest file, ``formal/dsq/conserve.sby``,
 took 744 s of wall-clock time. On two cores the proofs therefore need at
-least about 16 minutes after the tests. The buffer's ``cover`` task runs on
+least about 16 minutes after the tests. Since then the receive select proof
+has added two tasks of about 1 s of CPU each, and the FIFO proof with free
+resets takes about 40 s more than before. The buffer's ``cover`` task runs on
 boolector, which reached every cover point in 27 s of CPU where yices took
 242 s.
 

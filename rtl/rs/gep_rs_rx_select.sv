@@ -30,7 +30,7 @@ module gep_rs_rx_select
     output logic             gmii_in_reset
 );
 
-  localparam gep_xgmii_t CutWord = '{data: {{3{XGMII_IDLE}}, XGMII_ERROR}, ctrl: 4'hf};
+  localparam gep_xgmii_t CUT_WORD = '{data: {{3{XGMII_IDLE}}, XGMII_ERROR}, ctrl: 4'hf};
 
   typedef struct packed {
     gep_xgmii_t word;
@@ -118,20 +118,24 @@ module gep_rs_rx_select
     logic       in_frame;
     logic       in_frame_next;
     logic       cut_pending;
+    logic       fill;
     logic       taken;
     logic       inject;
     logic       replace;
     gep_xgmii_t taken_word;
     logic       changes;
 
-    assign taken      = (path == RATE_10G) || fifo_valid;
-    assign taken_word = (path == RATE_10G) ? xgmii_q : fifo_word.word;
+    // Carry idle on the 1 Gb/s path while its GMII side is in reset, so that a
+    // frame cut by that reset ends in gep_mac without waiting for more words.
+    assign fill       = (path == RATE_1G) && !gmii_up;
+    assign taken      = (path == RATE_10G) || fifo_valid || fill;
+    assign taken_word = (path == RATE_10G) ? xgmii_q : (fill ? XGMII_IDLE_WORD : fifo_word.word);
 
     // End a frame in progress once, whether a reset, a change of path or both cut it
     assign inject     = reset_arrival && (path == RATE_1G) && in_frame;
     assign replace    = cut_pending && taken && !inject;
     assign sel_valid  = taken || inject;
-    assign sel_word   = (inject || replace) ? CutWord : taken_word;
+    assign sel_word   = (inject || replace) ? CUT_WORD : taken_word;
     assign sel_rate   = path;
     assign cut        = inject || replace;
     assign changes    = rx_sel.valid && (rx_sel.rate != path);
@@ -203,6 +207,63 @@ module gep_rs_rx_select
 
     a_cut_ends_frame :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cut |=> !in_frame);
+
+    // Follow changes of path inside the frame at the select stage
+    logic switched;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        switched <= 1'b0;
+      end else begin
+        if (sel_valid && sel_word.ctrl[0] && (sel_word.data[7:0] == XGMII_START)) switched <= 1'b0;
+        if (changes) switched <= 1'b1;
+      end
+    end
+
+    // Only the selected path enters the shared datapath
+    a_path_named :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      rx_sel.valid |=> path == $past(
+        rx_sel.rate
+    ));
+
+    a_path_held :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !rx_sel.valid |=> $stable(
+        path
+    ));
+
+    a_10g_only :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      path == RATE_10G |-> sel_valid && (sel_word == xgmii_q || sel_word == CUT_WORD));
+
+    a_1g_only :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      (path == RATE_1G && sel_valid) |->
+        (fifo_valid && sel_word == fifo_word.word) || (fill && sel_word == XGMII_IDLE_WORD) ||
+        sel_word == CUT_WORD);
+
+    a_1g_taken :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      (path == RATE_1G && (fifo_valid || fill)) |-> sel_valid);
+
+    // The FIFO is empty while the GMII side is in reset at the core side
+    a_fill_empty :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fill |-> !fifo_valid);
+
+    // No frame is spliced across a change of path
+    a_no_splice :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      (sel_valid && in_frame && switched) |-> cut && sel_word == CUT_WORD);
+
+    // A GMII reset ends a 1 Gb/s frame in its own clock
+    a_reset_cut :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      (reset_arrival && path == RATE_1G && in_frame) |-> sel_valid && cut && sel_word == CUT_WORD);
+
+    // Every cut ends a frame in progress, so each is counted once
+    a_cut_in_frame :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      cut |-> sel_valid && in_frame && sel_word == CUT_WORD);
 `endif
   end else begin : g_no_gmii
     assign sel_word      = xgmii_q;
