@@ -617,6 +617,12 @@ class OltBench:
         burst_start, tvalid = dut.burst_start, dut.m_axis_tvalid
         receiver = self.receiver
         burst_rate = dut.burst_rate if receiver is not None else None
+
+        # Number cycles from the clock origin, where gmii_rx_clk edges are counted from too,
+        # because the loop starts only after reset and would otherwise put every GMII edge
+        # some clocks early against the bench's cycles
+        since_origin = round(get_sim_time(unit="ps") - self.clock_origin)
+        self.cycle = -(-(since_origin - CLOCK_PS // 2) // CLOCK_PS)
         while True:
             await falling
             self.cycle += 1

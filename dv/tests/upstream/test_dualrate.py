@@ -316,6 +316,18 @@ async def quiet_edges(bench, count, tries=200):
     raise AssertionError(f"no {count} quiet GMII edges found in {tries} tries")
 
 
+async def window_closed(bench, onu, burst, what):
+    """Wait until a burst has passed gep_rs and the monitor has closed its 1 Gb/s window."""
+    cfg = bench.cfg
+    seen = burst.tag
+    close = seen.light_on + onu.up_clocks + TQ_CLOCKS * (seen.length + max(cfg.close_margin,
+                                                                           cfg.tol))
+    end = int(max(burst.end, close)) + RX_DELAYS[RATE_1G] + 100
+    bench.log.info(f"{what}: light at the receiver from clock {int(burst.arrival)} to "
+                   f"{int(burst.end)}, waiting for clock {end}")
+    await bench.wait_for(lambda: bench.cycle > end, 100000, what)
+
+
 def data_starts(burst):
     return [offset for offset, kind, _ in burst.starts if kind == "data"]
 
@@ -374,7 +386,7 @@ async def test_receive_faults(dut):
     length = error_byte - 8 if hit else marked.size
     expect = {"MAC_RX_FCS_ERR": int(hit and length >= 64), "MAC_RX_RUNT": int(hit and length < 64)}
     marked.lost = hit
-    await bench.clocks(8000)
+    await window_closed(bench, victim, burst, "the burst with RX_ER")
     change = await deltas(bench, before, [llid])
     bench.log.info(f"after RX_ER in byte {error_byte} of a frame of {marked.size} bytes: {change}")
     for name, count in expect.items():
@@ -388,7 +400,7 @@ async def test_receive_faults(dut):
     before = await counters(bench, names, [llid])
     victim.wrong_rate_bursts = 1
     await bench.wait_for(lambda: not victim.wrong_rate_bursts, 100000, "the wrong-rate burst")
-    await bench.clocks(12000)
+    await window_closed(bench, victim, victim.last_burst, "the wrong-rate burst")
     change = await deltas(bench, before, [llid])
     bench.log.info(f"after a 10 Gb/s burst in a 1 Gb/s window: {change}")
     bench.check(change["USMON_MISSING"] == 1, f"CNT_USMON_MISSING counted "
@@ -403,7 +415,7 @@ async def test_receive_faults(dut):
     victim.burst_shift.extend([-shift, 0, 0, shift])
     bench.collisions_expected = True
     await bench.wait_for(lambda: not victim.burst_shift, 200000, "the shifted bursts")
-    await bench.clocks(20000)
+    await window_closed(bench, victim, victim.last_burst, "the late burst")
     change = await deltas(bench, before, [llid])
     bench.log.info(f"after an early and a late 1 Gb/s burst: {change}")
     bench.check(change["USMON_EARLY"] == 1, f"CNT_USMON_EARLY {change['USMON_EARLY']}")
@@ -411,8 +423,8 @@ async def test_receive_faults(dut):
 
     # 1 Gb/s bursts that run past their window, cut where a 10 Gb/s window follows
     before = await counters(bench, ["RS_RX_CUT"], [])
-    expected, unsure, cut_tags = await overrun(bench)
-    await bench.clocks(10000)
+    expected, unsure, cut_tags, last_switch = await overrun(bench)
+    await bench.wait_for(lambda: bench.cycle > last_switch + 100, 100000, "the last switch")
     change = await deltas(bench, before, [])
     bench.log.info(f"after 1 Gb/s bursts 131 TQ late: {change}, {expected} cuts expected, "
                    f"{unsure} too close to call")
@@ -452,6 +464,7 @@ async def overrun(bench, attempts=6, late=131):
     one = bench.receiver.one
     expected = unsure = 0
     cut_tags = []
+    last_switch = 0
     for attempt in range(attempts):
         victim = before_10g(bench) or bench.onus[-1]
         victim.burst_shift.append(TQ_CLOCKS * late)
@@ -464,6 +477,8 @@ async def overrun(bench, attempts=6, late=131):
         if after.discovery or after.window_cycle is None:
             continue
         switch = after.window_cycle + RX_DELAYS[after.rate] if after.rate == RATE_10G else None
+        if switch is not None:
+            last_switch = max(last_switch, switch)
         first = one.light_edge(burst.arrival)
         for offset, kind, tag in burst.starts:
             length = next(index for index in range(offset, len(burst.lanes))
@@ -482,7 +497,7 @@ async def overrun(bench, attempts=6, late=131):
                 unsure += 1
         bench.log.info(f"late burst {attempt} of {victim.llid:#x}: next window {after.llid:#x} of "
                        f"{RATE_NAME[after.rate]}, {expected} cuts expected so far")
-    return expected, unsure, cut_tags
+    return expected, unsure, cut_tags, last_switch
 
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
