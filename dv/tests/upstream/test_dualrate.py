@@ -7,7 +7,7 @@ import cocotb
 from env.cover import cover
 from env.gmii_pcs import FALSE_CARRIER, GmiiBurst, edge_clock
 from model import mpcp
-from model.mpcp import TIME_MOD, TQ_CLOCKS, tq_add, tq_diff
+from model.mpcp import CLOCK_MOD, TIME_MOD, TQ_CLOCKS, tq_add, tq_diff
 from model.rates import RATE_1G, RATE_10G, RX_DELAYS, rate_gap
 from model.timeline import fiber_faults
 from olt_bench import (DBA_DISC_PERIOD, LINK_REGISTERED, MPCP_DEREG, MPCP_TIME_LOAD,
@@ -19,6 +19,9 @@ ONE_G_ALLOWANCE = (0x1000, 0x2000, 4096, 4096, 1024)
 
 # GMII edges 1.4 ns after clk edges, the other end of the crossing term
 LATE_PHASE = Fraction(7, 16)
+
+# Clocks of polling after the 2^32 TQ wrap, about three polling cycles of the wrap case
+WRAP_AFTER = 30000
 
 
 def dual_config(**kw):
@@ -271,7 +274,7 @@ def check_strobe_rates(bench, rtts):
     bench.check(checked > 20, f"only {checked} strobes matched a window")
 
 
-async def fault_bench(dut, cfg=None):
+async def fault_bench(dut, cfg=None, settle=15000):
     """Two 10 Gb/s and three 1 Gb/s links at 2 km, registered, with traffic."""
     bench = await dual_bench(dut, [2.0, 2.01], [2.0, 2.02, 2.05],
                              cfg or dual_config(laser_on=8, laser_off=8, gmii_phase=LATE_PHASE))
@@ -281,7 +284,8 @@ async def fault_bench(dut, cfg=None):
     space_offsets([onu for onu in bench.onus if onu.rate == RATE_1G], slot=150)
     await register(bench, bench.onus)
     await bench.enable(poll=True, discovery=False)
-    await bench.run_clocks(15000, "polling")
+    if settle:
+        await bench.run_clocks(settle, "polling")
     return bench
 
 
@@ -316,13 +320,18 @@ async def quiet_edges(bench, count, tries=200):
     raise AssertionError(f"no {count} quiet GMII edges found in {tries} tries")
 
 
-async def window_closed(bench, onu, burst, what):
-    """Wait until a burst has passed gep_rs and the monitor has closed its 1 Gb/s window."""
+def window_close(bench, onu, burst):
+    """Clock at which the monitor closes the 1 Gb/s window of a burst."""
     cfg = bench.cfg
     seen = burst.tag
-    close = seen.light_on + onu.up_clocks + TQ_CLOCKS * (seen.length + max(cfg.close_margin,
-                                                                           cfg.tol))
-    end = int(max(burst.end, close)) + RX_DELAYS[RATE_1G] + 100
+    margin = max(cfg.close_margin, cfg.tol)
+    return int(seen.light_on + onu.up_clocks + TQ_CLOCKS * (seen.length + margin)
+               + RX_DELAYS[RATE_1G])
+
+
+async def window_closed(bench, onu, burst, what):
+    """Wait until a burst has passed gep_rs and the monitor has closed its 1 Gb/s window."""
+    end = max(int(burst.end) + RX_DELAYS[RATE_1G], window_close(bench, onu, burst)) + 100
     bench.log.info(f"{what}: light at the receiver from clock {int(burst.arrival)} to "
                    f"{int(burst.end)}, waiting for clock {end}")
     await bench.wait_for(lambda: bench.cycle > end, 100000, what)
@@ -341,14 +350,26 @@ async def deltas(bench, before, llids):
     return {name: after[name] - before[name] for name in before}
 
 
+async def step_counts(bench, before, llids):
+    """Counts now and their change since before, so that the next step starts from them."""
+    after = await counters(bench, before, llids)
+    return after, {name: after[name] - before[name] for name in before}
+
+
+def check_after(bench, cycle, what):
+    """The event that the next step counts must come after this step's counts were read."""
+    bench.check(cycle > bench.cycle + 20, f"{what} at clock {cycle}, before the counter reads "
+                                          f"of the previous step ended at clock {bench.cycle}")
+
+
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_receive_faults(dut):
     """False carrier, RX_ER in a frame, a wrong-rate burst, early and late bursts, an overrun."""
-    bench = await fault_bench(dut)
+    bench = await fault_bench(dut, settle=0)
     victim = bench.onus[2]
     llid = victim.llid
     one = bench.receiver.one
-    names = ["RS_FALSE_CARRIER", "RS_RX_CUT", "MAC_RX_FCS_ERR", "RS_SLD_DISCARD",
+    names = ["RS_FALSE_CARRIER", "RS_RX_CUT", "MAC_RX_FCS_ERR", "MAC_RX_RUNT", "RS_SLD_DISCARD",
              "USMON_EARLY", "USMON_LATE", "USMON_MISSING"]
 
     # False carrier: three runs between bursts, one byte, three bytes and with RXD 0x0E
@@ -362,7 +383,7 @@ async def test_receive_faults(dut):
     for index in range(start + 150, start + 170):
         one.force(index, 0x55, 1, 1 if index == start + 150 else 0)
     await bench.clocks(1000)
-    change = await deltas(bench, before, [llid])
+    before, change = await step_counts(bench, before, [llid])
     bench.log.info(f"after three false-carrier runs and a frame started with RX_ER: {change}")
     bench.check(change["RS_FALSE_CARRIER"] == 3, f"CNT_RS_FALSE_CARRIER counted "
                                                  f"{change['RS_FALSE_CARRIER']}, expected 3")
@@ -371,14 +392,17 @@ async def test_receive_faults(dut):
     cover("dual_false_carrier", change["RS_FALSE_CARRIER"] == 3)
 
     # RX_ER inside the first data frame of a burst, after the preamble
-    names.append("MAC_RX_RUNT")
     error_byte = 100
-    before = await counters(bench, names, [llid])
     victim.error_byte = error_byte
     burst = await next_burst(bench, victim, lambda b: data_starts(b), what="a 1 Gb/s data burst")
     victim.error_byte = None
     marked = next(frame for frame in victim.sent if frame.kind == "data"
                   and frame.grant_start == burst.tag.start)
+
+    # Send the next burst at the wrong rate, which reaches nothing until its window closes
+    victim.wrong_rate_bursts = 1
+    wrong = cocotb.start_soon(next_burst(bench, victim, lambda b: True,
+                                         what="the wrong-rate burst"))
 
     # The frame ends at the Error with the bytes before it, and the first matching row of
     # the MAC's receive checks counts it
@@ -387,7 +411,7 @@ async def test_receive_faults(dut):
     expect = {"MAC_RX_FCS_ERR": int(hit and length >= 64), "MAC_RX_RUNT": int(hit and length < 64)}
     marked.lost = hit
     await window_closed(bench, victim, burst, "the burst with RX_ER")
-    change = await deltas(bench, before, [llid])
+    before, change = await step_counts(bench, before, [llid])
     bench.log.info(f"after RX_ER in byte {error_byte} of a frame of {marked.size} bytes: {change}")
     for name, count in expect.items():
         bench.check(change[name] == count, f"CNT_{name} counted {change[name]}, expected {count}")
@@ -397,11 +421,14 @@ async def test_receive_faults(dut):
     cover("dual_rx_er_in_frame", hit and change["MAC_RX_FCS_ERR"] == 1)
 
     # A burst at the wrong rate: its window closes missing
-    before = await counters(bench, names, [llid])
-    victim.wrong_rate_bursts = 1
-    await bench.wait_for(lambda: not victim.wrong_rate_bursts, 100000, "the wrong-rate burst")
-    await window_closed(bench, victim, victim.last_burst, "the wrong-rate burst")
-    change = await deltas(bench, before, [llid])
+    burst = await wrong
+    check_after(bench, window_close(bench, victim, burst), "the wrong-rate window closes")
+    shift = TQ_CLOCKS * (bench.cfg.tol + 12)
+    victim.burst_shift.extend([-shift, 0, 0, shift])
+    bench.collisions_expected = True
+    early = cocotb.start_soon(next_burst(bench, victim, lambda b: True, what="the early burst"))
+    await window_closed(bench, victim, burst, "the wrong-rate burst")
+    before, change = await step_counts(bench, before, [llid])
     bench.log.info(f"after a 10 Gb/s burst in a 1 Gb/s window: {change}")
     bench.check(change["USMON_MISSING"] == 1, f"CNT_USMON_MISSING counted "
                                               f"{change['USMON_MISSING']}, expected 1")
@@ -410,13 +437,11 @@ async def test_receive_faults(dut):
     cover("dual_wrong_rate_missing", change["USMON_MISSING"] == 1)
 
     # Early and late 1 Gb/s bursts, moved by TOL_TQ + 12 TQ
-    before = await counters(bench, names, [llid])
-    shift = TQ_CLOCKS * (bench.cfg.tol + 12)
-    victim.burst_shift.extend([-shift, 0, 0, shift])
-    bench.collisions_expected = True
+    burst = await early
+    check_after(bench, int(burst.arrival) + RX_DELAYS[RATE_1G], "the early burst reaches gep_rs")
     await bench.wait_for(lambda: not victim.burst_shift, 200000, "the shifted bursts")
     await window_closed(bench, victim, victim.last_burst, "the late burst")
-    change = await deltas(bench, before, [llid])
+    before, change = await step_counts(bench, before, [llid])
     bench.log.info(f"after an early and a late 1 Gb/s burst: {change}")
     bench.check(change["USMON_EARLY"] == 1, f"CNT_USMON_EARLY {change['USMON_EARLY']}")
     bench.check(change["USMON_LATE"] == 1, f"CNT_USMON_LATE {change['USMON_LATE']}")
@@ -673,7 +698,9 @@ async def test_time_wrap_both_rates(dut):
     for _ in range(3):
         now = bench.olt_clocks(bench.cycle) // TQ_CLOCKS
         await load_time(bench, (now + (1 << 30)) % TIME_MOD)
-    await load_time(bench, TIME_MOD - 40000)
+    await load_time(bench, TIME_MOD - 30000)
+    wrap = bench.time_ref[0] + CLOCK_MOD - bench.time_ref[1]
+    bench.log.info(f"local time wraps at clock {wrap}")
     await bench.unit_write(U_DBA, DBA_DISC_PERIOD, bench.cfg.disc_period)
     await bench.clocks(max(onu.down_clocks for onu in bench.onus) + 2000)
     for onu in bench.onus:
@@ -682,7 +709,7 @@ async def test_time_wrap_both_rates(dut):
     await bench.set_allowance([onu.llid for onu in bench.onus if onu.rate == RATE_1G],
                               *ONE_G_ALLOWANCE)
     await bench.enable(poll=True, discovery=False)
-    await bench.run_clocks(150000, "polling across the wrap")
+    await bench.run_clocks(wrap + WRAP_AFTER - bench.cycle, "polling across the wrap")
 
     wrapped = {RATE_10G: [False, False], RATE_1G: [False, False]}
     for gate in bench.gates:
