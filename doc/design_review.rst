@@ -280,5 +280,4 @@ and the whole plan. The RTL does not implement it yet, so no row is covered.
      - Diagnostic that never fires
      - No such count. A burst at the wrong rate is seen nowhere and its
        window closes missing.
-     - ``test_dualrate.test_receive_faults``, which fails on another check
-       (known issues)
+     - ``test_dualrate.test_receive_faults``

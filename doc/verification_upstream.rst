@@ -552,13 +552,22 @@ the wrong-rate burst, early and late bursts, the GMII reset and the frame at
 its first edge, the REPORT after deregistration, the core reset, and a late
 1 Gb/s burst cut at the switch to a 10 Gb/s window before that link was
 lost) passed in that run on the simulator, and test_receive_faults gave the
-same results under Verilator. Three 1 Gb/s checks failed as well. The drifting 1 Gb/s link was
+same results under Verilator. One more 1 Gb/s check failed. The drifting 1 Gb/s link was
 deregistered with CNT_MPCP_DRIFT unchanged in its row and in the global row.
-RX_ER in byte 100 of a 1,423-byte frame, with the GMII edges 1.4 ns after
-the ``clk`` edges, lost the frame without a count, while the same error with
-the edges 0.2 ns after them counted CNT_MAC_RX_FCS_ERR. After the time was
-loaded to 40,000 TQ before the wrap, no 1 Gb/s ONU registered in 1 Gb/s
-discovery windows on either side of it.
+
+test_receive_faults and test_time_wrap_both_rates now pass on both
+simulators at seeds 1 and 2. Their failures came from the testbench. Its
+cycle count started after reset, nine clocks after the origin from which the
+``gmii_rx_clk`` edges are counted, so the 1 Gb/s PCS model handed every byte
+to the GMII nine clocks before its latency was up. The 1 Gb/s RTTs came out
+up to 2 TQ low, and the window times, strobe checks and cut expectations of
+1 Gb/s windows were off by the same amount. The fault case also read its
+counters a fixed time after a burst was laid out, which could be before the
+burst reached gep_rs, and read the cut count before the last receive select
+of its overrun. It now waits until each burst has passed gep_rs and its
+window has closed. Each of its faults goes into the next burst of the link,
+and a check makes sure that the event of every step comes after the counter
+reads of the step before.
 
 Cover points
 ------------
@@ -640,14 +649,6 @@ cover point                     reason
                                 point after a case's first failed check is not reached
 ``dual_switch_1g_to_10g``       the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
-``dual_false_carrier``          the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_rx_er_in_frame``         the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_wrong_rate_missing``     the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_overrun_cut``            the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
 ``dual_gmii_reset_mid_frame``   the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ``dual_gmii_first_edge_frame``  the cases of ``test_dualrate`` fail (known issues), so a
@@ -657,10 +658,6 @@ cover point                     reason
 ``dual_drift_1g``               the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ``dual_core_reset_1g_in_fifo``  the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_wrap_10g``               the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_wrap_1g``                the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ==============================  ==========================================================
 
