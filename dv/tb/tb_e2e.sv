@@ -23,6 +23,11 @@ module tb_e2e #(
     input logic [2:0] olt_pprot,
     input logic olt_mdio_i,
     input logic [14:0] olt_s_axis_tuser,
+    input logic olt_gmii_rx_clk,
+    input logic olt_gmii_rx_rst_n,
+    input logic [7:0] olt_gmii_rxd,
+    input logic olt_gmii_rx_dv,
+    input logic olt_gmii_rx_er,
     output logic [31:0] olt_xgmii_txd,
     output logic [3:0] olt_xgmii_txc,
     output logic olt_s_axis_tready,
@@ -42,6 +47,7 @@ module tb_e2e #(
     output logic [14:0] olt_xoff_llid,
     output logic olt_xoff_state,
     output logic olt_burst_start,
+    output logic olt_burst_rate,
     input logic [31:0] onu0_xgmii_rxd,
     input logic [3:0] onu0_xgmii_rxc,
     input logic [31:0] onu0_s_axis_tdata,
@@ -117,6 +123,11 @@ module tb_e2e #(
       .presetn      (presetn),
       .xgmii_rxd    (olt_xgmii_rxd),
       .xgmii_rxc    (olt_xgmii_rxc),
+      .gmii_rx_clk  (olt_gmii_rx_clk),
+      .gmii_rx_rst_n(olt_gmii_rx_rst_n),
+      .gmii_rxd     (olt_gmii_rxd),
+      .gmii_rx_dv   (olt_gmii_rx_dv),
+      .gmii_rx_er   (olt_gmii_rx_er),
       .s_axis_tdata (olt_s_axis_tdata),
       .s_axis_tkeep (olt_s_axis_tkeep),
       .s_axis_tlast (olt_s_axis_tlast),
@@ -149,7 +160,8 @@ module tb_e2e #(
       .xoff_valid   (olt_xoff_valid),
       .xoff_llid    (olt_xoff_llid),
       .xoff_state   (olt_xoff_state),
-      .burst_start  (olt_burst_start)
+      .burst_start  (olt_burst_start),
+      .burst_rate   (olt_burst_rate)
   );
 
   gep_onu u_onu0 (
