@@ -1,5 +1,7 @@
 # Strobe leads and realigned 1 Gb/s frames at the OLT top level
 
+from fractions import Fraction
+
 import cocotb
 from cocotb.triggers import ValueChange
 
@@ -430,8 +432,10 @@ async def test_realigned_frames(dut):
                     f"frame {index} (preamble {name}, {len(egress)} bytes): egress LLID "
                     f"{user:#x}, error {error}, {len(data)} bytes, "
                     f"{'equal' if data == egress else 'different'}")
-    for (name, lane), tags in seen.items():
-        cover(f"paths_gmii_{name}_lane{lane}", bool(tags))
+    intact = [(name, egress) for (user, error, data), (_, name, egress)
+              in zip(got, variants.expected) if user == llid and not error and data == egress]
+    cover("paths_gmii_lanes_and_preambles",
+          all(combo in seen for combo in wanted) and len(intact) == len(want))
 
     # Counters of the planned frames
     after = {name: await counter_entry(bench, name, llid) for name in names}
@@ -448,3 +452,65 @@ async def test_realigned_frames(dut):
     for name in names[2:] + globals_:
         bench.check(change[name][0] == 0, f"CNT_{name} counted {change[name][0]}")
     bench.finish()
+
+
+# 1 Gb/s RTT over fiber lengths one clock apart
+
+async def rtt_steps(dut, phase):
+    """1 Gb/s links at 0 and 2 km, each group four fiber lengths one clock apart."""
+    cfg = paths_config(disc_len_1g=1024, gmii_phase=phase)
+    distances = [0.0] * 4 + [2.0] * 4
+    bench = await paths_bench(dut, [], distances, cfg, saturate=(0, 0))
+    for index, onu in enumerate(bench.onus):
+        onu.up_clocks += index % 4
+    space_offsets(bench.onus, slot=150)
+    await bench.bring_up()
+    try:
+        await bench.register_all(limit=120000, onus=bench.onus)
+    except AssertionError as error:
+        bench.fail(str(error))
+        for index, onu in enumerate(bench.onus):
+            bench.log.info(f"onu {index} at {distances[index]} km + {index % 4} clocks: state "
+                           f"{onu.state}, {onu.register_reqs} REGISTER_REQs, "
+                           f"{len(onu.registers)} REGISTERs")
+        stale = await bench.counter("MPCP_STALE")
+        bench.log.info(f"CNT_MPCP_STALE {stale} in the global row, REGISTER_REQs with an RTT "
+                       f"out of range")
+
+    # Each RTT within 1 TQ of the fiber and equal to the model of the receive path
+    worst = 0.0
+    for index, onu in enumerate(bench.onus):
+        if onu.llid is None:
+            continue
+        entry = await bench.link_entry(onu.llid)
+        fiber = (onu.down_clocks + onu.up_clocks) / TQ_CLOCKS
+        model = bench.rtt_model_tq(onu)
+        error = entry["rtt"] - fiber
+        worst = max(worst, abs(error))
+        bench.log.info(f"onu {index} at {distances[index]} km + {index % 4} clocks: RTT "
+                       f"{entry['rtt']} TQ, fiber {fiber:.2f} TQ, model {model}, error "
+                       f"{error:+.2f} TQ")
+        bench.check(entry["rate"] == RATE_1G, f"onu {index}: link rate bit {entry['rate']}")
+        bench.check(abs(error) < 1, f"onu {index}: RTT {entry['rtt']} TQ is {error:+.2f} TQ "
+                                    f"off the fiber's {fiber:.2f}")
+        bench.check(entry["rtt"] == model, f"onu {index}: RTT {entry['rtt']} TQ, the model "
+                                           f"of the receive path gives {model}")
+    bench.log.info(f"largest 1 Gb/s RTT error {worst:.2f} TQ with GMII edges "
+                   f"{float(phase * 3.2):.1f} ns after clk edges")
+    await bench.check_counters_zero(["MPCP_RATE_DROP"], [])
+    bench.finish()
+    return worst
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_rtt_1g_steps_early_phase(dut):
+    """1 Gb/s RTT within 1 TQ over fiber lengths one clock apart, GMII edges 0.2 ns late."""
+    worst = await rtt_steps(dut, Fraction(1, 16))
+    cover("paths_rtt_1g_steps_early", worst < 1)
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_rtt_1g_steps_late_phase(dut):
+    """1 Gb/s RTT within 1 TQ over fiber lengths one clock apart, GMII edges 1.4 ns late."""
+    worst = await rtt_steps(dut, Fraction(7, 16))
+    cover("paths_rtt_1g_steps_late", worst < 1)
