@@ -457,21 +457,30 @@ async def test_realigned_frames(dut):
 # 1 Gb/s RTT over fiber lengths one clock apart
 
 async def rtt_steps(dut, phase):
-    """1 Gb/s links at 0 and 2 km, each group four fiber lengths one clock apart."""
+    """1 Gb/s links at 0 and 2 km, each group four fiber lengths one clock apart.
+
+    Two 10 Gb/s links with fiber RTTs of 0.4 and 0.6 TQ over whole TQ go with
+    them, whose RTT rounds the other way if the bench's time reference were a
+    clock off, so they vouch for the reference that the 1 Gb/s model uses.
+    """
     cfg = paths_config(disc_len_1g=1024, gmii_phase=phase)
     distances = [0.0] * 4 + [2.0] * 4
-    bench = await paths_bench(dut, [], distances, cfg, saturate=(0, 0))
-    for index, onu in enumerate(bench.onus):
+    bench = await paths_bench(dut, [2.0, 2.0], distances, cfg, saturate=(0, 0))
+    for index, onu in enumerate(bench.onus[:2]):
+        onu.up_clocks += 2 + index
+    for index, onu in enumerate(bench.onus[2:]):
         onu.up_clocks += index % 4
-    space_offsets(bench.onus, slot=150)
+    space_offsets([onu for onu in bench.onus if onu.rate == RATE_10G], slot=60)
+    space_offsets([onu for onu in bench.onus if onu.rate == RATE_1G], slot=150)
+    distances = [2.0, 2.0] + distances
     await bench.bring_up()
     try:
         await bench.register_all(limit=120000, onus=bench.onus)
     except AssertionError as error:
         bench.fail(str(error))
         for index, onu in enumerate(bench.onus):
-            bench.log.info(f"onu {index} at {distances[index]} km + {index % 4} clocks: state "
-                           f"{onu.state}, {onu.register_reqs} REGISTER_REQs, "
+            bench.log.info(f"onu {index} at {RATE_NAME[onu.rate]}, {onu.up_clocks} clocks up: "
+                           f"state {onu.state}, {onu.register_reqs} REGISTER_REQs, "
                            f"{len(onu.registers)} REGISTERs")
         stale = await bench.counter("MPCP_STALE")
         bench.log.info(f"CNT_MPCP_STALE {stale} in the global row, REGISTER_REQs with an RTT "
@@ -486,11 +495,12 @@ async def rtt_steps(dut, phase):
         fiber = (onu.down_clocks + onu.up_clocks) / TQ_CLOCKS
         model = bench.rtt_model_tq(onu)
         error = entry["rtt"] - fiber
-        worst = max(worst, abs(error))
-        bench.log.info(f"onu {index} at {distances[index]} km + {index % 4} clocks: RTT "
-                       f"{entry['rtt']} TQ, fiber {fiber:.2f} TQ, model {model}, error "
-                       f"{error:+.2f} TQ")
-        bench.check(entry["rate"] == RATE_1G, f"onu {index}: link rate bit {entry['rate']}")
+        if onu.rate == RATE_1G:
+            worst = max(worst, abs(error))
+        bench.log.info(f"onu {index} at {RATE_NAME[onu.rate]}, {onu.down_clocks} + "
+                       f"{onu.up_clocks} clocks of fiber: RTT {entry['rtt']} TQ, fiber "
+                       f"{fiber:.2f} TQ, model {model}, error {error:+.2f} TQ")
+        bench.check(entry["rate"] == onu.rate, f"onu {index}: link rate bit {entry['rate']}")
         bench.check(abs(error) < 1, f"onu {index}: RTT {entry['rtt']} TQ is {error:+.2f} TQ "
                                     f"off the fiber's {fiber:.2f}")
         bench.check(entry["rtt"] == model, f"onu {index}: RTT {entry['rtt']} TQ, the model "
