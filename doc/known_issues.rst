@@ -147,6 +147,17 @@ failing the run.
        is checked by an assertion and the unit tests only. A run of two or
        more burst-start strobes forced late by unequal leads can fire up to
        six cycles late, because the strobe counts only two windows ahead.
+   * - 1 Gb/s RTT one clock past a TQ boundary
+     - ``test_dualrate_paths.test_rtt_1g_steps_early_phase`` and
+       ``test_dualrate_paths.test_rtt_1g_steps_late_phase`` fail. Every
+       1 Gb/s link registers and its RTT is within 1 TQ of the fiber, but at
+       fiber RTTs of 1 and 6,251 clocks the OLT measures 1 and 1,251 TQ,
+       where the receive-path terms of the top-level page (arrival less D
+       within -2 to +1.5 clocks of the fiber) give 0 and 1,250 TQ at both
+       GMII phases. The 10 Gb/s links beside them, at 0.4 and 0.6 TQ over
+       whole TQ, measure exactly, so the bench's time reference holds.
+       Whether the 1 Gb/s path of the RTL or the bench's GMII timing is a
+       clock late is not yet decided.
    * - Timing margins
      - The layout of ``gep_dsq`` meets setup by 36.4 ps, on a path from the
        ``core_ready`` port whose delay is mostly the router's hold buffers on

@@ -203,6 +203,27 @@ to match, and then checks:
 * no bursts collide after registration, no frame byte is lost in the lock
   time, no word is sent without light, and both links stay registered.
 
+A second case, ``test_end_to_end_both_rates``, runs the same flow with both
+discovery rates enabled at the OLT. The wrapper brings out the GMII receive
+port and ``burst_rate`` of ``gep_olt`` for it. The GMII port is held idle out
+of reset with its clock running, and the receiver model feeds the 10 Gb/s PCS
+only while the rate of the last strobe is 10 Gb/s, so light in a 1 Gb/s
+window is lost as it would be at a real dual-rate receiver. The gep_dba page
+puts the 10 Gb/s window of a discovery pair first, so the case opens its
+first discovery period with DISC_RATES = 2 and sets DISC_RATES = 3 once that
+GATE has left. Each ONU therefore sees a 1 Gb/s discovery GATE first. The
+case checks, beside the checks above:
+
+* every discovery GATE names one window rate and carries 0x0013 or 0x0023
+  with the sync time of its rate, and the first one opens a 1 Gb/s window;
+* no burst of either ONU reaches the receiver inside a 1 Gb/s discovery
+  window, every REGISTER_REQ carries 0x0022 and arrives inside a 10 Gb/s
+  discovery window, and both links have rate 0 in the OLT's link table;
+* every discovery window has a strobe with its own rate within 2 clocks of
+  its start less the strobe lead, and no upstream word reaches the receiver
+  while it is set to 1 Gb/s;
+* CNT_MPCP_RATE_DROP stays 0.
+
 Results
 -------
 

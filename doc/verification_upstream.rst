@@ -560,6 +560,55 @@ the edges 0.2 ns after them counted CNT_MAC_RX_FCS_ERR. After the time was
 loaded to 40,000 TQ before the wrap, no 1 Gb/s ONU registered in 1 Gb/s
 discovery windows on either side of it.
 
+The module ``test_dualrate_paths`` runs on the same bench and checks the
+strobe timing of both rates, 1 Gb/s frames at every lane of the packer's
+word grid, and the 1 Gb/s RTT over fiber lengths one clock apart. Its
+strobe check walks the windows in placement order, each taken from its GATE
+as ``A = start + RTT`` with the RTT of the OLT's link table, and matches
+them one for one with the strobes. A strobe is expected at A less the lead
+of its rate. Where that time is at or before the previous strobe, it is
+expected in the cycle after the previous strobe, and up to six cycles after
+it where the previous strobe was itself forced. The timeline page gives no
+bound for a window placed inside its lead, which strobes "at once", so the
+test takes at once as no later than 16 cycles after the latest clock at
+which the window can have been placed, ``A - 5 x (LEAD_TQ + RTT)``.
+
+=============================== =================================================
+Test                            What it shows
+=============================== =================================================
+test_unequal_strobe_leads       two 10 Gb/s and two 1 Gb/s links at 2 km; with
+                                leads of 40 and 210 clocks every strobe of
+                                back-to-back and alternating windows, discovery
+                                windows of both rates included, comes exactly
+                                at its lead with its rate; with 40 and 1,100
+                                clocks a 1 Gb/s window behind a short 10 Gb/s
+                                one strobes in the cycle after it; 1 Gb/s
+                                discovery windows placed on an idle timeline
+                                inside the 1,100-clock lead strobe at once;
+                                ``burst_rate`` changes only with a strobe, one
+                                strobe for every window
+test_realigned_frames           1 Gb/s data frames with the accepted preambles of
+                                the suite's cases a, b, g and h, each starting at
+                                every lane of the idle word grid, reach the
+                                egress byte for byte in order (case h with the
+                                four bytes after its SFD in byte 4);
+                                CNT_MAC_RX_DATA and CNT_USQ_DELIVERED count them
+                                with their bytes, and no discard, FCS, size, cut
+                                or drop counter moves
+test_rtt_1g_steps_early_phase   eight 1 Gb/s links at 0 and 2 km with fiber
+                                lengths one clock apart, GMII edges 0.2 ns after
+                                ``clk``: each RTT within 1 TQ of the fiber and
+                                equal to the model of the receive path, beside
+                                two 10 Gb/s links at 0.4 and 0.6 TQ over whole
+                                TQ that check the bench's time reference
+test_rtt_1g_steps_late_phase    the same with the GMII edges 1.4 ns after ``clk``
+=============================== =================================================
+
+The lane of a frame is measured from the GMII edges at which RX_DV rises, as
+the distance from the previous rise modulo 4. Each frame is sized so that the
+next one of its burst starts at the lane wanted, and frames are added until
+every preamble has started at every lane.
+
 Cover points
 ------------
 
@@ -620,6 +669,15 @@ cover point                          test                             condition
                                                                       the wrap
 ``dual_wrap_1g``                     test_time_wrap_both_rates        1 Gb/s grant starts on both sides of
                                                                       the wrap
+``paths_strobe_exact_both_rates``    test_unequal_strobe_leads        strobes of both rates exact with
+                                                                      unequal leads
+``paths_strobe_forced``              test_unequal_strobe_leads        strobe forced behind the previous one
+``paths_strobe_chained``             test_unequal_strobe_leads        strobe of a window due by a forced one
+``paths_strobe_at_once``             test_unequal_strobe_leads        window placed inside its lead strobed
+``paths_gmii_lanes_and_preambles``   test_realigned_frames            every accepted preamble at every lane
+                                                                      delivered intact
+``paths_rtt_1g_steps_early``         test_rtt_1g_steps_early_phase    1 Gb/s RTTs one clock apart within 1 TQ
+``paths_rtt_1g_steps_late``          test_rtt_1g_steps_late_phase     the same at the late GMII phase
 ===================================  ===============================  ======================================
 
 Cover points not reached
@@ -662,6 +720,13 @@ cover point                     reason
                                 point after a case's first failed check is not reached
 ``dual_wrap_1g``                the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
+``paths_strobe_chained``        no second window fell due by a forced strobe in the run,
+                                because a 1 Gb/s window behind a short 10 Gb/s one is
+                                never followed closely enough by another
+``paths_rtt_1g_steps_early``    the case fails on its model check (known issues), so the
+                                point at its end is not reached
+``paths_rtt_1g_steps_late``     the case fails on its model check (known issues), so the
+                                point at its end is not reached
 ==============================  ==========================================================
 
 Results

@@ -1,14 +1,14 @@
-# Strobe leads and realigned 1 Gb/s frames at the OLT top level
+# Strobe leads, realigned frames and 1 Gb/s RTT at the OLT top level
 
 from fractions import Fraction
 
 import cocotb
 from cocotb.triggers import ValueChange
 
+from env.burst_pcs import fcs
 from env.cover import cover
 from env.gmii_pcs import GmiiBurst
 from env.onu_emulator import ETHERTYPE_TEST
-from env.burst_pcs import fcs
 from model.gep_model.rs import crc8
 from model.mpcp import TQ_CLOCKS, tq_diff
 from model.rates import RATE_1G, RATE_10G, rate_gap
@@ -323,7 +323,7 @@ class VariantOnu:
         self.onu.add_frame(size)
         frame, _, tag = self.onu.queue[-1]
         self.plan[tag] = name
-        line, egress = preamble_variant(name, self.onu.llid, frame)
+        _, egress = preamble_variant(name, self.onu.llid, frame)
         self.expected.append((tag, name, egress))
 
     def lay_frame(self, lanes, data, error_byte=None):
