@@ -527,7 +527,7 @@ async def olt_counter(network, counter_id):
 
 @cocotb.test()
 async def test_end_to_end_both_rates(dut):
-    """Both discovery rates at the OLT, the 1 Gb/s window first: the ONU build answers 10 Gb/s only."""
+    """Both discovery rates, the 1 Gb/s window first, and a 10 Gb/s ONU build that ignores it."""
     network = Network(dut, dual_rate=True)
     rtts = [2 * delay for delay in network.delays]
 
