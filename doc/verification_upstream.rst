@@ -581,8 +581,9 @@ test_unequal_strobe_leads       two 10 Gb/s and two 1 Gb/s links at 2 km; with
                                 back-to-back and alternating windows, discovery
                                 windows of both rates included, comes exactly
                                 at its lead with its rate; with 40 and 1,100
-                                clocks a 1 Gb/s window behind a short 10 Gb/s
-                                one strobes in the cycle after it; 1 Gb/s
+                                clocks, with every window a REPORT slot, a
+                                1 Gb/s window behind a 10 Gb/s one strobes in
+                                the cycle after it; 1 Gb/s
                                 discovery windows placed on an idle timeline
                                 inside the 1,100-clock lead strobe at once;
                                 ``burst_rate`` changes only with a strobe, one
@@ -721,8 +722,9 @@ cover point                     reason
 ``dual_wrap_1g``                the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ``paths_strobe_chained``        no second window fell due by a forced strobe in the run,
-                                because a 1 Gb/s window behind a short 10 Gb/s one is
-                                never followed closely enough by another
+                                because the allocator alternates the two rates and each
+                                link waits for its own window to close, so no two short
+                                1 Gb/s windows follow a short 10 Gb/s one back to back
 ``paths_rtt_1g_steps_early``    the case fails on its model check (known issues), so the
                                 point at its end is not reached
 ``paths_rtt_1g_steps_late``     the case fails on its model check (known issues), so the

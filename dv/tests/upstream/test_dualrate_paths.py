@@ -233,10 +233,14 @@ async def test_unequal_strobe_leads(dut):
     cover("paths_strobe_exact_both_rates", kinds["exact"] >= 10)
     await drain(bench, rtts)
 
-    # A 1 Gb/s lead 1,060 clocks longer, past short 10 Gb/s windows: forced strobes. The
-    # receiver model then switches late, so misses are expected and must not deregister
+    # A 1 Gb/s lead 1,060 clocks longer, past short 10 Gb/s windows: forced strobes, and
+    # chained ones behind them once the 1 Gb/s windows are short too. The receiver model
+    # then switches late, so misses are expected and must not deregister
     await bench.unit_write(U_USMON, MON_MISS_LIMIT, 0)
     await set_leads(bench, 40, 1100)
+    for onu in bench.onus:
+        onu.saturate_bytes = 0
+        onu.queue.clear()
     bench.collisions_expected = True
     since = bench.cycle
     await bench.enable(poll=True, discovery=False)
