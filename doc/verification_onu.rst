@@ -224,6 +224,8 @@ case checks, beside the checks above:
   while it is set to 1 Gb/s;
 * CNT_MPCP_RATE_DROP stays 0.
 
+At seed 1 both cases pass on the simulator and under Verilator.
+
 Results
 -------
 

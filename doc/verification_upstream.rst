@@ -610,6 +610,11 @@ the distance from the previous rise modulo 4. Each frame is sized so that the
 next one of its burst starts at the lane wanted, and frames are added until
 every preamble has started at every lane.
 
+At seed 1 test_unequal_strobe_leads and test_realigned_frames pass on the
+simulator and under Verilator. The two RTT cases fail on both, on the model
+check alone (known issues): every 1 Gb/s RTT is within 1 TQ of the fiber,
+and the 10 Gb/s links beside them measure exactly.
+
 Cover points
 ------------
 
