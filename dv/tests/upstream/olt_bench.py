@@ -185,6 +185,7 @@ class OltBench:
         self.events = EventQueue()
         self.receiver = None
         self.gmii_edge = 0
+        self.bench_origin = None
         self.gmii_driven = None
         self.gmii_actions = {}
         self.burst_rates = []
@@ -275,7 +276,6 @@ class OltBench:
         dut.rst_n.value = 0
         dut.presetn.value = 0
         await Timer(1, unit="ns")
-        self.clock_origin = get_sim_time(unit="ps")
         cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns", impl="gpi").start())
         cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns", impl="gpi").start())
         dut.xgmii_rxd.value = 0x07070707
@@ -319,7 +319,11 @@ class OltBench:
         """
         dut = self.dut
         period = GMII_NS * 1000
-        origin = self.clock_origin + int(self.cfg.gmii_phase * CLOCK_PS)
+
+        # Wait for bench clock 0, because the clock loop starts some clocks after clk does
+        while self.bench_origin is None:
+            await FallingEdge(dut.clk)
+        origin = self.bench_origin + int(self.cfg.gmii_phase * CLOCK_PS)
         now = get_sim_time(unit="ps")
         first = max(0, -(-(now - origin) // period))
         wait = origin + first * period - now
@@ -621,6 +625,8 @@ class OltBench:
             await falling
             self.cycle += 1
             cycle = self.cycle
+            if self.bench_origin is None:
+                self.bench_origin = get_sim_time(unit="ps") - CLOCK_PS // 2 * (2 * cycle - 1)
 
             # Sample the transmit pins
             data = sample(xgmii_txd)
