@@ -104,6 +104,7 @@ class GmiiPcs:
         self.collisions = 0
         self.collision_pairs = []
         self.lost_frame_bytes = 0
+        self.lost_by_source = {}
         self.misrouted_bytes = 0
         self.forced = {}
         self.foreign_light = None
@@ -138,6 +139,7 @@ class GmiiPcs:
             if burst.arrival + CLOCKS_PER_BYTE * offset < lock_end:
                 self.lost_frame_bytes += 1
                 burst.lost_frame_bytes += 1
+                self.lost_by_source[burst.source] = self.lost_by_source.get(burst.source, 0) + 1
                 continue
             self.slots[index] = (lane[0], 1, lane[1])
 

@@ -100,7 +100,10 @@ def timeline_spans(bench, rtts):
         else:
             continue
         spans.append((start, tq_add(start, length), gate.rate))
-    spans.sort(key=lambda span: tq_diff(span[0], spans[0][0]))
+    # Sort against a start taken beforehand, because the list reads empty while it sorts
+    if spans:
+        first = spans[0][0]
+        spans.sort(key=lambda span: tq_diff(span[0], first))
     return spans
 
 
@@ -237,7 +240,12 @@ async def test_register_and_traffic(dut):
     # Frames of both rates on the egress, and no cut or monitor event
     delivered = check_egress(bench, good, settle)
     bench.log.info(f"egress frames by rate {delivered}")
-    bench.check(one_lost(bench) == 0, f"{one_lost(bench)} 1 Gb/s frame bytes in the lock time")
+    # Leave out the ONU that answers 10 Gb/s windows at 1 Gb/s, because it takes the shorter
+    # 10 Gb/s sync time and its bursts reach no PCS
+    lost = one_lost(bench, [wrong])
+    bench.log.info(f"1 Gb/s frame bytes in the lock time: {lost}, and "
+                   f"{one_lost(bench) - lost} of the ONU answering 10 Gb/s windows")
+    bench.check(lost == 0, f"{lost} 1 Gb/s frame bytes in the lock time")
     bench.check(delivered[RATE_1G] >= 20 and delivered[RATE_10G] >= 20,
                 f"too few frames delivered: {delivered}")
     await bench.check_counters_zero(["RS_RX_CUT", "RS_FALSE_CARRIER"], [])
@@ -247,8 +255,9 @@ async def test_register_and_traffic(dut):
     bench.finish()
 
 
-def one_lost(bench):
-    return bench.receiver.one.lost_frame_bytes
+def one_lost(bench, excluded=()):
+    one = bench.receiver.one
+    return one.lost_frame_bytes - sum(one.lost_by_source.get(onu, 0) for onu in excluded)
 
 
 def check_strobe_rates(bench, rtts):
@@ -542,11 +551,13 @@ async def test_resets_and_link_faults(dut):
 
     # A 1 Gb/s link drifts past DRIFT_GUARD and is deregistered
     drifter = bench.onus[2]
-    drift = await bench.counter("MPCP_DRIFT", drifter.llid)
+    llid = drifter.llid
+    drift = await bench.counter("MPCP_DRIFT", llid)
     drifter.shift_clock(TQ_CLOCKS * (bench.cfg.drift_guard + 4))
     bench.collisions_expected = True
     await bench.wait_for(lambda: drifter.deregistrations, 100000, "the deregistering REGISTER")
-    drift = await bench.counter("MPCP_DRIFT", drifter.llid) - drift
+    # Read the row of the LLID that the ONU held, as the emulator forgets it on deregistration
+    drift = await bench.counter("MPCP_DRIFT", llid) - drift
     bench.check(drift >= 1, "CNT_MPCP_DRIFT did not count the 1 Gb/s drift")
     cover("dual_drift_1g", drift >= 1)
 
@@ -560,11 +571,20 @@ async def report_after_dereg(bench, victim):
     victim.report_train = True
     victim.ignore_deregister = True
     names = ["MPCP_RX", "MPCP_STALE", "RS_LLID_DISCARD"]
-    before = {name: await bench.counter(name, llid) for name in names}
     burst = await next_burst(bench, victim, lambda b: len(b.starts) >= 6,
                              what="a 1 Gb/s window of REPORTs")
     reports = [frame for frame in victim.sent if frame.kind == "report"
                and frame.grant_start == burst.tag.start]
+
+    # Read the counters once the earlier bursts have passed gep_rs and before the train gets
+    # there, because a burst laid out before the train can still be in flight
+    delay = RX_DELAYS[RATE_1G]
+    earlier = [frame for frame in victim.sent if frame.grant_start != burst.tag.start]
+    await bench.wait_for(lambda: all(frame.arrival + delay + 100 < bench.cycle
+                                     for frame in earlier), 20000, "the bursts ahead of the train")
+    before = {name: await bench.counter(name, llid) for name in names}
+    bench.check(bench.cycle < reports[0].arrival + delay,
+                f"counters read at clock {bench.cycle}, after the first REPORT of the train")
 
     # Aim the write 80 clocks after the middle REPORT's start reaches gep_rs
     middle = reports[len(reports) // 2]
