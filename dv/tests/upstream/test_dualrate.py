@@ -146,7 +146,10 @@ async def test_register_and_traffic(dut):
     """Both rates register, RTTs hold, bad REGISTER_REQs are dropped, traffic of both rates."""
     tens = [2.0 + 0.01 * i for i in range(8)]
     ones = [2.0, 2.0, 0.0, 0.5, 1.0, 2.5, 3.0, 2.0]
-    bench = await dual_bench(dut, tens, ones)
+
+    # Keep the discovery windows just long enough for the spaced REGISTER_REQs, because the two
+    # windows of each period otherwise leave little of the timeline for polling
+    bench = await dual_bench(dut, tens, ones, dual_config(disc_len=768, disc_len_1g=768))
     good = list(bench.onus)
 
     # Spread the 1 Gb/s fiber lengths by whole clocks inside one 8 ns byte time
@@ -165,17 +168,28 @@ async def test_register_and_traffic(dut):
     space_offsets([onu for onu in bench.onus if onu.answer_rate == RATE_1G], slot=150)
     wrong.forced_offset = 60 * 10 + 40
 
-    # Two 1 Gb/s REGISTER_REQs collide in one window, then take their own slots
+    # Two 1 Gb/s REGISTER_REQs collide in one window, then take their own slots two windows on
     pair = good[8], good[9]
     spare = pair[1].forced_offset
     pair[1].forced_offset = pair[0].forced_offset
+    for onu in pair:
+        onu.max_backoff = 1
 
     await bench.bring_up()
     await bench.enable()
     await bench.wait_for(lambda: all(onu.register_reqs >= 1 for onu in pair), 300000,
                          "the colliding 1 Gb/s REGISTER_REQs")
     pair[1].forced_offset = spare
-    await bench.register_all(limit=600000, onus=good)
+
+    # Stop discovery once every ONU has its REGISTER, so that polling gets the whole timeline
+    start = bench.cycle
+    await bench.wait_for(lambda: all(onu.state in ("acking", "registered") for onu in good),
+                         600000, f"a REGISTER for each of the {len(good)} ONUs", step=500)
+    await bench.enable(poll=True, discovery=False)
+    await bench.wait_for(lambda: all(bench.settled(onu) for onu in good),
+                         600000 - (bench.cycle - start), f"registration of {len(good)} ONUs",
+                         step=500)
+    bench.log.info(f"clock {bench.cycle}: {len(good)} ONUs registered")
     ones_llids = [onu.llid for onu in good if onu.rate == RATE_1G]
     await bench.set_allowance(ones_llids, *ONE_G_ALLOWANCE)
 
@@ -210,9 +224,8 @@ async def test_register_and_traffic(dut):
     bench.check(rates == {RATE_10G, RATE_1G}, f"discovery GATEs of rates {rates}")
 
     # Traffic of both rates
-    await bench.run_clocks(120000, "traffic of both rates")
+    await bench.run_clocks(140000, "traffic of both rates")
     settle = bench.cycle - 10000
-    await bench.run_clocks(20000, "the last windows")
 
     # Links, RTT, timeline and strobes
     worst = await check_links(bench, good)
