@@ -324,7 +324,7 @@ class OltBench:
         while self.bench_origin is None:
             await FallingEdge(dut.clk)
         origin = self.bench_origin + int(self.cfg.gmii_phase * CLOCK_PS)
-        now = get_sim_time(unit="ps")
+        now = int(get_sim_time(unit="ps"))
         first = max(0, -(-(now - origin) // period))
         wait = origin + first * period - now
         if wait:
@@ -626,7 +626,7 @@ class OltBench:
             self.cycle += 1
             cycle = self.cycle
             if self.bench_origin is None:
-                self.bench_origin = get_sim_time(unit="ps") - CLOCK_PS // 2 * (2 * cycle - 1)
+                self.bench_origin = int(get_sim_time(unit="ps")) - CLOCK_PS // 2 * (2 * cycle - 1)
 
             # Sample the transmit pins
             data = sample(xgmii_txd)
