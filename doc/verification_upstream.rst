@@ -540,34 +540,28 @@ test_time_wrap_both_rates      links of both rates granted on both sides of the
                                2^32 TQ wrap with every check intact
 ============================== =================================================
 
-The module needs the GMII port and ``burst_rate`` of ``gep_olt``. With the
-units' dual-rate changes joined, it does not pass yet. In a discovery pair
-(DISC_RATES = 3) RS_RX_PATH reads 1 from the start of the 10 Gb/s window,
-although ``burst_rate`` is 0 at its strobe and the 1 Gb/s window starts
-3,120 TQ later, so every 10 Gb/s REGISTER_REQ is lost without a count. With
-the 10 Gb/s links registered in 10 Gb/s windows first, the 10 Gb/s windows
-are lost in traffic as well and both links are deregistered by the burst
-monitor. The 1 Gb/s checks that do not need a 10 Gb/s window (false carrier,
-the wrong-rate burst, early and late bursts, the GMII reset and the frame at
-its first edge, the REPORT after deregistration, the core reset, and a late
-1 Gb/s burst cut at the switch to a 10 Gb/s window before that link was
-lost) passed in that run on the simulator, and test_receive_faults gave the
-same results under Verilator. One more 1 Gb/s check failed. The drifting 1 Gb/s link was
-deregistered with CNT_MPCP_DRIFT unchanged in its row and in the global row.
+The module needs the GMII port and ``burst_rate`` of ``gep_olt``. The bench
+numbers its cycles from the clock origin, from which the ``gmii_rx_clk``
+edges are counted too. Its cycle loop starts only after reset, so without
+that the 1 Gb/s PCS model would hand every byte to the GMII nine clocks
+before its latency was up, and every 1 Gb/s RTT, window time and strobe
+check would be off by that much.
 
-test_receive_faults and test_time_wrap_both_rates now pass on both
-simulators at seeds 1 and 2. Their failures came from the testbench. Its
-cycle count started after reset, nine clocks after the origin from which the
-``gmii_rx_clk`` edges are counted, so the 1 Gb/s PCS model handed every byte
-to the GMII nine clocks before its latency was up. The 1 Gb/s RTTs came out
-up to 2 TQ low, and the window times, strobe checks and cut expectations of
-1 Gb/s windows were off by the same amount. The fault case also read its
-counters a fixed time after a burst was laid out, which could be before the
-burst reached gep_rs, and read the cut count before the last receive select
-of its overrun. It now waits until each burst has passed gep_rs and its
-window has closed. Each of its faults goes into the next burst of the link,
-and a check makes sure that the event of every step comes after the counter
-reads of the step before.
+test_register_and_traffic shortens both discovery windows to 768 TQ, which
+still holds every spaced REGISTER_REQ, and stops discovery once every ONU has
+its REGISTER, because the two windows of each period otherwise leave little
+time for polling. The 1 Gb/s PCS model counts the bytes it loses in the lock
+time per ONU, and the lock-time check leaves out the 1 Gb/s ONU that answers
+10 Gb/s windows, because that ONU takes the 10 Gb/s sync time and its bursts
+reach no PCS. test_resets_and_link_faults counts a REPORT train from a
+counter snapshot taken after the previous burst's REPORT has arrived, and
+reads the drift of a deregistered link in that link's row.
+
+test_receive_faults waits until each burst has passed gep_rs and its window
+has closed before it reads the counters, and reads the cut count after the
+last receive select of its overrun. Each of its faults goes into the next
+burst of the link, and a check makes sure that the event of every step comes
+after the counter reads of the step before.
 
 The module ``test_dualrate_paths`` runs on the same bench and checks the
 strobe timing of both rates, 1 Gb/s frames at every lane of the packer's
