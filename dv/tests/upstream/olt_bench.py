@@ -26,6 +26,7 @@ CLK_NS = 3.2
 CLOCK_PS = 3200
 PCLK_NS = 6.4
 GMII_NS = 8
+RESET_EDGES = 10
 
 # Unit windows
 U_HOST, U_MPCP, U_DBA, U_USCHED, U_USMON = 0, 5, 6, 7, 8
@@ -301,7 +302,7 @@ class OltBench:
             dut.gmii_rx_er.value = 0
             dut.gmii_rx_clk.value = 0
             cocotb.start_soon(self.gmii_clock())
-        for _ in range(10):
+        for _ in range(RESET_EDGES):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         dut.presetn.value = 1
@@ -319,7 +320,11 @@ class OltBench:
         """
         dut = self.dut
         period = GMII_NS * 1000
-        origin = self.clock_origin + int(self.cfg.gmii_phase * CLOCK_PS)
+
+        # Count from bench clock 0, the last reset edge, because the loop counts
+        # its first cycle at the falling edge after it
+        zero = self.clock_origin + (RESET_EDGES - 1) * CLOCK_PS
+        origin = zero + int(self.cfg.gmii_phase * CLOCK_PS)
         now = get_sim_time(unit="ps")
         first = max(0, -(-(now - origin) // period))
         wait = origin + first * period - now
