@@ -1114,3 +1114,13 @@ class OltBench:
                           f"range {widths[len(widths) // 2]} TQ wide in the median, "
                           f"{widths[-1]} TQ at most")
         return checked
+
+
+def space_offsets(onus, slot, first=20):
+    """Discovery offsets that keep the REGISTER_REQs of one window apart at the receiver."""
+    at = first
+    for onu in sorted(onus, key=lambda item: item.down_clocks + item.up_clocks):
+        rtt = (onu.down_clocks + onu.up_clocks) // TQ_CLOCKS
+        at = max(at, rtt + first)
+        onu.forced_offset = at - rtt
+        at += slot
