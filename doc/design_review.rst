@@ -258,8 +258,9 @@ and the whole plan. The RTL does not implement it yet, so no row is covered.
        RTT test moves the fiber length in steps under 8 ns at two GMII clock
        phases.
      - ``test_mpcp_olt.test_rtt_both_rates`` at the reset D with a phase
-       borrow. The top-level sweep of the fiber length in steps under 8 ns is
-       not yet written
+       borrow, and at the top level ``test_dualrate_rtt.test_rtt_sweep_early_phase``
+       and ``test_dualrate_rtt.test_rtt_sweep_late_phase``, which move the
+       fiber RTT in steps of one clock (3.2 ns) at 0, 10 and 20 km
    * - D3
      - With both discovery rates enabled and the 1 Gb/s window first, the
        ONU build answers the 1 Gb/s window at 10 Gb/s. Its REGISTER_REQ is

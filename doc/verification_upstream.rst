@@ -283,6 +283,20 @@ ratios, with and without the guard bands, and the measured cycle, and
 requires at least 93 % without the guard bands and a cycle within 10 % of
 250 us.
 
+``test_upstream_efficiency_both_rates`` runs the same target on the
+dual-rate bench with 24 saturated links at 10 Gb/s and 8 at 1 Gb/s, all at
+2 km and registered in one discovery pair. The 10 Gb/s links get a maximum
+grant of 300 TQ and the 1 Gb/s links one of 1,000 TQ, which is above
+MAX_FRAME_1G_TQ, so that a polling cycle is again about 250 us. The test
+measures two cycles after one cycle of settling. Granted time is the GATE
+length less laser-on, laser-off and the sync time of the window's rate, and
+a rate-change gap is never granted because it lies outside every GATE. A
+1 Gb/s frame counts its line time at 2 bytes a TQ, with its FEC parity,
+because the parity takes the place of idle between frames. The test also
+prints the ratio without the parity. It requires at least 93 %, a cycle
+within 10 % of 250 us, a window for every link in the measured cycles, every
+frame on the egress and no CNT_RS_RX_CUT.
+
 Dual-rate model
 ---------------
 
@@ -560,6 +574,33 @@ the edges 0.2 ns after them counted CNT_MAC_RX_FCS_ERR. After the time was
 loaded to 40,000 TQ before the wrap, no 1 Gb/s ONU registered in 1 Gb/s
 discovery windows on either side of it.
 
+RTT with both rates
+~~~~~~~~~~~~~~~~~~~
+
+``test_dualrate_rtt`` measures the RTT of both rates over the whole fiber
+range. Each case registers 38 links in one discovery pair, with discovery
+offsets that keep their REGISTER_REQs apart:
+
+* ten 1 Gb/s links whose fiber RTTs are one clock apart at 0, 10 and 20 km,
+  where the ten at 20 km end at 12,500 TQ, the largest RTT in range;
+* one 1 Gb/s link at each of 2, 5 and 15 km;
+* five 10 Gb/s links at 0, 2, 10 and 20 km, with RTTs of 0, 3 and 62,499
+  clocks among them.
+
+A step of one clock (3.2 ns) is shorter than a GMII byte, so the DAs of each
+sweep reach their GMII edges at five different offsets. After 20,000 clocks
+of polling the test reads every link entry. It requires the RTT within 1 TQ
+of the fiber RTT and equal to the receive-path model of the bench, the rate
+bit of the link, the registered state, no early, late or missing burst, and
+the steady-state checks of the bench.
+
+============================== ================================================
+Test                           GMII clock
+============================== ================================================
+test_rtt_sweep_early_phase     rising edges 0.2 ns after the ``clk`` edges
+test_rtt_sweep_late_phase      rising edges 1.4 ns after the ``clk`` edges
+============================== ================================================
+
 Cover points
 ------------
 
@@ -595,8 +636,19 @@ cover point                          test                             condition
                                                                       least one maximum frame
 ``up_quarantine_expiry``             test_case3_dereg_quarantine      LLID freed after its quarantine and
                                                                       not reused in it
-``dual_rtt_10g``                     test_register_and_traffic        10 Gb/s link RTT within 1 TQ
-``dual_rtt_1g``                      test_register_and_traffic        1 Gb/s link RTT within 1 TQ
+``dual_rtt_10g``                     test_register_and_traffic,       10 Gb/s link RTT within 1 TQ
+                                     test_rtt_sweep_early_phase,
+                                     test_rtt_sweep_late_phase
+``dual_rtt_1g``                      test_register_and_traffic,       1 Gb/s link RTT within 1 TQ
+                                     test_rtt_sweep_early_phase,
+                                     test_rtt_sweep_late_phase
+``dual_rtt_sweep_0km``               test_rtt_sweep_early_phase,      ten 1 Gb/s RTTs one clock apart at
+                                     test_rtt_sweep_late_phase        0 km, each within 1 TQ and equal to
+                                                                      the model
+``dual_rtt_sweep_10km``              test_rtt_sweep_early_phase,      the same at 10 km
+                                     test_rtt_sweep_late_phase
+``dual_rtt_sweep_20km``              test_rtt_sweep_early_phase,      the same at 20 km
+                                     test_rtt_sweep_late_phase
 ``dual_register_collision_1g``       test_register_and_traffic        two 1 Gb/s REGISTER_REQs overlapped
 ``dual_rate_drop``                   test_register_and_traffic        every rate-check failure counted once
 ``dual_switch_10g_to_1g``            test_register_and_traffic        1 Gb/s window right behind a 10 Gb/s
@@ -628,10 +680,6 @@ Cover points not reached
 ==============================  ==========================================================
 cover point                     reason
 ==============================  ==========================================================
-``dual_rtt_10g``                the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_rtt_1g``                 the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
 ``dual_register_collision_1g``  the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ``dual_rate_drop``              the cases of ``test_dualrate`` fail (known issues), so a
