@@ -74,7 +74,7 @@ def measure_both_rates(bench, begin, end):
     """
     cfg = bench.cfg
     rates = {onu.llid: onu.rate for onu in bench.onus}
-    totals = {rate: {"windows": 0, "granted": 0, "used": 0.0, "parity": 0.0}
+    totals = {rate: {"windows": 0, "granted": 0, "guarded": 0, "used": 0.0, "parity": 0.0}
               for rate in (RATE_10G, RATE_1G)}
     spans = {}
     for gate in bench.gates:
@@ -85,6 +85,7 @@ def measure_both_rates(bench, begin, end):
         rate = rates[gate.llid]
         totals[rate]["windows"] += 1
         totals[rate]["granted"] += gate.grant.length - cfg.guards_at(rate)
+        totals[rate]["guarded"] += gate.grant.length
         spans[(gate.llid, gate.grant.start)] = rate
     for onu in bench.onus:
         for sent in onu.sent:
@@ -133,6 +134,7 @@ async def test_upstream_efficiency_both_rates(dut):
     rates = [totals[RATE_10G], totals[RATE_1G]]
     windows = sum(item["windows"] for item in rates)
     granted = sum(item["granted"] for item in rates)
+    guarded = sum(item["guarded"] for item in rates)
     used = sum(item["used"] for item in rates)
     parity = totals[RATE_1G]["parity"]
     if not bench.check(windows > 0 and granted > 0, "no window in the measured interval"):
@@ -147,7 +149,8 @@ async def test_upstream_efficiency_both_rates(dut):
     cycle_us = (end - begin) * 3.2e-3 / max(1, windows / (TENS + ONES))
     bench.log.info(f"upstream efficiency {100 * efficiency:.2f} % of granted time (target "
                    f"{100 * TARGET:.0f} %), {100 * (used - parity) / granted:.2f} % without the "
-                   f"1 Gb/s FEC parity, polling cycle about {cycle_us:.0f} us")
+                   f"1 Gb/s FEC parity, {100 * used / guarded:.2f} % with guard bands, polling "
+                   f"cycle about {cycle_us:.0f} us")
     bench.check(efficiency >= TARGET, f"efficiency {100 * efficiency:.2f} % under "
                                       f"{100 * TARGET:.0f} %")
     idle = [onu.index for onu in bench.onus if onu.llid not in served]
