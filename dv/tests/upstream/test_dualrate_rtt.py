@@ -51,12 +51,14 @@ async def register_links(bench, limit):
     """Wait until every ONU is registered, or report the ones that are not."""
     start = bench.cycle
     last = -1
+    report = start
     while True:
         count = sum(1 for onu in bench.onus if bench.settled(onu))
-        if count != last:
+        if count != last or bench.cycle >= report:
             bench.log.info(f"clock {bench.cycle}: {count} of {len(bench.onus)} ONUs registered, "
                            f"{len(bench.registers)} REGISTERs")
             last = count
+            report = bench.cycle + 50000
         if count == len(bench.onus):
             return
         if bench.cycle - start > limit:
