@@ -26,7 +26,6 @@ CLK_NS = 3.2
 CLOCK_PS = 3200
 PCLK_NS = 6.4
 GMII_NS = 8
-RESET_EDGES = 10
 
 # Unit windows
 U_HOST, U_MPCP, U_DBA, U_USCHED, U_USMON = 0, 5, 6, 7, 8
@@ -186,6 +185,7 @@ class OltBench:
         self.events = EventQueue()
         self.receiver = None
         self.gmii_edge = 0
+        self.bench_origin = None
         self.gmii_driven = None
         self.gmii_actions = {}
         self.burst_rates = []
@@ -276,7 +276,6 @@ class OltBench:
         dut.rst_n.value = 0
         dut.presetn.value = 0
         await Timer(1, unit="ns")
-        self.clock_origin = get_sim_time(unit="ps")
         cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns", impl="gpi").start())
         cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns", impl="gpi").start())
         dut.xgmii_rxd.value = 0x07070707
@@ -302,7 +301,7 @@ class OltBench:
             dut.gmii_rx_er.value = 0
             dut.gmii_rx_clk.value = 0
             cocotb.start_soon(self.gmii_clock())
-        for _ in range(RESET_EDGES):
+        for _ in range(10):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         dut.presetn.value = 1
@@ -321,10 +320,10 @@ class OltBench:
         dut = self.dut
         period = GMII_NS * 1000
 
-        # Count from bench clock 0, the last reset edge, because the loop counts
-        # its first cycle at the falling edge after it
-        zero = self.clock_origin + (RESET_EDGES - 1) * CLOCK_PS
-        origin = zero + int(self.cfg.gmii_phase * CLOCK_PS)
+        # Wait for bench clock 0, because the clock loop starts some clocks after clk does
+        while self.bench_origin is None:
+            await FallingEdge(dut.clk)
+        origin = self.bench_origin + int(self.cfg.gmii_phase * CLOCK_PS)
         now = get_sim_time(unit="ps")
         first = max(0, -(-(now - origin) // period))
         wait = origin + first * period - now
@@ -626,6 +625,8 @@ class OltBench:
             await falling
             self.cycle += 1
             cycle = self.cycle
+            if self.bench_origin is None:
+                self.bench_origin = get_sim_time(unit="ps") - CLOCK_PS // 2 * (2 * cycle - 1)
 
             # Sample the transmit pins
             data = sample(xgmii_txd)
