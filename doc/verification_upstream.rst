@@ -293,9 +293,9 @@ length less laser-on, laser-off and the sync time of the window's rate, and
 a rate-change gap is never granted because it lies outside every GATE. A
 1 Gb/s frame counts its line time at 2 bytes a TQ, with its FEC parity,
 because the parity takes the place of idle between frames. The test also
-prints the ratio without the parity. It requires at least 93 %, a cycle
-within 10 % of 250 us, a window for every link in the measured cycles, every
-frame on the egress and no CNT_RS_RX_CUT.
+prints the ratio without the parity and the ratio with the guard bands. It
+requires at least 93 %, a cycle within 10 % of 250 us, a window for every
+link in the measured cycles, every frame on the egress and no CNT_RS_RX_CUT.
 
 Dual-rate model
 ---------------
