@@ -330,7 +330,7 @@ class OltBench:
         if wait:
             await Timer(wait, unit="ps")
         cocotb.start_soon(Clock(dut.gmii_rx_clk, GMII_NS, unit="ns", impl="gpi").start())
-        self.gmii_edge = first
+        self.gmii_edge = int(first)
         await self.gmii_loop()
 
     async def gmii_loop(self):
