@@ -555,11 +555,11 @@ test_time_wrap_both_rates      links of both rates granted on both sides of the
 ============================== =================================================
 
 The module needs the GMII port and ``burst_rate`` of ``gep_olt``. The bench
-numbers its cycles from the clock origin, from which the ``gmii_rx_clk``
-edges are counted too. Its cycle loop starts only after reset, so without
-that the 1 Gb/s PCS model would hand every byte to the GMII nine clocks
-before its latency was up, and every 1 Gb/s RTT, window time and strobe
-check would be off by that much.
+starts ``gmii_rx_clk`` from bench clock 0, the clock at which its cycle loop
+begins, and not from the first ``clk`` edge. The loop starts only after
+reset, so without that the 1 Gb/s PCS model would hand every byte to the
+GMII nine clocks before its latency was up, and every 1 Gb/s RTT, window
+time and strobe check would be off by that much.
 
 test_register_and_traffic shortens both discovery windows to 768 TQ, which
 still holds every spaced REGISTER_REQ, and stops discovery once every ONU has

@@ -185,6 +185,7 @@ class OltBench:
         self.events = EventQueue()
         self.receiver = None
         self.gmii_edge = 0
+        self.bench_origin = None
         self.gmii_driven = None
         self.gmii_actions = {}
         self.burst_rates = []
@@ -275,7 +276,6 @@ class OltBench:
         dut.rst_n.value = 0
         dut.presetn.value = 0
         await Timer(1, unit="ns")
-        self.clock_origin = get_sim_time(unit="ps")
         cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns", impl="gpi").start())
         cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns", impl="gpi").start())
         dut.xgmii_rxd.value = 0x07070707
@@ -319,8 +319,12 @@ class OltBench:
         """
         dut = self.dut
         period = GMII_NS * 1000
-        origin = self.clock_origin + int(self.cfg.gmii_phase * CLOCK_PS)
-        now = get_sim_time(unit="ps")
+
+        # Wait for bench clock 0, because the clock loop starts some clocks after clk does
+        while self.bench_origin is None:
+            await FallingEdge(dut.clk)
+        origin = self.bench_origin + int(self.cfg.gmii_phase * CLOCK_PS)
+        now = int(get_sim_time(unit="ps"))
         first = max(0, -(-(now - origin) // period))
         wait = origin + first * period - now
         if wait:
@@ -617,16 +621,12 @@ class OltBench:
         burst_start, tvalid = dut.burst_start, dut.m_axis_tvalid
         receiver = self.receiver
         burst_rate = dut.burst_rate if receiver is not None else None
-
-        # Number cycles from the clock origin, where gmii_rx_clk edges are counted from too,
-        # because the loop starts only after reset and would otherwise put every GMII edge
-        # some clocks early against the bench's cycles
-        since_origin = round(get_sim_time(unit="ps") - self.clock_origin)
-        self.cycle = -(-(since_origin - CLOCK_PS // 2) // CLOCK_PS)
         while True:
             await falling
             self.cycle += 1
             cycle = self.cycle
+            if self.bench_origin is None:
+                self.bench_origin = int(get_sim_time(unit="ps")) - CLOCK_PS // 2 * (2 * cycle - 1)
 
             # Sample the transmit pins
             data = sample(xgmii_txd)
