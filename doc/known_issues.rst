@@ -98,26 +98,27 @@ failing the run.
        checked bound, and the other reads of the test 0 or 1 cycle inside
        it. The bound of 4 cycles after the request never decided a read of
        this test, because the estimated write always came later.
-   * - Dual-rate upstream at the top level
-     - The OLT build has the dual-rate upstream in every unit, and the unit
-       tests of each pass on both simulators, but the four top-level cases
-       of ``test_dualrate`` fail and stay in the suite. In
-       ``test_dualrate.test_register_and_traffic`` not all 16 ONUs of both
-       rates register within 600,000 clocks. In
-       ``test_dualrate.test_receive_faults`` a 1 Gb/s burst that runs into the
-       next window counts two CNT_RS_RX_CUT where the test expects three, and
-       a 1 Gb/s discovery GATE is 1,317 TQ long where the test expects 1,120.
-       In ``test_dualrate.test_resets_and_link_faults`` 7 of 15 REPORTs of a
-       1 Gb/s link are filtered, and its drift is not counted. In
-       ``test_dualrate.test_time_wrap_both_rates`` three 1 Gb/s windows have
-       no burst-start strobe 64 clocks before them, and one 1 Gb/s RTT is
-       1.00 TQ below the fiber's. Whether the RTL or the bench is at fault is
-       not yet decided for any of them. The efficiency run with both rates,
-       the 1 Gb/s RTT at 10 and 20 km at the top level, realigned 1 Gb/s
-       frames at the top level and unequal strobe leads are not yet tested,
-       and the design review's findings D1 to D4 have no covering test named
-       yet. The changed units are not laid out again, and their new lines
-       have no mutant rows yet.
+   * - Limits of the dual-rate top-level tests
+     - Each run of the 1 Gb/s RTT sweep (``test_dualrate_rtt``) holds one
+       relation between the GMII clock and the OLT's TQ boundary, and no
+       test varies the PCS latency or measures RTT other than at a
+       REGISTER_REQ. The efficiency run with both rates counts the 1 Gb/s
+       FEC parity as used line time, because it takes the place of idle
+       between frames. Without it the figure is 96.0 %
+       (``test_efficiency.test_upstream_efficiency_both_rates``). The
+       timeline page gives no bound for a window placed inside its strobe
+       lead, which strobes "at once", so ``test_dualrate_paths`` allows 16
+       cycles after the latest clock at which the window can have been
+       placed, and in its phase of strobes forced late the burst monitor's
+       counters are not checked, because the receiver model switches late
+       behind such a strobe. No run reached two windows that fall due by a
+       forced strobe back to back (cover point ``paths_strobe_chained``).
+       The mutant row of ``gep_async_fifo`` is caught by the FIFO's own
+       testbench only, because the packer writes at the earliest in the
+       fourth GMII clock after the reset it shares with the FIFO's write
+       side, which was reasoned from the RTL and not proved, and the packer
+       (``gep_rs_gmii``), which came before the dual-rate lines were drawn
+       from, has no row.
    * - Open points of the dual-rate specification
      - The reference documents of the project define neither the discovery
        information field, GMII nor the 1 Gb/s FEC, so those parts of the
@@ -140,17 +141,6 @@ failing the run.
        assertion and the unit tests only. A run of two or
        more burst-start strobes forced late by unequal leads can fire up to
        six cycles late, because the strobe counts only two windows ahead.
-   * - 1 Gb/s RTT one clock past a TQ boundary
-     - ``test_dualrate_paths.test_rtt_1g_steps_early_phase`` and
-       ``test_dualrate_paths.test_rtt_1g_steps_late_phase`` fail. Every
-       1 Gb/s link registers and its RTT is within 1 TQ of the fiber, but at
-       fiber RTTs of 1 and 6,251 clocks the OLT measures 1 and 1,251 TQ,
-       where the receive-path terms of the top-level page (arrival less D
-       within -2 to +1.5 clocks of the fiber) give 0 and 1,250 TQ at both
-       GMII phases. The 10 Gb/s links beside them, at 0.4 and 0.6 TQ over
-       whole TQ, measure exactly, so the bench's time reference holds.
-       Whether the 1 Gb/s path of the RTL or the bench's GMII timing is a
-       clock late is not yet decided.
    * - Timing margins
      - The layout of ``gep_dsq`` meets setup by 36.4 ps, on a path from the
        ``core_ready`` port whose delay is mostly the router's hold buffers on

@@ -317,7 +317,10 @@ discarded by the preamble check and counts CNT_RS_SLD_DISCARD.
 The burst gap of a path is counted in the words taken from it, against
 RS_BURST_GAP for the 10 Gb/s path and RS_BURST_GAP_1G for the 1 Gb/s path.
 A pulse that changes the path sets the run to infinite, so the first frame on
-the new path is marked ``burst_first``. The reset value of RS_BURST_GAP_1G is
+the new path is marked ``burst_first``. The idle words that the 1 Gb/s path
+carries while its GMII side is in reset count into its run, so the first
+frame after a reset longer than RS_BURST_GAP_1G words is marked
+``burst_first``, as after any silence. The reset value of RS_BURST_GAP_1G is
 32 words. The largest gap between two 1 Gb/s frames of one burst is 31 words
 (12 bytes and 16 bytes of FEC parity for each of the 7 codewords of a 1,518-byte
 frame), and the shortest guard between two bursts is 34 words (69 TQ of
