@@ -11,7 +11,7 @@ from model.mpcp import CLOCK_MOD, TIME_MOD, TQ_CLOCKS, tq_add, tq_diff
 from model.rates import RATE_1G, RATE_10G, RX_DELAYS, rate_gap
 from model.timeline import fiber_faults
 from olt_bench import (DBA_DISC_PERIOD, LINK_REGISTERED, MPCP_DEREG, MPCP_TIME_LOAD,
-                       MPCP_TIME_SET, RS_RX_PATH, U_DBA, U_RS, Config, OltBench)
+                       MPCP_TIME_SET, RS_RX_PATH, U_DBA, U_RS, Config, OltBench, space_offsets)
 
 LLIDS = range(64)
 RATE_NAME = {RATE_10G: "10G", RATE_1G: "1G"}
@@ -28,16 +28,6 @@ def dual_config(**kw):
     settings = dict(disc_rates=0x3, laser_on=1, laser_off=1, disc_len=1024, disc_len_1g=1200)
     settings.update(kw)
     return Config(**settings)
-
-
-def space_offsets(onus, slot=150, first=20):
-    """Discovery offsets that keep every REGISTER_REQ of a window apart at the receiver."""
-    at = first
-    for onu in sorted(onus, key=lambda item: item.down_clocks + item.up_clocks):
-        rtt = (onu.down_clocks + onu.up_clocks) // TQ_CLOCKS
-        at = max(at, rtt + first)
-        onu.forced_offset = at - rtt
-        at += slot
 
 
 async def dual_bench(dut, tens, ones, cfg=None, saturate=6000):

@@ -14,7 +14,7 @@ from model.mpcp import TQ_CLOCKS, tq_diff
 from model.rates import RATE_1G, RATE_10G, rate_gap
 from olt_bench import (CNT, DBA_DISC_PERIOD, DBA_DISC_RATES, MON_MISS_LIMIT, U_DBA, U_HOST,
                        U_USCHED, U_USMON, US_BURST_LEAD, US_BURST_LEAD_1G, US_MAX_RTT, Config,
-                       OltBench)
+                       OltBench, space_offsets)
 
 RATE_NAME = {RATE_10G: "10G", RATE_1G: "1G"}
 ONE_G_ALLOWANCE = (0x1000, 0x2000, 4096, 4096, 1024)
@@ -30,16 +30,6 @@ def paths_config(**kw):
                     disc_len_1g=400, disc_period=8000, burst_lead=40, burst_lead_1g=210)
     settings.update(kw)
     return Config(**settings)
-
-
-def space_offsets(onus, slot, first=20):
-    """Discovery offsets that keep every REGISTER_REQ of a window apart at the receiver."""
-    at = first
-    for onu in sorted(onus, key=lambda item: item.down_clocks + item.up_clocks):
-        rtt = (onu.down_clocks + onu.up_clocks) // TQ_CLOCKS
-        at = max(at, rtt + first)
-        onu.forced_offset = at - rtt
-        at += slot
 
 
 async def paths_bench(dut, tens, ones, cfg, saturate=(0, 6000)):
