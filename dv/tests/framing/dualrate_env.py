@@ -11,7 +11,8 @@ from cocotb.utils import get_sim_time
 from framing_env import (
     CLK_NS, CNT_MAC_RX_DATA, CNT_MAC_RX_FCS_ERR, CNT_MAC_RX_OVERSIZE, CNT_MAC_RX_RUNT,
     CNT_RS_CRC8_DISCARD, CNT_RS_LLID_DISCARD,
-    CNT_RS_SLD_DISCARD, ERROR, IDLE, LLID_BCAST, START, TERM, FramingEnv, drive_idle_inputs, fcs,
+    CNT_RS_SLD_DISCARD, IDLE, LLID_BCAST, START, TERM, FramingEnv, drive_idle_inputs, fcs,
+    gmii_lane,
 )
 from model.gep_model.rs import ACCEPT, CRC8_DISCARD, LLID_REJECT, OLT, SLD_DISCARD, RsReceiver
 
@@ -378,20 +379,7 @@ def model_packer(env):
             certain = False
 
         # Map the byte to its lane character
-        opens = False
-        if state == "idle" and pins.dv:
-            opens = True
-            octet = (ERROR if pins.er else START, 1)
-            state = "frame"
-        elif state == "frame" and pins.dv:
-            octet = (ERROR, 1) if pins.er else (pins.data, 0)
-        elif state == "frame":
-            octet = (TERM, 1)
-            state = "idle"
-        else:
-            octet = (IDLE, 1)
-            if not pins.dv:
-                state = "idle"
+        octet, state, opens = gmii_lane(state, pins)
 
         # Start a new word at a frame's first byte and drop the partial one
         if opens:

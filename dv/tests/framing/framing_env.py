@@ -75,6 +75,17 @@ def wire_words(octets):
     return words
 
 
+def gmii_lane(state, pins):
+    """Lane character of one GMII byte, the next packer state, and whether a frame opens."""
+    if state == "idle" and pins.dv:
+        return (ERROR if pins.er else START, 1), "frame", True
+    if state == "frame" and pins.dv:
+        return ((ERROR, 1) if pins.er else (pins.data, 0)), state, False
+    if state == "frame":
+        return (TERM, 1), "idle", False
+    return (IDLE, 1), (state if pins.dv else "idle"), False
+
+
 def rx_burst(preamble, frame, good_fcs=True):
     """Octets of one received frame: preamble as given (byte 1 becomes Start)."""
     body = list(frame) + list(fcs(frame))

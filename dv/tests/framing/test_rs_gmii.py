@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.eth import GmiiFrame, GmiiSource
 
 from env.unit_bench import seed
-from framing_env import ERROR, IDLE, START, TERM, epon_preamble, fcs, make_frame
+from framing_env import ERROR, IDLE, START, TERM, epon_preamble, fcs, gmii_lane, make_frame
 
 PERIOD_PS = 8000
 LANES = 4
@@ -128,20 +128,7 @@ def model_writes(samples):
             pins = samples[edge]
 
             # Map the byte to its lane character
-            opens = False
-            if state == "idle" and pins.dv:
-                opens = True
-                octet = (ERROR if pins.er else START, 1)
-                state = "frame"
-            elif state == "frame" and pins.dv:
-                octet = (ERROR, 1) if pins.er else (pins.data, 0)
-            elif state == "frame":
-                octet = (TERM, 1)
-                state = "idle"
-            else:
-                octet = (IDLE, 1)
-                if not pins.dv:
-                    state = "idle"
+            octet, state, opens = gmii_lane(state, pins)
 
             # Start a new word at a frame's first byte and drop the partial one
             if opens:
