@@ -7,8 +7,8 @@ import sys
 from collections import Counter
 from pathlib import Path
 
-# Clock periods of the requirements, in picoseconds
-CLOCK_PERIODS = {"clk": 3200.0, "pclk": 10000.0}
+# Clock periods of the requirements and of the GMII receive clock, in picoseconds
+CLOCK_PERIODS = {"clk": 3200.0, "pclk": 10000.0, "gmii_rx_clk": 8000.0}
 
 SECTIONS = ("clocks", "nets", "cells", "setup WC", "hold BC")
 
@@ -88,30 +88,41 @@ def parse_figures(path):
 
 def parse_clocks(name, lines):
     time_unit = None
+    unclocked = None
     clocks = {}
+    sources = {}
     clock_ports = []
     for number, text in lines:
         if match := re.fullmatch(rf"time_unit ({NUMBER})", text):
             time_unit = float(match.group(1))
         elif match := re.fullmatch(rf"clock (\S+) ({NUMBER})", text):
             clocks[match.group(1)] = float(match.group(2))
+            sources[match.group(1)] = []
+        elif (match := re.fullmatch(r"clock_source (\S+) (\S+)", text)) and match.group(1) in sources:
+            sources[match.group(1)].append(match.group(2))
         elif match := re.fullmatch(r"clock_port (\S+)", text):
             clock_ports.append(match.group(1))
+        elif match := re.fullmatch(r"unclocked_clock_pins ([0-9]+)", text):
+            unclocked = int(match.group(1))
         else:
             raise ReportError(f"{name}:{number}: unparsed line: {text}")
     if time_unit is None:
         raise ReportError(f"{name}: no time unit")
-    return time_unit, clocks, clock_ports
+    if unclocked is None:
+        raise ReportError(f"{name}: no count of unclocked clock pins")
+    return time_unit, clocks, sources, clock_ports, unclocked
 
 
-def parse_counts(name, lines, keys):
+def parse_counts(name, lines, keys, areas=()):
     counts = {}
     for number, text in lines:
-        match = re.fullmatch(r"(\S+) ([0-9]+)", text)
-        if not match or match.group(1) not in keys:
+        if (match := re.fullmatch(r"(\S+) ([0-9]+)", text)) and match.group(1) in keys:
+            counts[match.group(1)] = int(match.group(2))
+        elif (match := re.fullmatch(rf"(\S+) ({NUMBER})", text)) and match.group(1) in areas:
+            counts[match.group(1)] = float(match.group(2))
+        else:
             raise ReportError(f"{name}:{number}: unparsed line: {text}")
-        counts[match.group(1)] = int(match.group(2))
-    for key in keys:
+    for key in keys + areas:
         if key not in counts:
             raise ReportError(f"{name}: no {key}")
     return counts
@@ -156,9 +167,9 @@ def main():
         extra = sorted(set(sections) - set(SECTIONS))
         if extra:
             raise ReportError(f"{figures_path.name}: unexpected sections {extra}")
-        time_unit, clocks, clock_ports = parse_clocks(figures_path.name, sections["clocks"])
+        time_unit, clocks, sources, clock_ports, unclocked = parse_clocks(figures_path.name, sections["clocks"])
         nets = parse_counts(figures_path.name, sections["nets"], ("nets_to_route", "nets_without_wire"))
-        cells = parse_counts(figures_path.name, sections["cells"], ("cells", "macros"))
+        cells = parse_counts(figures_path.name, sections["cells"], ("cells", "macros"), ("cell_area_um2", "macro_area_um2"))
         setup = parse_slack(figures_path.name, sections["setup WC"])
         hold = parse_slack(figures_path.name, sections["hold BC"])
     except ReportError as error:
@@ -168,6 +179,8 @@ def main():
     # Print the figures, one a line
     print(f"cells {cells['cells']}")
     print(f"macros {cells['macros']}")
+    print(f"cell_area_um2 {cells['cell_area_um2']:.1f}")
+    print(f"macro_area_um2 {cells['macro_area_um2']:.1f}")
     print(f"router_drc_violations {sum(drc.values())}")
     for (rule, layer), count in sorted(drc.items()):
         print(f"router_drc {rule} {layer} {count}")
@@ -178,6 +191,9 @@ def main():
     scale = time_unit / 1e-12
     for clock, period in sorted(clocks.items()):
         print(f"clock_period_ps {clock} {period * scale:.1f}")
+        print(f"clock_source {clock} {' '.join(sources[clock]) or 'none'}")
+    print(f"clock_tree_ports {' '.join(sorted(clock_ports)) or 'none'}")
+    print(f"unclocked_clock_pins {unclocked}")
     for group, value in sorted(setup.items()):
         print(f"setup_slack_slow_ps {group.replace(' ', '_')} {value * scale:.2f}")
     for group, value in sorted(hold.items()):
@@ -206,6 +222,19 @@ def main():
             failures.append(f"unexpected clock {clock}")
         elif abs(period * scale - CLOCK_PERIODS[clock]) > 0.01:
             failures.append(f"clock {clock} at {period * scale:.1f} ps, not {CLOCK_PERIODS[clock]:.1f} ps")
+
+    # Require each clock to come from one port of its own that drives a clock tree
+    owners = Counter(port for ports in sources.values() for port in ports)
+    for clock, ports in sorted(sources.items()):
+        if len(ports) != 1:
+            failures.append(f"clock {clock} has {len(ports)} sources, not one")
+        for port in ports:
+            if port not in clock_ports:
+                failures.append(f"clock {clock} source {port} drives no clock tree")
+            if owners[port] > 1:
+                failures.append(f"clock {clock} shares its source {port} with another clock")
+    if unclocked:
+        failures.append(f"{unclocked} register clock pins have no clock")
 
     # Judge slack, every clock in both tables
     for clock in clocks:
