@@ -166,6 +166,13 @@ class Bench:
         dut.m_axis_tready.value = 1
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
             getattr(dut, name).value = 0
+
+        # Hold the OLT's GMII side in reset with its clock stopped, because these
+        # tests use the 10 Gb/s upstream only and a floating GMII reset leaves
+        # the FIFO of a netlist unknown
+        if hasattr(dut, "gmii_rx_rst_n"):
+            for name in ("gmii_rx_rst_n", "gmii_rx_clk", "gmii_rxd", "gmii_rx_dv", "gmii_rx_er"):
+                getattr(dut, name).value = 0
         await Timer(1, "ns")
 
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start())

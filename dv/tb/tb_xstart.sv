@@ -6,6 +6,7 @@ module tb_xstart;
 
   localparam real ClockNs = 3.2;
   localparam real PclkNs = 10.0;
+  localparam real GmiiNs = 8.0;
   localparam int ResetCycles = 20;
   localparam int CheckCycle = 64;
   localparam int HoldCycles = 20000;
@@ -63,6 +64,23 @@ module tb_xstart;
   logic [14:0] xoff_llid;
   logic        xoff_state;
   logic        burst_start;
+  logic        burst_rate;
+
+  logic        gmii_rx_clk = 1'b0;
+  logic        gmii_rx_rst_n = 1'b0;
+  logic [ 7:0] gmii_rxd = '0;
+  logic        gmii_rx_dv = 1'b0;
+  logic        gmii_rx_er = 1'b0;
+
+  // GMII clock
+  always #(GmiiNs / 2) gmii_rx_clk = ~gmii_rx_clk;
+
+  // Release the GMII reset on its own clock, after the core reset
+  initial begin
+    wait (rst_n);
+    @(negedge gmii_rx_clk);
+    gmii_rx_rst_n = 1'b1;
+  end
 
   gep_olt u_dut (
       .clk          (clk),
@@ -73,6 +91,11 @@ module tb_xstart;
       .xgmii_txc    (xgmii_txc),
       .xgmii_rxd    (xgmii_rxd),
       .xgmii_rxc    (xgmii_rxc),
+      .gmii_rx_clk  (gmii_rx_clk),
+      .gmii_rx_rst_n(gmii_rx_rst_n),
+      .gmii_rxd     (gmii_rxd),
+      .gmii_rx_dv   (gmii_rx_dv),
+      .gmii_rx_er   (gmii_rx_er),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tlast (s_axis_tlast),
@@ -89,6 +112,7 @@ module tb_xstart;
       .xoff_llid    (xoff_llid),
       .xoff_state   (xoff_state),
       .burst_start  (burst_start),
+      .burst_rate   (burst_rate),
       .paddr        (paddr),
       .psel         (psel),
       .penable      (penable),
@@ -175,6 +199,7 @@ module tb_xstart;
 `ifdef GEP_XSTART_OLT
     check_output("xoff_valid", 64'(xoff_valid), 1'b1);
     check_output("burst_start", 64'(burst_start), 1'b1);
+    check_output("burst_rate", 64'(burst_rate), 1'b1);
 `else
     check_output("laser_en", 64'(laser_en), 1'b1);
 `endif
@@ -190,9 +215,9 @@ module tb_xstart;
 `endif
   endtask
 
-  // Hold both resets, release them together, then watch the outputs
+  // Hold the resets, release them together, then watch the outputs
   initial begin
-    $display("[xstart] both resets low for %0d clocks from unknown state", ResetCycles);
+    $display("[xstart] resets low for %0d clocks from unknown state", ResetCycles);
     repeat (ResetCycles) @(posedge clk);
     @(negedge clk);
     rst_n   = 1'b1;
