@@ -46,5 +46,12 @@ export PLACE_DENSITY = 0.50
 # Pad hold to 20 ps at the fast corner, for the clock skew after routing
 export HOLD_SLACK_MARGIN = 20
 
+# Keep 100 ps of setup in hand on gep_host through the repairs. Its hold
+# buffers on the counter event inputs otherwise took the last of the setup
+# slack of the paths behind them, and the routed wires then missed by 50 ps.
+ifeq ($(DESIGN_NAME),gep_host)
+export SETUP_SLACK_MARGIN = 100
+endif
+
 # Write the final clocks, net counts and slack by corner for the report check
 export POST_FINAL_REPORT_TCL = $(GEP_ROOT)/syn/pnr/final_figures.tcl
