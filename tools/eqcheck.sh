@@ -71,16 +71,17 @@ if [ -d "$work/synth/stages" ]; then
   hint_line="hints: ['synth/stages']"
 fi
 
-# List every clock; with two the pulse and crossing guards must be off
-clock_line="clock: ['clk']"
-if grep -q -E '^ *input pclk;' "$work/ref/ref.v"; then
-  clock_line="clock: ['clk', 'pclk']
+# List every clock; with two or more the pulse and crossing guards must be off
+clocks=$(grep -o -E '^ *input (clk|pclk|gmii_rx_clk);' "$work/ref/ref.v" | sed -E "s/.*input ([a-z_]+);/'\1'/" | paste -sd, | sed 's/,/, /g' || true)
+clock_line="clock: [$clocks]"
+if [ "$(echo "$clocks" | tr ',' '\n' | wc -l)" -gt 1 ]; then
+  clock_line="$clock_line
 control_rule: off"
 fi
 
 # Name the resets, since a routed netlist may hold registers in another
 # code that only a start from reset relates to the RTL
-resets=$(grep -o -E '^ *input (rst_n|presetn);' "$work/ref/ref.v" | sed -E 's/.*input ([a-z_]+);/\1: 0/' | paste -sd, | sed 's/,/, /g' || true)
+resets=$(grep -o -E '^ *input (rst_n|presetn|gmii_rx_rst_n);' "$work/ref/ref.v" | sed -E 's/.*input ([a-z_]+);/\1: 0/' | paste -sd, | sed 's/,/, /g' || true)
 reset_line=""
 if [ -n "$resets" ]; then
   reset_line="reset: {$resets}
