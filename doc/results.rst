@@ -257,7 +257,9 @@ units) is not laid out.
 After each layout ``syn/pnr/check_layout.py`` reads the reports and fails on a
 missing report or section, on a line that it cannot parse, on any router DRC
 violation, wiring fault or net without wire, on a clock other than ``clk`` at
-3.2 ns and ``pclk`` at 10 ns, and on negative slack in any path group. ``make
+3.2 ns, ``pclk`` at 10 ns and ``gmii_rx_clk`` at 8 ns, on a clock that does
+not come from a port of its own that drives a clock tree, on a register clock
+pin that no clock reaches, and on negative slack in any path group. ``make
 pnr`` fails when the check fails.
 
 OLT units
