@@ -283,6 +283,20 @@ ratios, with and without the guard bands, and the measured cycle, and
 requires at least 93 % without the guard bands and a cycle within 10 % of
 250 us.
 
+``test_upstream_efficiency_both_rates`` runs the same target on the
+dual-rate bench with 24 saturated links at 10 Gb/s and 8 at 1 Gb/s, all at
+2 km and registered in one discovery pair. The 10 Gb/s links get a maximum
+grant of 300 TQ and the 1 Gb/s links one of 1,000 TQ, which is above
+MAX_FRAME_1G_TQ, so that a polling cycle is again about 250 us. The test
+measures two cycles after one cycle of settling. Granted time is the GATE
+length less laser-on, laser-off and the sync time of the window's rate, and
+a rate-change gap is never granted because it lies outside every GATE. A
+1 Gb/s frame counts its line time at 2 bytes a TQ, with its FEC parity,
+because the parity takes the place of idle between frames. The test also
+prints the ratio without the parity and the ratio with the guard bands. It
+requires at least 93 %, a cycle within 10 % of 250 us, a window for every
+link in the measured cycles, every frame on the egress and no CNT_RS_RX_CUT.
+
 Dual-rate model
 ---------------
 
@@ -540,25 +554,110 @@ test_time_wrap_both_rates      links of both rates granted on both sides of the
                                2^32 TQ wrap with every check intact
 ============================== =================================================
 
-The module needs the GMII port and ``burst_rate`` of ``gep_olt``. With the
-units' dual-rate changes joined, it does not pass yet. In a discovery pair
-(DISC_RATES = 3) RS_RX_PATH reads 1 from the start of the 10 Gb/s window,
-although ``burst_rate`` is 0 at its strobe and the 1 Gb/s window starts
-3,120 TQ later, so every 10 Gb/s REGISTER_REQ is lost without a count. With
-the 10 Gb/s links registered in 10 Gb/s windows first, the 10 Gb/s windows
-are lost in traffic as well and both links are deregistered by the burst
-monitor. The 1 Gb/s checks that do not need a 10 Gb/s window (false carrier,
-the wrong-rate burst, early and late bursts, the GMII reset and the frame at
-its first edge, the REPORT after deregistration, the core reset, and a late
-1 Gb/s burst cut at the switch to a 10 Gb/s window before that link was
-lost) passed in that run on the simulator, and test_receive_faults gave the
-same results under Verilator. Three 1 Gb/s checks failed as well. The drifting 1 Gb/s link was
-deregistered with CNT_MPCP_DRIFT unchanged in its row and in the global row.
-RX_ER in byte 100 of a 1,423-byte frame, with the GMII edges 1.4 ns after
-the ``clk`` edges, lost the frame without a count, while the same error with
-the edges 0.2 ns after them counted CNT_MAC_RX_FCS_ERR. After the time was
-loaded to 40,000 TQ before the wrap, no 1 Gb/s ONU registered in 1 Gb/s
-discovery windows on either side of it.
+The module needs the GMII port and ``burst_rate`` of ``gep_olt``. The bench
+starts ``gmii_rx_clk`` from bench clock 0, the clock at which its cycle loop
+begins, and not from the first ``clk`` edge. The loop starts only after
+reset, so without that the 1 Gb/s PCS model would hand every byte to the
+GMII nine clocks before its latency was up, and every 1 Gb/s RTT, window
+time and strobe check would be off by that much.
+
+test_register_and_traffic shortens both discovery windows to 768 TQ, which
+still holds every spaced REGISTER_REQ, and stops discovery once every ONU has
+its REGISTER, because the two windows of each period otherwise leave little
+time for polling. The 1 Gb/s PCS model counts the bytes it loses in the lock
+time per ONU, and the lock-time check leaves out the 1 Gb/s ONU that answers
+10 Gb/s windows, because that ONU takes the 10 Gb/s sync time and its bursts
+reach no PCS. test_resets_and_link_faults counts a REPORT train from a
+counter snapshot taken after the previous burst's REPORT has arrived, and
+reads the drift of a deregistered link in that link's row.
+
+test_receive_faults waits until each burst has passed gep_rs and its window
+has closed before it reads the counters, and reads the cut count after the
+last receive select of its overrun. Each of its faults goes into the next
+burst of the link, and a check makes sure that the event of every step comes
+after the counter reads of the step before.
+
+The module ``test_dualrate_paths`` runs on the same bench and checks the
+strobe timing of both rates, 1 Gb/s frames at every lane of the packer's
+word grid, and the 1 Gb/s RTT over fiber lengths one clock apart. Its
+strobe check walks the windows in placement order, each taken from its GATE
+as ``A = start + RTT`` with the RTT of the OLT's link table, and matches
+them one for one with the strobes. A strobe is expected at A less the lead
+of its rate. Where that time is at or before the previous strobe, it is
+expected in the cycle after the previous strobe, and up to six cycles after
+it where the previous strobe was itself forced. The timeline page gives no
+bound for a window placed inside its lead, which strobes "at once", so the
+test takes at once as no later than 16 cycles after the latest clock at
+which the window can have been placed, ``A - 5 x (LEAD_TQ + RTT)``.
+
+=============================== =================================================
+Test                            What it shows
+=============================== =================================================
+test_unequal_strobe_leads       two 10 Gb/s and two 1 Gb/s links at 2 km; with
+                                leads of 40 and 210 clocks every strobe of
+                                back-to-back and alternating windows, discovery
+                                windows of both rates included, comes exactly
+                                at its lead with its rate; with 40 and 1,100
+                                clocks, with every window a REPORT slot, a
+                                1 Gb/s window behind a 10 Gb/s one strobes in
+                                the cycle after it; 1 Gb/s
+                                discovery windows placed on an idle timeline
+                                inside the 1,100-clock lead strobe at once;
+                                ``burst_rate`` changes only with a strobe, one
+                                strobe for every window
+test_realigned_frames           1 Gb/s data frames with the accepted preambles of
+                                the suite's cases a, b, g and h, each starting at
+                                every lane of the idle word grid, reach the
+                                egress byte for byte in order (case h with the
+                                four bytes after its SFD in byte 4);
+                                CNT_MAC_RX_DATA and CNT_USQ_DELIVERED count them
+                                with their bytes, and no discard, FCS, size, cut
+                                or drop counter moves
+test_rtt_1g_steps_early_phase   eight 1 Gb/s links at 0 and 2 km with fiber
+                                lengths one clock apart, GMII edges 0.2 ns after
+                                ``clk``: each RTT within 1 TQ of the fiber and
+                                equal to the model of the receive path, beside
+                                two 10 Gb/s links at 0.4 and 0.6 TQ over whole
+                                TQ that check the bench's time reference
+test_rtt_1g_steps_late_phase    the same with the GMII edges 1.4 ns after ``clk``
+=============================== =================================================
+
+The lane of a frame is measured from the GMII edges at which RX_DV rises, as
+the distance from the previous rise modulo 4. Each frame is sized so that the
+next one of its burst starts at the lane wanted, and frames are added until
+every preamble has started at every lane.
+
+At seed 1 test_unequal_strobe_leads and test_realigned_frames pass on the
+simulator and under Verilator. The two RTT cases fail on both, on the model
+check alone (known issues): every 1 Gb/s RTT is within 1 TQ of the fiber,
+and the 10 Gb/s links beside them measure exactly.
+
+RTT with both rates
+~~~~~~~~~~~~~~~~~~~
+
+``test_dualrate_rtt`` measures the RTT of both rates over the whole fiber
+range. Each case registers 38 links in one discovery pair, with discovery
+offsets that keep their REGISTER_REQs apart:
+
+* ten 1 Gb/s links whose fiber RTTs are one clock apart at 0, 10 and 20 km,
+  where the ten at 20 km end at 12,500 TQ, the largest RTT in range;
+* one 1 Gb/s link at each of 2, 5 and 15 km;
+* five 10 Gb/s links at 0, 2, 10 and 20 km, with RTTs of 0, 3 and 62,499
+  clocks among them.
+
+A step of one clock (3.2 ns) is shorter than a GMII byte, so the DAs of each
+sweep reach their GMII edges at five different offsets. After 20,000 clocks
+of polling the test reads every link entry. It requires the RTT within 1 TQ
+of the fiber RTT and equal to the receive-path model of the bench, the rate
+bit of the link, the registered state, no early, late or missing burst, and
+the steady-state checks of the bench.
+
+============================== ================================================
+Test                           GMII clock
+============================== ================================================
+test_rtt_sweep_early_phase     rising edges 0.2 ns after the ``clk`` edges
+test_rtt_sweep_late_phase      rising edges 1.4 ns after the ``clk`` edges
+============================== ================================================
 
 Cover points
 ------------
@@ -595,8 +694,19 @@ cover point                          test                             condition
                                                                       least one maximum frame
 ``up_quarantine_expiry``             test_case3_dereg_quarantine      LLID freed after its quarantine and
                                                                       not reused in it
-``dual_rtt_10g``                     test_register_and_traffic        10 Gb/s link RTT within 1 TQ
-``dual_rtt_1g``                      test_register_and_traffic        1 Gb/s link RTT within 1 TQ
+``dual_rtt_10g``                     test_register_and_traffic,       10 Gb/s link RTT within 1 TQ
+                                     test_rtt_sweep_early_phase,
+                                     test_rtt_sweep_late_phase
+``dual_rtt_1g``                      test_register_and_traffic,       1 Gb/s link RTT within 1 TQ
+                                     test_rtt_sweep_early_phase,
+                                     test_rtt_sweep_late_phase
+``dual_rtt_sweep_0km``               test_rtt_sweep_early_phase,      ten 1 Gb/s RTTs one clock apart at
+                                     test_rtt_sweep_late_phase        0 km, each within 1 TQ and equal to
+                                                                      the model
+``dual_rtt_sweep_10km``              test_rtt_sweep_early_phase,      the same at 10 km
+                                     test_rtt_sweep_late_phase
+``dual_rtt_sweep_20km``              test_rtt_sweep_early_phase,      the same at 20 km
+                                     test_rtt_sweep_late_phase
 ``dual_register_collision_1g``       test_register_and_traffic        two 1 Gb/s REGISTER_REQs overlapped
 ``dual_rate_drop``                   test_register_and_traffic        every rate-check failure counted once
 ``dual_switch_10g_to_1g``            test_register_and_traffic        1 Gb/s window right behind a 10 Gb/s
@@ -620,6 +730,15 @@ cover point                          test                             condition
                                                                       the wrap
 ``dual_wrap_1g``                     test_time_wrap_both_rates        1 Gb/s grant starts on both sides of
                                                                       the wrap
+``paths_strobe_exact_both_rates``    test_unequal_strobe_leads        strobes of both rates exact with
+                                                                      unequal leads
+``paths_strobe_forced``              test_unequal_strobe_leads        strobe forced behind the previous one
+``paths_strobe_chained``             test_unequal_strobe_leads        strobe of a window due by a forced one
+``paths_strobe_at_once``             test_unequal_strobe_leads        window placed inside its lead strobed
+``paths_gmii_lanes_and_preambles``   test_realigned_frames            every accepted preamble at every lane
+                                                                      delivered intact
+``paths_rtt_1g_steps_early``         test_rtt_1g_steps_early_phase    1 Gb/s RTTs one clock apart within 1 TQ
+``paths_rtt_1g_steps_late``          test_rtt_1g_steps_late_phase     the same at the late GMII phase
 ===================================  ===============================  ======================================
 
 Cover points not reached
@@ -628,10 +747,6 @@ Cover points not reached
 ==============================  ==========================================================
 cover point                     reason
 ==============================  ==========================================================
-``dual_rtt_10g``                the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_rtt_1g``                 the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
 ``dual_register_collision_1g``  the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ``dual_rate_drop``              the cases of ``test_dualrate`` fail (known issues), so a
@@ -639,14 +754,6 @@ cover point                     reason
 ``dual_switch_10g_to_1g``       the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ``dual_switch_1g_to_10g``       the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_false_carrier``          the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_rx_er_in_frame``         the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_wrong_rate_missing``     the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_overrun_cut``            the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
 ``dual_gmii_reset_mid_frame``   the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
@@ -658,10 +765,14 @@ cover point                     reason
                                 point after a case's first failed check is not reached
 ``dual_core_reset_1g_in_fifo``  the cases of ``test_dualrate`` fail (known issues), so a
                                 point after a case's first failed check is not reached
-``dual_wrap_10g``               the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_wrap_1g``                the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
+``paths_strobe_chained``        no second window fell due by a forced strobe in the run,
+                                because the allocator alternates the two rates and each
+                                link waits for its own window to close, so no two short
+                                1 Gb/s windows follow a short 10 Gb/s one back to back
+``paths_rtt_1g_steps_early``    the case fails on its model check (known issues), so the
+                                point at its end is not reached
+``paths_rtt_1g_steps_late``     the case fails on its model check (known issues), so the
+                                point at its end is not reached
 ==============================  ==========================================================
 
 Results
