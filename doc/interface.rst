@@ -399,8 +399,8 @@ crossing term of the budget comes near both of its ends.
 Targets with both rates
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-These targets are added to those of the README. None is measured yet, because
-the top-level tests of the feature do not pass yet (known issues).
+These targets are added to those of the README, which gives the measured
+figures and the tests that measure them.
 
 ================================ =====================================================
 Target                           Figure

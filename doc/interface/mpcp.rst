@@ -620,7 +620,8 @@ test_rtt_out_of_range                        REGISTER_REQ, REGISTER_ACK and REPO
                                              limits themselves accepted
 test_lookup_and_tables                       lookup latency, table and register errors, bad opcode
 test_reset_mid_traffic                       core reset during traffic, access in the first cycle
-                                             after initialisation
+                                             after initialisation, every interrupt pulse with the
+                                             counter event it comes with
 test_onu_registration_and_ack                discovery, REGISTER_REQ in the window, REGISTER,
                                              grants from a GATE, REGISTER_ACK and REPORT bytes,
                                              every queue listed whatever ``busy`` says, zero

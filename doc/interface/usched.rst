@@ -430,7 +430,9 @@ entry is compared exactly with the model.
        and software, ``burst_rate`` and ``rx_delay`` after reset
    * - ``test_usched.test_rx_delay_split``
      - Whole TQ and remaining clocks of D for a sweep that includes 0, 4, 5,
-       653 and 16,383, and the update after a write
+       653 and 16,383, the update after a write, and the receive selects
+       of windows of both rates with D of 1,203 and 657 clocks against the
+       placement model
    * - ``test_usched.test_rate_change_gap``
      - Per-rate sync time in the GATE length, ring arrival and next free
        time, ring rate, 131 TQ after a 1 Gb/s window at reset, and the gap
