@@ -220,7 +220,8 @@ Dual-rate upstream
 ------------------
 
 The dual-rate upstream was reviewed in the same way, against the requirements
-and the whole plan. The RTL does not implement it yet, so no row is covered.
+and the whole plan. The last column names the tests that cover each row now
+that the RTL implements it.
 
 .. list-table::
    :header-rows: 1
@@ -246,8 +247,10 @@ and the whole plan. The RTL does not implement it yet, so no row is covered.
        D added in gep_usmon.
      - Unit tests ``test_usched.test_rate_change_gap``, the receive-select and
        strobe cases of ``test_usched``, ``test_usmon.test_rate_outcomes`` and
-       ``test_mpcp_olt.test_rtt_both_rates``. The top-level case
-       ``test_dualrate.test_register_and_traffic`` fails (known issues)
+       ``test_mpcp_olt.test_rtt_both_rates``, and at the top level
+       ``test_dualrate.test_register_and_traffic``, which registers and
+       carries traffic of both rates in adjacent windows at the smallest
+       guards, and ``test_dualrate_paths.test_unequal_strobe_leads``
    * - D2
      - A fiber RTT of 999.85 TQ puts the DA on the GMII 7.2 ns after its
        arrival, and the crossing takes its extra clock, so with the nominal
@@ -260,7 +263,10 @@ and the whole plan. The RTL does not implement it yet, so no row is covered.
      - ``test_mpcp_olt.test_rtt_both_rates`` at the reset D with a phase
        borrow, and at the top level ``test_dualrate_rtt.test_rtt_sweep_early_phase``
        and ``test_dualrate_rtt.test_rtt_sweep_late_phase``, which move the
-       fiber RTT in steps of one clock (3.2 ns) at 0, 10 and 20 km
+       fiber RTT in steps of one clock (3.2 ns) at 0, 10 and 20 km, and
+       ``test_dualrate_paths.test_rtt_1g_steps_early_phase`` and
+       ``test_dualrate_paths.test_rtt_1g_steps_late_phase``, which check each
+       step at 0 and 2 km against the bounds of the receive-path terms
    * - D3
      - With both discovery rates enabled and the 1 Gb/s window first, the
        ONU build answers the 1 Gb/s window at 10 Gb/s. Its REGISTER_REQ is
@@ -271,8 +277,10 @@ and the whole plan. The RTL does not implement it yet, so no row is covered.
      - The ONU answers only a discovery GATE with the 10 Gb/s window-open bit
        and sends 0x0022 (10 Gb/s capability and attempt bits). The end-to-end
        test runs with both discovery rates enabled.
-     - ``test_mpcp_onu.test_onu_discovery_rates``. The end-to-end test does
-       not yet run with both discovery rates
+     - ``test_mpcp_onu.test_onu_discovery_rates``, and
+       ``test_end_to_end.test_end_to_end_both_rates``, which opens the
+       1 Gb/s discovery window first and checks that the ONU build never
+       answers it, registers at 10 Gb/s and carries traffic both ways
    * - D4
      - The receiver routes each burst to the PCS of its window's rate, so a
        10 Gb/s burst in a 1 Gb/s window reaches a PCS that cannot lock, and
