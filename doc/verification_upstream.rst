@@ -413,7 +413,7 @@ Results
 
 The figures below come from ``python3 -m pytest -q
 dv/tests/upstream/test_models_dualrate.py``, which passes all 20 tests in
-about 7 s. ``make test`` does not run this file yet.
+about 7 s. ``make test`` runs it with the other model tests.
 
 =========================================== ===================================
 Check                                       Figure

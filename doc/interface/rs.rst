@@ -281,9 +281,10 @@ Clock crossing
 
 The FIFO holds four words. It sits behind its own wrapper in ``rtl/common``,
 and its gray-coded pointers, three bits each, pass through the synchronizer
-wrapper of two flops. The core side takes a word into its output register in
-the second clock after the first synchronizer flop has seen the new write
-pointer, and it never stalls, so the FIFO holds at most one word. The write
+wrapper of two flops. The core side sees a word as valid, through its
+registered empty flag, in the second clock after the first synchronizer flop
+has seen the new write pointer, and reads it straight from the storage. It
+never stalls, so the FIFO holds at most one word. The write
 side sees the read pointer two ``gmii_rx_clk`` cycles late and still never
 finds the FIFO full while the clocks are locked. A write to a full FIFO is
 dropped, and an assertion reports it.
