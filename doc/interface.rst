@@ -388,7 +388,8 @@ The testbench's receiver model routes each burst to the PCS of the rate on
 wrong rate reaches neither path. The 1 Gb/s PCS model drives a byte whose first
 bit reached the receiver at time t for the first ``gmii_rx_clk`` edge at or
 after t + P and decodes FEC with RS(255,239), so every frame on the line is
-longer than on the GMII by 16 bytes for each started 239 bytes. Where two
+longer than on the GMII by 16 bytes for each started 239 bytes of the frame
+and its 8-byte preamble. Where two
 1 Gb/s bursts overlap it drives RX_ER with RX_DV, as the 10 Gb/s model drives
 error characters. The testbench
 keeps ``gmii_rx_clk`` edges away from ``clk`` edges, because coincident edges

@@ -274,7 +274,7 @@ write to REPORT_TQ, REPORT_1G_TQ, MAX_FRAME_TQ or MAX_FRAME_1G_TQ during a
 visit applies from the next visit. The reset values of the two
 1 Gb/s registers assume the testbench's 1 Gb/s ONUs, which send a REPORT of
 64 bytes with its FCS, and FEC parity of 16 bytes for each started 239 bytes
-of a frame.
+of a frame counted with its 8-byte preamble.
 
 .. list-table::
    :header-rows: 1
