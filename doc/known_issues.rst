@@ -104,8 +104,8 @@ failing the run.
        test varies the PCS latency or measures RTT other than at a
        REGISTER_REQ. The efficiency run with both rates counts the 1 Gb/s
        FEC parity as used line time, because it takes the place of idle
-       between frames. Without it the figure is 96.0 %
-       (``test_efficiency.test_upstream_efficiency_both_rates``). The
+       between frames. Without it the figure of the efficiency case with both
+       rates is 96.0 %. The
        timeline page gives no bound for a window placed inside its strobe
        lead, which strobes "at once", so ``test_dualrate_paths`` allows 16
        cycles after the latest clock at which the window can have been
