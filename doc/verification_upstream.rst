@@ -627,10 +627,7 @@ the distance from the previous rise modulo 4. Each frame is sized so that the
 next one of its burst starts at the lane wanted, and frames are added until
 every preamble has started at every lane.
 
-At seed 1 test_unequal_strobe_leads and test_realigned_frames pass on the
-simulator and under Verilator. The two RTT cases fail on both, on the model
-check alone (known issues): every 1 Gb/s RTT is within 1 TQ of the fiber,
-and the 10 Gb/s links beside them measure exactly.
+Every case of the module passes on the simulator and under Verilator.
 
 RTT with both rates
 ~~~~~~~~~~~~~~~~~~~
@@ -747,32 +744,10 @@ Cover points not reached
 ==============================  ==========================================================
 cover point                     reason
 ==============================  ==========================================================
-``dual_register_collision_1g``  the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_rate_drop``              the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_switch_10g_to_1g``       the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_switch_1g_to_10g``       the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_gmii_reset_mid_frame``   the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_gmii_first_edge_frame``  the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_report_after_dereg_1g``  the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_drift_1g``               the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
-``dual_core_reset_1g_in_fifo``  the cases of ``test_dualrate`` fail (known issues), so a
-                                point after a case's first failed check is not reached
 ``paths_strobe_chained``        no second window fell due by a forced strobe in the run,
                                 because the allocator alternates the two rates and each
                                 link waits for its own window to close, so no two short
                                 1 Gb/s windows follow a short 10 Gb/s one back to back
-``paths_rtt_1g_steps_early``    the case fails on its model check (known issues), so the
-                                point at its end is not reached
-``paths_rtt_1g_steps_late``     the case fails on its model check (known issues), so the
-                                point at its end is not reached
 ==============================  ==========================================================
 
 Results
@@ -806,6 +781,24 @@ test_case3_dereg_quarantine pass   quarantine held about 21,800 TQ of 20,000
 test_case4_lock_time        pass   no byte lost in lock time
 test_upstream_efficiency    pass   99.73 % of granted time, 89.77 % with guard
                                    bands, polling cycle about 244 us
+test_upstream_efficiency_   pass   99.62 % of granted time, 96.05 % without the
+both_rates                         1 Gb/s FEC parity, 87.58 % with guard bands,
+                                   polling cycle about 238 us
+test_register_and_traffic   pass   394 egress frames (37 at 1 Gb/s), burst_rate
+                                   checked at 111 strobes, no cut
+test_receive_faults         pass   3 cuts of 3 expected for late 1 Gb/s bursts
+test_resets_and_link_faults pass
+test_time_wrap_both_rates   pass   1 Gb/s RTT error at most 0.2 TQ across 2^32
+test_rtt_sweep_early_phase  pass   RTT error at most 0.4 TQ at both rates, every
+                                   1 Gb/s RTT equal to the model
+test_rtt_sweep_late_phase   pass   the same
+test_rtt_1g_steps_early_    pass   1 Gb/s RTT error at most 0.4 TQ
+phase
+test_rtt_1g_steps_late_     pass   1 Gb/s RTT error at most 0.4 TQ
+phase
+test_unequal_strobe_leads   pass   26 windows matched to strobes, 20 exact, 3
+                                   forced, 3 at once, no fault
+test_realigned_frames       pass   32 frames, counters match
 =========================== ====== =============================================
 
 Run time
