@@ -266,43 +266,58 @@ pnr`` fails when the check fails.
 OLT units
 ~~~~~~~~~
 
-All eleven units are laid out on the RTL of this release, and every one
-passes the check. The rows of ``gep_crypt`` and ``gep_dsq`` are from the RTL
-as it landed, that of ``gep_dss`` from an earlier commit with the same
-``gep_dss`` RTL, and the other eight from the first commit of this release
-work, whose RTL of those units did not change later. Cells are the standard
-cells of the routed netlist, with the tie cells and buffers that the layout
-adds and without fill and tap cells. The slack is the lowest over the path
+The eight units that the dual-rate upstream changed (``gep_rs``, ``gep_mac``,
+``gep_mpcp``, ``gep_dba``, ``gep_usched``, ``gep_usmon``, ``gep_usq`` and
+``gep_host``) are laid out again on its RTL as it landed, and every one
+passes the check. The rows of ``gep_dsq``, ``gep_dss`` and ``gep_crypt``,
+whose RTL it did not change, are from their layouts before it. Cells are the
+standard cells of the routed netlist, with the tie cells and buffers that the
+layout adds and without fill and tap cells. The slack is the lowest over the path
 groups of the unit. A net counts as routed when it has wire and the wiring
 check finds no open, dead end or ring on it.
 
 ============== ====== ====== ========== ================ =============== ================ ==================================
 Unit           Cells  Macros Router DRC Setup, slow (ps) Hold, fast (ps) Nets routed      Measured by
 ============== ====== ====== ========== ================ =============== ================ ==================================
-``gep_rs``     2,773  0      0          1,534.7          27.2            2,921 of 2,921   ``make pnr VARIANT=olt UNIT=rs``
-``gep_mac``    6,444  0      0          365.0            24.8            6,857 of 6,857   ``make pnr VARIANT=olt UNIT=mac``
+``gep_rs``     3,914  0      0          1,536.5          24.6            4,079 of 4,079   ``make pnr VARIANT=olt UNIT=rs``
+``gep_mac``    6,855  0      0          366.4            27.6            7,269 of 7,269   ``make pnr VARIANT=olt UNIT=mac``
 ``gep_dsq``    26,892 46     0          23.7             26.0            28,759 of 28,759 ``make pnr VARIANT=olt UNIT=dsq``
 ``gep_dss``    17,950 15     0          120.4            18.6            19,558 of 19,558 ``make pnr VARIANT=olt UNIT=dss``
-``gep_mpcp``   27,728 9      0          261.0            20.6            28,997 of 28,997 ``make pnr VARIANT=olt UNIT=mpcp``
-``gep_dba``    12,956 22     0          466.1            19.7            14,696 of 14,696 ``make pnr VARIANT=olt UNIT=dba``
-``gep_usched`` 9,236  9      0          156.8            24.1            10,174 of 10,174 ``make pnr VARIANT=olt UNIT=usched``
-``gep_usmon``  6,402  2      0          124.0            28.3            6,792 of 6,792   ``make pnr VARIANT=olt UNIT=usmon``
-``gep_usq``    7,687  8      0          1,489.8          30.5            8,108 of 8,108   ``make pnr VARIANT=olt UNIT=usq``
-``gep_host``   37,813 25     0          150.8            18.0            41,331 of 41,331 ``make pnr VARIANT=olt UNIT=host``
+``gep_mpcp``   29,232 9      0          165.3            20.4            30,556 of 30,556 ``make pnr VARIANT=olt UNIT=mpcp``
+``gep_dba``    13,278 22     0          373.7            20.1            15,024 of 15,024 ``make pnr VARIANT=olt UNIT=dba``
+``gep_usched`` 12,971 9      0          159.9            20.3            14,289 of 14,289 ``make pnr VARIANT=olt UNIT=usched``
+``gep_usmon``  7,265  2      0          111.3            30.4            7,762 of 7,762   ``make pnr VARIANT=olt UNIT=usmon``
+``gep_usq``    7,774  8      0          1,487.1          27.4            8,195 of 8,195   ``make pnr VARIANT=olt UNIT=usq``
+``gep_host``   35,176 25     0          29.1             18.3            38,709 of 38,709 ``make pnr VARIANT=olt UNIT=host``
 ``gep_crypt``  38,681 8      0          927.8            20.1            40,049 of 40,049 ``make pnr VARIANT=olt UNIT=crypt``
 ============== ====== ====== ========== ================ =============== ================ ==================================
 
-``gep_host`` is the only unit with both clocks. Its figures by path group are
-these:
+``gep_host`` and ``gep_rs`` are the units with two clocks, and each of their
+clocks has its own clock tree. Their figures by path group are these:
 
-======================================= ================ ===============
-Path group                              Setup, slow (ps) Hold, fast (ps)
-======================================= ================ ===============
-``clk``                                 150.8            18.0
-``pclk``                                5,354.7          33.6
-Bridge crossing (``path delay``)        1,578.3          not timed
-Recovery and removal (``asynchronous``) 9,685.6          42.9
-======================================= ================ ===============
+============= ======================================= ================ ===============
+Unit          Path group                              Setup, slow (ps) Hold, fast (ps)
+============= ======================================= ================ ===============
+``gep_host``  ``clk``                                 29.1             18.3
+``gep_host``  ``pclk``                                5,227.5          33.4
+``gep_host``  Bridge crossing (``path delay``)        1,869.5          not timed
+``gep_host``  Recovery and removal (``asynchronous``) 9,749.0          45.5
+``gep_rs``    ``clk``                                 1,536.5          24.6
+``gep_rs``    ``gmii_rx_clk``                         4,774.8          30.7
+``gep_rs``    Recovery and removal (``asynchronous``) 3,053.9          37.2
+============= ======================================= ================ ===============
+
+The GMII receive clock of ``gep_rs`` and ``clk`` are asynchronous clock
+groups in ``syn/unit.sdc``, so no path between them is timed. Every such path
+passes the synchronizer wrapper or a reset synchronizer.
+
+``gep_host`` met setup by only 29.1 ps, on the path from its ``cnt_evt``
+input port into the lost-event count of the counter unit. Most of that path's
+delay is a chain of hold buffers that the layout puts on the input net, to
+cover the insertion delay of the clock tree against the 50 ps minimum input
+delay. A first layout with the same settings as the other units missed setup
+by 50.4 ps on that path, so ``syn/pnr/config.mk`` keeps 100 ps of setup slack
+in hand through the repairs of ``gep_host`` alone.
 
 The port delays of ``syn/unit.sdc`` count from the clock at the unit's clock
 port, as those of the block constraints do. The insertion delay of the unit's
@@ -317,19 +332,20 @@ ONU build
 ~~~~~~~~~
 
 ``make pnr VARIANT=onu`` lays out the ONU build whole, ``gep_crypt``
-included, here on the RTL as it landed. Every net is routed,
+included, here on the dual-rate RTL as it landed. The ONU build has no GMII
+port, so ``clk`` and ``pclk`` are its only clocks. Every net is routed,
 the router leaves no DRC violation and no antenna violation, and no path
 group has negative slack.
 
 ============================== =================== ========================
 Figure                         ONU build, 64 LLIDs Measured by
 ============================== =================== ========================
-Cells                          94,049              ``make pnr VARIANT=onu``
+Cells                          96,857              ``make pnr VARIANT=onu``
 Macros                         25                  ``make pnr VARIANT=onu``
 Router DRC violations          0                   ``make pnr VARIANT=onu``
-Nets routed                    96,562 of 96,562    ``make pnr VARIANT=onu``
-Worst setup slack, slow corner +729.6 ps           ``make pnr VARIANT=onu``
-Worst hold slack, fast corner  +19.2 ps            ``make pnr VARIANT=onu``
+Nets routed                    99,377 of 99,377    ``make pnr VARIANT=onu``
+Worst setup slack, slow corner +684.3 ps           ``make pnr VARIANT=onu``
+Worst hold slack, fast corner  +17.5 ps            ``make pnr VARIANT=onu``
 ============================== =================== ========================
 
 The router used to leave about 2,000 violations at the pins of the register
