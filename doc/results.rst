@@ -266,13 +266,10 @@ pnr`` fails when the check fails.
 OLT units
 ~~~~~~~~~
 
-The eight units that the dual-rate upstream changed (``gep_rs``, ``gep_mac``,
-``gep_mpcp``, ``gep_dba``, ``gep_usched``, ``gep_usmon``, ``gep_usq`` and
-``gep_host``) are laid out again on its RTL as it landed, and every one
-passes the check. The rows of ``gep_dsq``, ``gep_dss`` and ``gep_crypt``,
-whose RTL it did not change, are from their layouts before it. Cells are the
-standard cells of the routed netlist, with the tie cells and buffers that the
-layout adds and without fill and tap cells. The slack is the lowest over the path
+All eleven units are laid out on the RTL with the dual-rate upstream as it
+landed, and every one passes the check. Cells are the standard cells of the
+routed netlist, with the tie cells and buffers that the layout adds and
+without fill and tap cells. The slack is the lowest over the path
 groups of the unit. A net counts as routed when it has wire and the wiring
 check finds no open, dead end or ring on it.
 
@@ -281,7 +278,7 @@ Unit           Cells  Macros Router DRC Setup, slow (ps) Hold, fast (ps) Nets ro
 ============== ====== ====== ========== ================ =============== ================ ==================================
 ``gep_rs``     3,914  0      0          1,536.5          24.6            4,079 of 4,079   ``make pnr VARIANT=olt UNIT=rs``
 ``gep_mac``    6,855  0      0          366.4            27.6            7,269 of 7,269   ``make pnr VARIANT=olt UNIT=mac``
-``gep_dsq``    26,892 46     0          23.7             26.0            28,759 of 28,759 ``make pnr VARIANT=olt UNIT=dsq``
+``gep_dsq``    31,709 46     0          36.4             28.8            33,575 of 33,575 ``make pnr VARIANT=olt UNIT=dsq``
 ``gep_dss``    17,950 15     0          120.4            18.6            19,558 of 19,558 ``make pnr VARIANT=olt UNIT=dss``
 ``gep_mpcp``   29,232 9      0          165.3            20.4            30,556 of 30,556 ``make pnr VARIANT=olt UNIT=mpcp``
 ``gep_dba``    13,278 22     0          373.7            20.1            15,024 of 15,024 ``make pnr VARIANT=olt UNIT=dba``
@@ -289,7 +286,7 @@ Unit           Cells  Macros Router DRC Setup, slow (ps) Hold, fast (ps) Nets ro
 ``gep_usmon``  7,265  2      0          111.3            30.4            7,762 of 7,762   ``make pnr VARIANT=olt UNIT=usmon``
 ``gep_usq``    7,774  8      0          1,487.1          27.4            8,195 of 8,195   ``make pnr VARIANT=olt UNIT=usq``
 ``gep_host``   35,176 25     0          29.1             18.3            38,709 of 38,709 ``make pnr VARIANT=olt UNIT=host``
-``gep_crypt``  38,681 8      0          927.8            20.1            40,049 of 40,049 ``make pnr VARIANT=olt UNIT=crypt``
+``gep_crypt``  40,096 8      0          1,019.0          18.9            41,474 of 41,474 ``make pnr VARIANT=olt UNIT=crypt``
 ============== ====== ====== ========== ================ =============== ================ ==================================
 
 ``gep_host`` and ``gep_rs`` are the units with two clocks, and each of their
