@@ -13,7 +13,7 @@ failing the run.
    * - Item
      - Reason
    * - Size of the ONU layout
-     - The ONU build has 94,049 cells after layout, past the 40,000 up to
+     - The ONU build has 96,857 cells after layout, past the 40,000 up to
        which a block is laid out whole, and ``make pnr VARIANT=onu`` still
        lays it out whole, as release 1.0 did with 62,489 cells.
    * - Layout of the OLT top level
@@ -142,9 +142,15 @@ failing the run.
        more burst-start strobes forced late by unequal leads can fire up to
        six cycles late, because the strobe counts only two windows ahead.
    * - Timing margins
-     - The layout of ``gep_dsq`` meets setup by 36.4 ps, on a path from the
-       ``core_ready`` port whose delay is mostly the router's hold buffers on
-       the input net. The keystream fix of ``gep_crypt`` costs about 140 µm²
+     - The layout of ``gep_host`` meets setup by 29.1 ps, and only with
+       100 ps of setup slack kept in hand through the layout repairs
+       (``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``). Without it the
+       path from a ``cnt_evt`` input port into the lost-event count missed by
+       50.4 ps, because about 590 ps of its delay were the router's hold
+       buffers on the input net. Registering the counter events at the
+       unit's input would remove that path. The layout of ``gep_dsq`` meets
+       setup by 36.4 ps, on a path from the ``core_ready`` port whose delay
+       is mostly hold buffers on the input net as well. The keystream fix of ``gep_crypt`` costs about 140 µm²
        in every build, and its issue decision still comes combinationally
        from the context head in the issue clock. With the dual-rate upstream
        ``gep_usched`` alone meets its port budgets by only 10.3 ps, on the path
