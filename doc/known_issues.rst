@@ -141,6 +141,14 @@ failing the run.
        assertion and the unit tests only. A run of two or
        more burst-start strobes forced late by unequal leads can fire up to
        six cycles late, because the strobe counts only two windows ahead.
+       The receive-select proof cuts the GMII crossing out and leaves the
+       packer, the FIFO and the GMII-side reset free, so the crossing and
+       the select are not proved together. The equivalence proofs of
+       ``gep_rs`` and of the OLT build run with glitch and crossing checks
+       off, because they have several clocks, the gate-level benches carry
+       no 1 Gb/s traffic, and the layout check confirms that each clock of
+       ``gep_rs`` drives a clock tree of its own but not which registers
+       each tree reaches.
    * - Timing margins
      - The layout of ``gep_host`` meets setup by 29.1 ps, and only with
        100 ps of setup slack kept in hand through the layout repairs
