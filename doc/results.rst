@@ -24,10 +24,10 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    269.9                  19,298               86     150,160           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   150.3                  19,955               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+OLT build      64    302.4                  19,290               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   253.6                  19,964               144    218,516           ``make synth VARIANT=olt LLIDS=512``
 ONU build      64    59.5                   12,986               25     37,896            ``make synth VARIANT=onu``
-``gep_rs``     512   432.8                  513                  0      0                 ``make synth UNIT=rs``
+``gep_rs``     512   456.4                  515                  0      0                 ``make synth UNIT=rs``
 ``gep_mac``    512   300.6                  929                  0      0                 ``make synth UNIT=mac``
 ``gep_dsq``    512   115.6                  2,252                46     111,176           ``make synth UNIT=dsq``
 ``gep_dss``    512   16.1                   1,978                15     4,103             ``make synth UNIT=dss``
@@ -42,25 +42,27 @@ ONU build      64    59.5                   12,986               25     37,896  
 ``gep_crypt``  512   282.3                  4,832                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
-The build rows and the rows of ``gep_rs``, ``gep_mac``, ``gep_mpcp``,
-``gep_dba``, ``gep_usched``, ``gep_usmon``, ``gep_usq`` and ``gep_host`` were
-measured on the RTL as it landed with the dual-rate upstream. The rows of
+The build rows and the row of ``gep_rs`` were measured on the RTL of release
+1.2. The rows of ``gep_mac``, ``gep_mpcp``, ``gep_dba``, ``gep_usched``,
+``gep_usmon``, ``gep_usq`` and ``gep_host`` were measured on the RTL as the
+dual-rate upstream first landed, which release 1.2 left alone outside
+``gep_rs`` and the asynchronous FIFO. The rows of
 ``gep_dsq`` and ``gep_crypt`` were measured on release 1.1.1 before the
 dual-rate changes, which left their RTL alone, those of ``gep_dss`` on
 release 1.1 and again, with the same figures, on the RTL with the dual-rate
 upstream, which left it alone, and those of ``gep_ogate`` and ``gep_orpt``, in the area scaling
 table below and in the column of each unit alone in the slack-by-unit table,
 on release 1.0, and none of them was repeated. With the dual-rate upstream
-the OLT build grows by 888 µm² at 64 LLIDs and 839 µm² at 512, and the area
-growth from 64 to 512 LLIDs is 3.4 %. ``syn/constraints.sdc`` and
+the OLT build grows by 880 µm² at 64 LLIDs and 848 µm² at 512, and the area
+growth from 64 to 512 LLIDs is 3.5 %. ``syn/constraints.sdc`` and
 ``syn/unit.sdc`` time ``gmii_rx_clk`` at 125 MHz, with the crossing into
 ``clk`` as one asynchronous clock group, because every path between the two
 clocks passes through the synchronizer wrapper or the gray-coded pointers of
 the FIFO. ``make synth UNIT=rs`` meets it with 4,775.3 ps to spare on the
-GMII input registers. The worst path of the OLT build is inside ``gep_mpcp``
-at 64 LLIDs (+269.9 ps by the estimate of the layout, from local time into
-the quarantine arithmetic of the link pipeline) and inside ``gep_host`` at 512
-(+150.3 ps), and that of the
+GMII input registers. The worst path of the OLT build runs at 64 LLIDs from
+the local time of ``gep_mpcp`` into the miss FIFO of ``gep_usmon`` (+302.4 ps
+by the estimate of the layout) and at 512 inside ``gep_host``, from its bridge
+into the used count of its receive queue (+253.6 ps), and that of the
 ONU build inside ``gep_orpt`` (+59.5 ps), whose RTL has not changed since
 release 1.0 and whose path moved with the rest of the build. ``gep_usched``
 alone has 10.3 ps, on the path from its ``ring_head`` port to its
@@ -133,7 +135,7 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build grows from
-19,298 µm² to 19,955 µm², which is 3.4 %, so the target of growth under 5 %
+19,290 µm² to 19,964 µm², which is 3.5 %, so the target of growth under 5 %
 is met with the dual-rate upstream in. Release 1.1.1 before the dual-rate
 changes grew from 18,410 µm² to 19,116 µm² (3.8 %), and release 1.1 from
 18,204 µm² to 18,931 µm² (4.0 %). Release 1.0, without ``gep_crypt``, grew
@@ -179,24 +181,24 @@ buffer is the instance ``u_egress``.
 ============== ============= ============= ============== ============= ========================
 Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured by
 ============== ============= ============= ============== ============= ========================
-``gep_rs``     432.8         733.6         563.4          947.4         ``make synth UNIT=rs``
-``gep_mac``    300.6         452.8         534.4          530.1         ``make synth UNIT=mac``
-``gep_dsq``    115.6         778.1         719.7                        ``make synth UNIT=dsq``
+``gep_rs``     456.4         448.9         547.0          947.4         ``make synth UNIT=rs``
+``gep_mac``    300.6         447.1         510.4          530.1         ``make synth UNIT=mac``
+``gep_dsq``    115.6         774.4         795.9                        ``make synth UNIT=dsq``
 ``gep_dss``    16.1          470.5         470.5                        ``make synth UNIT=dss``
-``gep_mpcp``   281.9         797.7         302.4          753.3         ``make synth UNIT=mpcp``
-``gep_dba``    393.5         374.5         374.5                        ``make synth UNIT=dba``
-``gep_usched`` 10.3          664.2         632.0                        ``make synth UNIT=usched``
-``gep_usmon``  45.8          531.9         320.4                        ``make synth UNIT=usmon``
-``gep_usq``    883.7         918.4         940.7          1,152.0       ``make synth UNIT=usq``
-``gep_host``   126.6         357.4         150.3          510.0         ``make synth UNIT=host``
+``gep_mpcp``   281.9         757.2         318.4          753.3         ``make synth UNIT=mpcp``
+``gep_dba``    393.5         396.4         284.6                        ``make synth UNIT=dba``
+``gep_usched`` 10.3          659.6         664.8                        ``make synth UNIT=usched``
+``gep_usmon``  45.8          351.3         661.7                        ``make synth UNIT=usmon``
+``gep_usq``    883.7         715.7         796.1          1,152.0       ``make synth UNIT=usq``
+``gep_host``   126.6         493.2         253.6          510.0         ``make synth UNIT=host``
 ``gep_ogate``  155.3                                      294.3         ``make synth UNIT=ogate``
 ``gep_orpt``   66.1                                       59.5          ``make synth UNIT=orpt``
-``gep_crypt``  282.3         555.6         470.4          631.6         ``make synth UNIT=crypt``
+``gep_crypt``  282.3         430.8         329.2          631.6         ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,
 ``make synth VARIANT=olt LLIDS=512`` and ``make synth VARIANT=onu LLIDS=64``.
-Every build column comes from the RTL as it landed with the dual-rate upstream.
+Every build column comes from the RTL of release 1.2.
 
 Unit port paths
 ~~~~~~~~~~~~~~~
