@@ -20,6 +20,7 @@ module gep_dss
     output gep_irq_t     irq_evt,
 
     input gep_now_t now,
+    input logic     now_loaded,
 
     // Queue side
     input  gep_llid_msg_t    nonempty,

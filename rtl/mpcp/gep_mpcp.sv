@@ -22,6 +22,7 @@ module gep_mpcp
 
     // Local time
     output gep_now_t      now,
+    output logic          now_loaded,
     input  gep_time_set_t time_set,
 
     // MPCPDUs
@@ -282,8 +283,9 @@ module gep_mpcp
       .clk     (clk),
       .rst_n   (rst_n),
       .time_set(OLT ? sw_time_set : time_set),
-      .now     (now),
-      .tq_tick (tq_tick)
+      .now       (now),
+      .now_loaded(now_loaded),
+      .tq_tick   (tq_tick)
   );
 
   // Receive

@@ -7,12 +7,22 @@ module gep_mpcp_time
     input  logic          rst_n,
     input  gep_time_set_t time_set,
     output gep_now_t      now,
-    output logic          tq_tick    // phase 4, tq moves on next cycle
+    output logic          now_loaded,  // now holds a loaded value, not a count
+    output logic          tq_tick      // phase 4, tq moves on next cycle
 );
 
   localparam gep_phase_t LastPhase = gep_phase_t'(CLOCKS_PER_TQ - 1);
 
   assign tq_tick = (now.phase == LastPhase);
+
+  // Flag the cycle after a load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_loaded <= 1'b0;
+    end else begin
+      now_loaded <= time_set.valid;
+    end
+  end
 
   // Count phase and TQ, or load
   always_ff @(posedge clk or negedge rst_n) begin

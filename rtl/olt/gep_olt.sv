@@ -109,6 +109,7 @@ module gep_olt
   // Local time
 
   gep_now_t now;
+  logic     now_loaded;
 
   // Transmit path
 
@@ -362,6 +363,7 @@ module gep_olt
     .cnt_evt         (cnt_evt[GEP_U_DSS]),
     .irq_evt         (irq_evt[GEP_U_DSS]),
     .now             (now),
+    .now_loaded      (now_loaded),
     .nonempty        (dsq_nonempty),
     .rd_req          (dsq_rd_req),
     .rd_req_valid    (dsq_rd_req_valid),
@@ -401,6 +403,7 @@ module gep_olt
     .cnt_evt          (cnt_evt[GEP_U_MPCP]),
     .irq_evt          (irq_evt[GEP_U_MPCP]),
     .now              (now),
+    .now_loaded       (now_loaded),
     .time_set         ('0),
     .rx_beat          (rx_beat),
     .rx_valid         (rx_mpcp_valid),
@@ -478,6 +481,7 @@ module gep_olt
     .cfg_rsp       (cfg_rsp[GEP_U_USCHED]),
     .cnt_evt       (cnt_evt[GEP_U_USCHED]),
     .now           (now),
+    .now_loaded    (now_loaded),
     .grant         (grant),
     .grant_valid   (grant_valid),
     .grant_ready   (grant_ready),

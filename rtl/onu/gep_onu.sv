@@ -276,6 +276,7 @@ module gep_onu
     .cnt_evt          (cnt_evt[GEP_U_MPCP]),
     .irq_evt          (irq_evt[GEP_U_MPCP]),
     .now              (now),
+    .now_loaded       (),
     .time_set         (time_set),
     .rx_beat          (rx_beat),
     .rx_valid         (rx_mpcp_valid),

@@ -19,6 +19,7 @@ module gep_usched
     output gep_cnt_evt_t cnt_evt,
 
     input gep_now_t now,
+    input logic     now_loaded,
 
     // Allocator
     input  grant_t    grant,
