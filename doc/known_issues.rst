@@ -12,6 +12,12 @@ failing the run.
 
    * - Item
      - Reason
+   * - MPCP sleep handshakes for ONU power saving
+     - Later work of the requirements, not built. Neither build has RTL for it.
+   * - 25G channel bonding
+     - Later work of the requirements, not built. Neither build has RTL for it.
+   * - Hardware multicast replication
+     - Later work of the requirements, not built. Neither build has RTL for it.
    * - Size of the ONU layout
      - The ONU build has 96,857 cells after layout, past the 40,000 up to
        which a block is laid out whole, and ``make pnr VARIANT=onu`` still

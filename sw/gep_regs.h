@@ -46,7 +46,7 @@
 #define GEP_IRQ_REG_DROP     (1u << 8)
 #define GEP_IRQ_BURST_MISS   (1u << 9)
 #define GEP_IRQ_MAC_ERROR    (1u << 10)
-#define GEP_IRQ_TIME_SET     (1u << 11)
+/* Bit 11 is not used and reads 0 */
 #define GEP_IRQ_CNT_OVF_LOST (1u << 12)
 #define GEP_IRQ_RXQ_DROP     (1u << 13)
 #define GEP_IRQ_TBL_DONE     (1u << 14)

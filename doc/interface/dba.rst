@@ -36,8 +36,8 @@ The data part is computed as follows, all in TQ.
    ``MAX_FRAME_TQ``, the data part is the allowance itself. Without this rule a
    link whose smallest queue set exceeds its allowance would get only its REPORT
    slot forever.
-#. The data part is charged to the guaranteed tokens first. Any remainder is
-   charged to both the peak tokens and the excess budget.
+#. The data part is charged in whole TQ, to the whole TQ of G first, keeping
+   G's fraction, and the rest to P and the excess budget.
 
 The excess budget is reloaded with ``EXCESS_TQ`` every ``CYCLE_TQ``. No data
 part ever exceeds the largest reported total or the allowance, and this is
@@ -97,6 +97,11 @@ timeline, the allocator and gep_mpcp before the first discovery GATE leaves.
 Set DISC_EN once they are programmed. Both periods are measured modulo 2^32, so a ``CYCLE_TQ`` or
 ``DISC_PERIOD_TQ`` of 2^31 or more never elapses.
 
+DISC_PERIOD_TQ must be longer than the span of the discovery windows of one
+period on the timeline (for each enabled rate its GATE length plus
+MAX_RTT_TQ, and the rate-change gap between them). With a shorter period
+registered links can get no window.
+
 Registration and retirement
 ---------------------------
 
@@ -105,7 +110,9 @@ tokens and outstanding flag, stamps its last visit with the local time and
 stores the generation. A deregistration message marks the link as leaving.
 When its turn comes and its outstanding window has closed, the link is unlinked
 and ``retired`` pulses for one cycle with its LLID. A deregistration for an LLID
-that is not in the list is retired at once.
+that is not in the list is retired at once. While POLL_EN is clear no link is
+visited, so a deregistered link retires, and its LLID returns, only once
+polling is enabled again.
 
 Messages are queued in four-entry FIFOs and applied between visits. The
 window-closed message has priority over registration messages, and both have

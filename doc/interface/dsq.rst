@@ -230,7 +230,8 @@ registers). After the last beat of a frame, XOFF is sent for the LLID when
 the queue holds at least its XOFF threshold and no XOFF is pending. After a
 frame is read, XON is sent when the queue holds no more than its XON
 threshold and XOFF is pending. A queue that empties returns its last cell,
-so an idle queue owns no cell.
+so an idle queue owns no cell. A queue that does not empty keeps the cell of
+its last read word until the read of its next frame moves into the next cell.
 
 Opening and closing queues
 --------------------------

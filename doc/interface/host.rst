@@ -87,9 +87,10 @@ gep_host drives one request at a time and holds it until the addressed unit
 answers with a one-cycle ``ack``. It listens to the ``cfg_rsp`` entry of the
 addressed unit only. ``valid`` is low for at least one cycle between two
 requests. A request that gets no ``ack`` within 4,096 clk cycles is withdrawn
-and ends with an error, which is a fault path only, because a unit that
-acknowledges later could be mistaken for the next request's answer. A unit's
-``err`` ends the APB access with PSLVERR.
+and ends with an error, because a unit that acknowledges later could be
+mistaken for the next request's answer. A link-table access of gep_mpcp can
+take that long during a burst of deregistrations (gep_mpcp page, Tables). A
+unit's ``err`` ends the APB access with PSLVERR.
 
 Resets
 ------
@@ -107,7 +108,8 @@ ends. An aborted request is never executed late.
 
 An APB reset (``presetn``) alone aborts the access in flight at the bridge.
 The core side completes that access, and the APB side ignores its
-acknowledge. A new access waits until nine pclk cycles after ``presetn``
+acknowledge. An access aborted within its first two pclk edges may or may not
+be performed. One aborted later is performed once. A new access waits until nine pclk cycles after ``presetn``
 rises, and until the core side is idle. The core keeps forwarding traffic,
 counting events and collecting interrupts throughout.
 
@@ -164,7 +166,7 @@ Each interrupt source sets its bit of IRQ_STATUS. Writing 1 clears a bit,
 and a new event in the same cycle as the clear wins, so no event is lost.
 The ``irq`` output is high while any bit is set in both IRQ_STATUS and
 IRQ_ENABLE. It is registered, so it follows a change of status or enable by
-one clk cycle. Bits 0 to 11 are the ``gep_irq_e`` events of all units ORed
+one clk cycle. Bits 0 to 10 are the ``gep_irq_e`` events of all units ORed
 together, one cycle after they arrive. Bits 3 to 6 and 12 to 15 are raised
 by the host itself. Bit 16 is set one cycle after a pulse on ``irq_crypt``.
 
@@ -182,7 +184,7 @@ bit  name              set when
 8    REG_DROP          a REGISTER_REQ was dropped
 9    BURST_MISS        a burst was early, late or missing
 10   MAC_ERROR         a MAC error event
-11   TIME_SET          the local time was loaded
+11   (not used)        never, reads 0
 12   CNT_OVF_LOST      a wrap was lost because the overflow FIFO was full
 13   RXQ_DROP          a receive frame was dropped
 14   TBL_DONE          an indirect table access completed

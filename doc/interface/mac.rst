@@ -214,12 +214,13 @@ offset  name            type  reset  fields
                                      bits 18:16, HOLD_PHASE
 ======  ==============  ====  =====  ====================================================
 
-MAC_TX_TIMING follows D (see Timestamps). It reads 0x0002_0002 in the OLT
+MAC_TX_TIMING follows D (see Timestamps). It reads 0x0004_0003 in the OLT
 build and 0x0001_0001 in the ONU build with no delay line.
 
 MAC_MAX_FRAME applies from the next word received, so change it only while
 no frame arrives. Change MAC_IPG_NUM and MAC_IPG_DEN only between frames.
-Writing 0 to either clears the accumulator. For the FEC of 10G-EPON,
+Writing 0 to either clears the accumulator. A write of 0 to either during a
+stretched gap ends the gap. For the FEC of 10G-EPON,
 RS(255,223), program IPG_NUM = 32 and IPG_DEN = 223.
 
 Unit tests

@@ -130,7 +130,8 @@ word    name            access  reset           description
                                                 registrations. ONU: bit 0 registered, bits 2:1
                                                 state, bits 30:16 LLID
 0x0F    SEED            RW      0x0000_ACE1     ONU: backoff LFSR seed, loaded when written.
-                                                Zero is replaced by 1
+                                                Reads back the value written. A write of 0
+                                                loads 1 into the LFSR
 0x10    REQ_LEN         RW      8               ONU: TQ that a REGISTER_REQ needs in a
                                                 discovery window, gap and FEC stretch included
 0x11    SYNC_TIME_1G    RW      53              OLT: sync time in TQ of the 1 Gb/s discovery
@@ -146,10 +147,13 @@ Tables (OLT)
 
 Software reaches the tables with ``is_table`` set. A link-table access
 enters the link pipeline as the software source, so it is ordered with every
-other event on that LLID and sees their writes. It is acknowledged within 16
-cycles while the deregistration message queue has room. A burst of
-deregistrations that fills the queue delays it until their REGISTERs have
-been sent. A table write replaces the whole entry and sends no message to other
+other event on that LLID and sees their writes. A table access may be issued
+ahead of a DEREG written before it, and then returns the entry as it was
+before the deregistration. It is acknowledged within 16 cycles while the
+deregistration message queue has room. A burst of deregistrations that fills
+the queue delays it until their REGISTERs have been sent. If that takes more
+than the host's 4,096 cycles, the access ends with the error bit and must be
+repeated. A table write replaces the whole entry and sends no message to other
 units, so it is meant for diagnosis and test. An index at or above
 ``CFG.llids``, a write to table 1 or an unknown table id is acknowledged with
 ``err``.
@@ -185,8 +189,12 @@ Counters and interrupts
 ===================  ======  =====================================================
 counter              row     event
 ===================  ======  =====================================================
-CNT_MPCP_RX          LLID    MPCPDU received without error
-CNT_MPCP_TX          LLID    MPCPDU accepted by gep_mac (sof beat)
+CNT_MPCP_RX          LLID    MPCPDU received without error. An MPCPDU counted as
+                             CNT_MPCP_BAD_OPCODE is not counted here. An ignored
+                             REGISTER_REQ is
+CNT_MPCP_TX          LLID    MPCPDU taken by the scheduler, a GATE discarded as
+                             late (CNT_DSS_GATE_LATE) included. A REGISTER counts
+                             in the row of the port it assigns
 CNT_MPCP_BAD_OPCODE  LLID    opcode this mode does not parse, or a malformed frame
 CNT_MPCP_STALE       LLID    REPORT or REGISTER_ACK from a link that is not enabled,
                              an MPCPDU lost to a full source FIFO, or one whose RTT

@@ -87,8 +87,9 @@ A grant that has passed the FIFO is dropped if, at its decision time,
 - its laser-on time or its release time (below) has been reached, or
 - a grant that has been released starts after it.
 
-Otherwise it is listed from its decision time on. A grant stays listed until
-its laser-off time, or until one clock after its release if that is later.
+Otherwise it is listed from its decision time on. A grant leaves the list in
+the clock of its laser-off time, or one clock after its release if that is
+later, so a grant decided in that clock can take its place.
 For example, with OGATE_LASER_ON 1, OGATE_SYNC 0, OGATE_DELAY 1 and
 OGATE_TX_LEAD 2, a grant with start 100 has its laser-on at {100, 0} and its
 release at {100, 2}. Presented at {99, 0} it is decided at {99, 4} and

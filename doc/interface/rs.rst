@@ -274,7 +274,8 @@ RX_ER with RX_DV low is false carrier. Each run of such bytes counts one
 CNT_RS_FALSE_CARRIER event, whatever RXD holds and whether or not the 1 Gb/s
 path is selected. The event is given when the word that holds the run's first
 byte reaches the core side, and when two runs start in one word the two
-events follow in consecutive clocks.
+events follow in consecutive clocks. A run that begins in the idle word
+dropped at a frame start is counted as well.
 
 Clock crossing
 ~~~~~~~~~~~~~~

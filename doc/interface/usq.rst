@@ -117,6 +117,9 @@ offset  name        type  reset  fields
                                  bit 2 frame being dropped
 ======  ==========  ====  =====  ==========================================================
 
+In the OLT build USQ_LEVEL counts the words not yet read out by the egress,
+and USQ_FRAMES the complete frames whose egress has not started.
+
 The reset of USQ_ADMIT in the OLT build is one maximum frame (2,000 bytes,
 250 words) plus its header and one spare word.
 
