@@ -111,6 +111,7 @@ async def test_read_meets_core_reset(dut):
                 # Pick the clk falling edges inside the last two pclk cycles of that read
                 window = [edge for edge in range(CLOCK_PS // 2, length, CLOCK_PS)
                           if length - 2 * period < edge < length]
+                # Take every second edge at the slow ratios to keep the run short
                 for edge in window[::2] if len(window) > 4 else window:
                     trial += 1
                     clocks = 1 + trial % 8

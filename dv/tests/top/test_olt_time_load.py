@@ -13,6 +13,7 @@ CAL_SLOTS_MAX = 30
 DSS_UNIT = 4
 SHAPING_TABLE = 0
 BACKWARD_LOAD = 14502
+FORWARD_LOAD = 148214
 
 
 async def quiet_line(bench):
@@ -45,7 +46,7 @@ async def test_bypass_after_forward_load(dut):
     async def body(bench):
         await quiet_line(bench)
         await bench.write("DSS_CAL_SHIFT", CAL_SHIFT)
-        await load_time(bench, 148214)
+        await load_time(bench, FORWARD_LOAD)
 
         # Send one broadcast frame at once
         scoreboard = Downstream(bench)
@@ -57,7 +58,7 @@ async def test_bypass_after_forward_load(dut):
         latency = bench.xgmii_tx.frames[0].start_cycle - first_beat
         bench.say(f"first beat at clock {first_beat}, Start {latency} clocks later")
         bench.check(latency <= LATENCY_TARGET,
-                    f"the first frame after a forward load of 148214 TQ left {latency} clocks "
+                    f"the first frame after a forward load of {FORWARD_LOAD} TQ left {latency} clocks "
                     f"after its first beat, at most {LATENCY_TARGET} expected on an empty queue")
         complete, _, missing = scoreboard.check()
         bench.check(not missing, f"frames missing: {missing}")
@@ -107,6 +108,7 @@ async def test_calendar_after_backward_load(dut):
         await load_time(bench, -BACKWARD_LOAD)
         bench.check(len(bench.xgmii_tx.frames) == 1 and bench.xgmii_tx.frame is None,
                     "the second frame left before the load, the case was not reached")
+
         # Wait past the bound long enough to report what a hold of the load's size looks like
         limit = TQ_CLOCKS * (bound + BACKWARD_LOAD + 1000)
         while len(bench.xgmii_tx.frames) < 2 and bench.cycle - first.end_cycle < limit:
