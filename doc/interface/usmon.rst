@@ -228,6 +228,9 @@ independent Python model. The LLID count is 512.
      - Any number of bursts from 0x7FFF in a discovery window
    * - ``test_usmon.test_deregister_at_limit``
      - Deregistration and ``IRQ_BURST_MISS`` at the limit
+   * - ``test_usmon.test_next_window_during_discovery``
+     - An early burst of the next window's LLID during a discovery window is
+       judged against the next window, which is served
    * - ``test_usmon.test_generation_filter``
      - Windows of another generation are not counted
    * - ``test_usmon.test_withdrawn_windows``

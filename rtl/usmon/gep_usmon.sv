@@ -261,7 +261,7 @@ module gep_usmon
   assign nxt_disc = nxt_valid && !nxt.withdrawn && (nxt.kind == WIN_DISCOVERY);
   assign hit_cur = cur_valid && !cur.withdrawn && (cur.kind == WIN_NORMAL) &&
                    (burst_evt.llid == cur.llid);
-  assign hit_nxt = !hit_cur && !cur_disc && nxt_valid && !nxt.withdrawn &&
+  assign hit_nxt = !hit_cur && nxt_valid && !nxt.withdrawn &&
                    (nxt.kind == WIN_NORMAL) && (burst_evt.llid == nxt.llid);
   assign accept_disc = (burst_evt.llid == LLID_BCAST) && (cur_disc || (!cur_valid && nxt_disc) ||
                        (cur_valid && !hit_cur && nxt_disc));

@@ -228,16 +228,17 @@ async def test_discovery_windows(dut):
     """A discovery window accepts any number of bursts from 0x7FFF and is never missing."""
     dog, bench, model = await setup(dut)
     await bench.register(5, 1)
+    await bench.register(6, 1)
     base = val(dut.now_tq) + 200
     disc = await bench.push(BCAST_LLID, 0, base, 600, KIND_DISCOVERY)
     normal = await bench.push(5, 1, base + 900, 100)
     empty_disc = await bench.push(BCAST_LLID, 0, base + 1200, 300, KIND_DISCOVERY)
     for offset in (10, 150, 151, 420):
         await bench.burst(disc, BCAST_LLID, tq_add(disc.arrival, offset))
-    await bench.burst(disc, 5, tq_add(disc.arrival, 500))
+    await bench.burst(disc, 6, tq_add(disc.arrival, 500))
     await bench.burst(normal, 5, normal.arrival)
     await bench.finish()
-    assert ("foreign", 5) in bench.events, "unicast burst in a discovery window not foreign"
+    assert ("foreign", 6) in bench.events, "unicast burst in a discovery window not foreign"
     assert len(bench.closes) == 1, "discovery windows sent window-closed messages"
     dut._log.info("discovery windows accepted %d bursts", 4)
     dog.stop()
@@ -612,3 +613,22 @@ async def test_rate_random_traffic(dut):
     dut._log.info("%d windows, %d events, %d deregistrations", len(windows), len(bench.events),
                   len(bench.deregs))
     dog.stop()
+
+
+@cocotb.test()
+async def test_next_window_during_discovery(dut):
+    """A burst of the next window's LLID during a discovery window is judged against that window."""
+    dog, bench, model = await setup(dut)
+    await bench.register(5, 1)
+    base = val(dut.now_tq) + 200
+    disc = await bench.push(BCAST_LLID, 0, base, 600, KIND_DISCOVERY)
+    normal = await bench.push(5, 1, base + 700, 100)
+    await bench.burst(disc, BCAST_LLID, tq_add(disc.arrival, 20))
+    await bench.burst(normal, 5, tq_add(disc.arrival, 100))
+    await bench.burst(normal, 5, tq_add(disc.arrival, 140), first=0)
+    await bench.finish()
+    assert ("early", 5) in bench.events and ("foreign", 5) not in bench.events, bench.events
+    assert ("missing", 5) not in bench.events, "the next window was left unserved"
+    dut._log.info("burst 600 TQ ahead of the next window counted early, window served")
+    dog.stop()
+
