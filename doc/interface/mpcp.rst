@@ -45,7 +45,9 @@ dsq_flushed         in      OLT    gep_dsq has returned a closed queue's cells
 gate_req, valid,    in/out  OLT    GATE requests from gep_usched
 ready
 ltim, ltim_ack      out/in  OLT    link timing write to gep_usched and its ack
-usmon_dereg         in      OLT    deregistration after repeated misses
+usmon_dereg,        in/out  OLT    deregistration after repeated misses and the room
+usmon_dereg_ready                  for one more. ``usmon_dereg`` may be valid only in
+                                   the cycle after ``usmon_dereg_ready`` is high
 onu_llid,           out     ONU    the ONU's LLID (0x7FFF when unregistered) and
 onu_registered                     registration state. ``onu_registered`` also goes to
                                    gep_crypt, which clears the unicast key enables
@@ -92,8 +94,8 @@ Registers sit in the unit window of ``GEP_U_MPCP`` (5). Word addresses are
 given, and the APB byte offset is four times the word address. A write to a
 read-only register or an access to an unknown address is acknowledged with
 ``err`` set and has no effect. A read of a write-only
-register returns 0. A register access is acknowledged in the cycle after the
-request.
+register returns 0, and so does an access to an unknown address. A register
+access is acknowledged in the cycle after the request.
 
 ======  ==============  ======  ==============  ==================================================
 word    name            access  reset           description
@@ -124,8 +126,10 @@ word    name            access  reset           description
                                                 the times advertised in REGISTER_REQ
 0x0C    SCAN_INTERVAL   RW      16              OLT: clocks between two timeout scanner visits,
                                                 values below 4 act as 4
-0x0D    DEREG           WO      n/a             OLT: deregisters the LLID in bits 14:0. ONU:
-                                                any write deregisters the link
+0x0D    DEREG           WO      n/a             OLT: deregisters the LLID in bits 14:0, or is
+                                                answered with an error and without effect
+                                                while its source FIFO is full. ONU: any write
+                                                deregisters the link
 0x0E    STATUS          RO      see text        OLT: bits 9:0 free LLIDs, bits 19:16 pending
                                                 registrations. ONU: bit 0 registered, bits 2:1
                                                 state, bits 30:16 LLID
@@ -224,8 +228,10 @@ in order:
 
 The target laser-on time is the larger of the ONU's advertised time and
 LASER bits 7:0, and likewise for laser-off. A REGISTER_ACK with flags 1 and
-the echoed port equal to its LLID moves a pending link to registered. A NACK
-deregisters it. A REGISTER_ACK to a registered link refreshes ``last`` only.
+the echoed port equal to its LLID moves a pending link to registered. Any
+other REGISTER_ACK, a NACK included, deregisters a pending link. A
+REGISTER_ACK to a registered link refreshes ``last`` only, whatever its flags
+and echoed port.
 
 Without a free LLID or pending place the REGISTER_REQ is dropped and counted,
 and the ONU retries in a later discovery window. An ONU that registers again
@@ -330,10 +336,28 @@ REPORT issued one cycle after a deregistration of its LLID sees the retiring
 state and is dropped as stale.
 
 A received MPCPDU is dropped and counted (CNT_MPCP_STALE) when its source
-FIFO is full. Events are issued only while the deregistration message queue
-(16 entries) has room for four more, so the pipeline never
-has to hold a result. A source FIFO of ``usmon_dereg``, ``dba_retired``,
-``crypt_retire_ack`` or DEREG must not overflow, and an assertion checks it.
+FIFO is full. An event that can send a message is issued only while the
+deregistration message queue (16 entries) has room for four more, so the
+pipeline never has to hold a result. While the queue is nearly full, for
+example during a burst of deregistrations whose REGISTERs wait for the line,
+only the two retirement sources issue.
+
+The four LLID message FIFOs never overflow, and an assertion checks it:
+
+* DEREG is refused with ``err`` while its FIFO, counting a write one cycle
+  ahead of it, is full. Every DEREG acknowledged without ``err``
+  deregisters its link if the link is pending or registered. You can
+  retry a refused write at once, and it is taken as soon as the pipeline
+  issues again.
+* ``usmon_dereg_ready`` is low while the ``usmon_dereg`` FIFO, counting the
+  message one cycle ahead of it, is full. gep_usmon then keeps the miss count
+  and sends the deregistration at the link's next miss.
+* ``dba_retired`` and ``crypt_retire_ack`` are issued ahead of every other
+  source and regardless of the message queue, because they never send a
+  message. gep_dba sends at most one retirement every three cycles, and
+  gep_crypt answers one request at a time at least three cycles after the
+  previous answer. Each FIFO is therefore served faster than it fills, and
+  only an RS lookup takes a cycle from them.
 
 RS filter lookup
 ~~~~~~~~~~~~~~~~
@@ -588,7 +612,7 @@ Unit tests
 ----------
 
 The unit tests are in ``dv/tests/mpcp/`` and run on the testbench wrappers
-``tb_mpcp_olt`` (16 LLIDs) and ``tb_mpcp_onu``. Expected frames, RTTs and
+``tb_mpcp_olt`` (64 LLIDs) and ``tb_mpcp_onu``. Expected frames, RTTs and
 REPORT totals come from ``mpcp_frames.py``, which is written from the frame
 formats and not from the RTL. ``tb_mpcp_olt`` answers every ``crypt_retire``
 two clocks later in place of gep_crypt. They pass on the simulator and on Verilator
@@ -618,6 +642,14 @@ test_timeout_and_drift                       MPCP timeout, missing REGISTER_ACK,
 test_rtt_out_of_range                        REGISTER_REQ, REGISTER_ACK and REPORT with an RTT
                                              below 0 or above 12,500 TQ dropped and counted, the
                                              limits themselves accepted
+test_dereg_burst                             DEREG writes for 26 links 20 clocks apart and
+                                             ``usmon_dereg`` for 14 more with the line held,
+                                             refused writes retried, each link deregistered and
+                                             retired exactly once, ``usmon_dereg_ready`` low
+                                             while its FIFO is full
+test_register_ack_registered_link            REGISTER_ACK echoing another port and a NACK from a
+                                             registered link refresh ``last`` only, both
+                                             deregister a pending link
 test_lookup_and_tables                       lookup latency, table and register errors, bad opcode
 test_reset_mid_traffic                       core reset during traffic, access in the first cycle
                                              after initialisation, every interrupt pulse with the
@@ -653,4 +685,6 @@ test_onu_discovery_rates                     ONU answers only 10 Gb/s discovery 
                                              count or timeout restart from the others, REGISTER_REQ
                                              with 0x0022
 test_onu_disc_info_read_only                 DISC_INFO read only at 0x0022, SYNC_TIME_1G unknown
+test_onu_unknown_read_no_data                SYNC_TIME_1G and another unknown word read with an
+                                             error and zero data
 ===========================================  =========================================================

@@ -40,7 +40,9 @@ frees the slot by moving ``ring_head``. A normal window that closes unserved is
 missing. It counts ``CNT_USMON_MISSING`` and increments the link's miss count.
 When the count reaches ``MISS_LIMIT``, ``dereg`` pulses with the LLID for
 gep_mpcp, ``IRQ_BURST_MISS`` pulses and the count restarts from zero. A limit of
-zero disables deregistration.
+zero disables deregistration. While ``dereg_ready`` is low the miss is counted,
+but neither pulse is sent and the link's count is left as it was, so the next
+miss of the link tries again.
 
 If a window must move to the closing stage while the previous one is still in
 its margin, the previous one closes at once. You should keep
@@ -133,9 +135,10 @@ Ports
    * - ``wclose``
      - out
      - One-cycle window-closed message to gep_dba
-   * - ``dereg``
-     - out
-     - One-cycle deregistration request to gep_mpcp
+   * - ``dereg``, ``dereg_ready``
+     - out, in
+     - One-cycle deregistration request to gep_mpcp, sent only in the cycle
+       after ``dereg_ready`` was high
    * - ``gate_late``
      - in
      - One-cycle withdrawal of a window slot
@@ -228,6 +231,8 @@ independent Python model. The LLID count is 512.
      - Any number of bursts from 0x7FFF in a discovery window
    * - ``test_usmon.test_deregister_at_limit``
      - Deregistration and ``IRQ_BURST_MISS`` at the limit
+   * - ``test_usmon.test_dereg_held_back``
+     - A deregistration held back by ``dereg_ready`` is sent at the next miss
    * - ``test_usmon.test_next_window_during_discovery``
      - An early burst of the next window's LLID during a discovery window is
        judged against the next window, which is served

@@ -3,7 +3,7 @@
 module tb_mpcp_olt
   import gep_pkg::*;
 #(
-    parameter int unsigned LLIDS = 16
+    parameter int unsigned LLIDS = 64
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -78,6 +78,7 @@ module tb_mpcp_olt
     input logic [14:0] dsq_flushed_llid,
     input logic        usmon_dereg_valid,
     input logic [14:0] usmon_dereg_llid,
+    output logic       usmon_dereg_ready,
     input logic        crypt_any_enabled,
 
     output logic        qctl_valid,
@@ -251,6 +252,7 @@ module tb_mpcp_olt
       .ltim             (ltim),
       .ltim_ack         (ltim_ack),
       .usmon_dereg      ('{valid: usmon_dereg_valid, llid: usmon_dereg_llid}),
+      .usmon_dereg_ready(usmon_dereg_ready),
       .crypt_any_enabled(crypt_any_enabled),
       .crypt_retire     (crypt_retire),
       .crypt_retire_ack (crypt_retire_ack),

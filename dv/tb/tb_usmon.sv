@@ -67,7 +67,8 @@ module tb_usmon
     output logic [14:0] wclose_llid,
     output logic [ 3:0] wclose_gen,
     output logic        dereg_valid,
-    output logic [14:0] dereg_llid
+    output logic [14:0] dereg_llid,
+    input  logic        dereg_hold
 );
 
   localparam gep_cfg_t CFG = gep_cfg_make(GEP_OLT, LLIDS);
@@ -206,7 +207,8 @@ module tb_usmon
       .ring_tail   (ring_tail),
       .ring_head   (ring_head),
       .wclose      (wclose),
-      .dereg       (dereg)
+      .dereg       (dereg),
+      .dereg_ready (!dereg_hold)
   );
 
 endmodule

@@ -49,6 +49,7 @@ module gep_mpcp
     output gep_ltim_t     ltim,
     input  logic          ltim_ack,
     input  gep_llid_msg_t usmon_dereg,
+    output logic          usmon_dereg_ready,
 
     // OLT: encryption state and its retirement step
     input  logic          crypt_any_enabled,
@@ -125,6 +126,7 @@ module gep_mpcp
   logic       [15:0] free_count;
   logic       [ 3:0] reg_pending;
   logic       [ 1:0] onu_state;
+  logic              sw_dereg_room;
 
   assign cfg_hit    = cfg_req.valid && (cfg_req.unit == GEP_U_MPCP) && !cfg_done;
   assign reg_access = cfg_hit && !cfg_req.is_table && !reg_ack;
@@ -167,7 +169,8 @@ module gep_mpcp
       end
       REG_LASER:         reg_rdata = {16'd0, laser_off, laser_on};
       REG_SCAN_INTERVAL: reg_rdata = {16'd0, scan_interval};
-      REG_DEREG:         ;
+      // Refuse a DEREG that its source FIFO has no room for, so software retries
+      REG_DEREG:         reg_writable = !OLT || sw_dereg_room;
       REG_STATUS: begin
         reg_rdata    = OLT ? {12'd0, reg_pending, free_count}
                      : {1'b0, onu_llid, 13'd0, onu_state, onu_registered};
@@ -176,7 +179,7 @@ module gep_mpcp
       REG_SEED:          reg_rdata = {16'd0, seed};
       REG_REQ_LEN:       reg_rdata = {16'd0, req_len};
       REG_SYNC_TIME_1G: begin
-        reg_rdata    = {16'd0, sync_time_1g};
+        reg_rdata    = OLT ? {16'd0, sync_time_1g} : '0;
         reg_known    = OLT;
         reg_writable = OLT;
       end
@@ -348,6 +351,8 @@ module gep_mpcp
         .dsq_flushed   (crypt_retire_ack),
         .tbl_req       (tbl_req),
         .tbl_rsp       (tbl_rsp),
+        .sw_dereg_room (sw_dereg_room),
+        .usmon_dereg_ready(usmon_dereg_ready),
         .lookup_req    (lookup_req),
         .lookup_rsp    (lookup_rsp),
         .report        (report),
@@ -540,6 +545,8 @@ module gep_mpcp
     assign gate_req_ready = 1'b0;
     assign ltim           = '0;
     assign crypt_retire   = '0;
+    assign usmon_dereg_ready = 1'b0;
+    assign sw_dereg_room  = 1'b0;
     assign retire_full    = 1'b0;
     assign retire_send    = 1'b0;
     assign retire_wait    = 1'b0;
@@ -550,7 +557,8 @@ module gep_mpcp
     logic unused_olt;
     assign unused_olt = ^{lookup_req, dba_retired, dsq_flushed, gate_req, gate_req_valid,
                           ltim_ack, usmon_dereg, tbl_req, sw_dereg.llid, crypt_retire_ack,
-                          retire_full, retire_send, retire_wait, disc_info, sync_time_1g};
+                          retire_full, retire_send, retire_wait, disc_info, sync_time_1g,
+                          sw_dereg_room};
   end
 
 `ifndef SYNTHESIS

@@ -22,6 +22,8 @@ module gep_mpcp_link
     input  gep_llid_msg_t dsq_flushed,
     input  table_req_t    tbl_req,
     output table_rsp_t    tbl_rsp,
+    output logic          sw_dereg_room,
+    output logic          usmon_dereg_ready,
 
     // RS filter slot
     input  gep_lookup_req_t lookup_req,
@@ -166,7 +168,8 @@ module gep_mpcp_link
   // issues, so the lookup answer keeps its fixed latency.
   assign lookup_slot = lookup_req.valid;
 
-  // Issue only while every event in flight can still push a message.
+  // Issue an event that can push a message only while every event in
+  // flight can still push one.
   assign room = (notify_free >= 5'(NOTIFY_RESERVE));
 
   gep_mpcp_src #(
@@ -184,7 +187,10 @@ module gep_mpcp_link
       .dsq_flushed  (dsq_flushed),
       .table_pending(table_pending),
       .table_index  (index_t'(tbl_req.index)),
-      .issue_allowed(init_done && !lookup_slot && room),
+      .sw_dereg_room(sw_dereg_room),
+      .usmon_dereg_ready(usmon_dereg_ready),
+      .issue_allowed(init_done && !lookup_slot),
+      .notify_room  (room),
       .issue        (issue),
       .event_out    (src_event),
       .from_table   (src_table),
@@ -442,15 +448,18 @@ module gep_mpcp_link
               next.dsq_done = 1'b0;
             end else if (s2.event_q.kind == EV_REPORT) begin
               send_report = 1'b1;
-            end else if (ack_flags != 8'd1 || ack_port != 16'(s2_llid)) begin
-              push_notify = 1'b1;
-              notify_next.dereg = 1'b1;
-              next.state    = LINK_RETIRING;
-              next.dba_done = 1'b0;
-              next.dsq_done = 1'b0;
             end else if (entry.state == LINK_PENDING) begin
-              next.state      = LINK_REGISTERED;
-              flag_registered = 1'b1;
+              // Complete a pending registration or deregister it
+              if (ack_flags == 8'd1 && ack_port == 16'(s2_llid)) begin
+                next.state      = LINK_REGISTERED;
+                flag_registered = 1'b1;
+              end else begin
+                push_notify = 1'b1;
+                notify_next.dereg = 1'b1;
+                next.state    = LINK_RETIRING;
+                next.dba_done = 1'b0;
+                next.dsq_done = 1'b0;
+              end
             end
           end
         end

@@ -20,8 +20,13 @@ module gep_mpcp_src
     input logic                            table_pending,
     input logic          [CFG.llid_aw-1:0] table_index,
 
+    // Room for a DEREG write and a usmon_dereg
+    output logic sw_dereg_room,
+    output logic usmon_dereg_ready,
+
     // Issue one event a cycle
     input  logic         issue_allowed,
+    input  logic         notify_room,
     output logic         issue,
     output link_event_t  event_out,
     output logic         from_table,
@@ -177,10 +182,11 @@ module gep_mpcp_src
   );
 `endif
 
+  logic [3:0][$clog2(MSG_DEPTH+1)-1:0] llid_count;
+
   for (genvar source = 0; source < 4; source++) begin : g_llid_fifo
-    logic                           accept;
-    logic                           full;
-    logic [$clog2(MSG_DEPTH+1)-1:0] unused_count;
+    logic accept;
+    logic full;
 
     assign accept = llid_in[source].valid && enable && in_range(llid_in[source].llid);
 
@@ -196,7 +202,7 @@ module gep_mpcp_src
         .rdata(llid_head[source]),
         .empty(llid_empty[source]),
         .full (full),
-        .count(unused_count)
+        .count(llid_count[source])
     );
 
 `ifndef SYNTHESIS
@@ -204,6 +210,14 @@ module gep_mpcp_src
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on) accept |-> !full);
 `endif
   end
+
+  // Leave room for the message already on its way
+  assign usmon_dereg_ready = (32'(llid_count[0]) + 32'(usmon_dereg.valid)) < MSG_DEPTH;
+  assign sw_dereg_room     = (32'(llid_count[3]) + 32'(sw_dereg.valid)) < MSG_DEPTH;
+
+  // Retirement FIFOs need no room test
+  logic unused_counts;
+  assign unused_counts = ^{llid_count[1], llid_count[2]};
 
   // Visit one LLID every SCAN_INTERVAL clocks
 
@@ -231,19 +245,27 @@ module gep_mpcp_src
     end
   end
 
-  // Arbitrate, round robin
+  // Arbitrate, retirements first, the rest round robin
 
   logic [2:0] rr_ptr;
+  logic       retiring;
+
+  // Take retirement messages ahead of the others and without room in the
+  // message queue, because they never push a message. gep_dba and gep_crypt
+  // send one at most every three cycles each, so their FIFOs stay short.
+  assign retiring = !llid_empty[1] || !llid_empty[2];
 
   always_comb begin
-    request            = '0;
-    request[SRC_RX]    = !rx_empty;
-    request[SRC_SCAN]  = scan_valid;
-    request[SRC_USMON] = !llid_empty[0];
-    request[SRC_DBA]   = !llid_empty[1];
-    request[SRC_DSQ]   = !llid_empty[2];
-    request[SRC_SW]    = !llid_empty[3];
-    request[SRC_TABLE] = table_pending;
+    request          = '0;
+    request[SRC_DBA] = !llid_empty[1];
+    request[SRC_DSQ] = !llid_empty[2];
+    if (!retiring && notify_room) begin
+      request[SRC_RX]    = !rx_empty;
+      request[SRC_SCAN]  = scan_valid;
+      request[SRC_USMON] = !llid_empty[0];
+      request[SRC_SW]    = !llid_empty[3];
+      request[SRC_TABLE] = table_pending;
+    end
   end
 
   always_comb begin

@@ -198,6 +198,7 @@ module gep_olt
   logic [7:0]      ring_head;
   gep_wclose_t     wclose;
   gep_llid_msg_t   usmon_dereg;
+  logic            usmon_dereg_ready;
   gep_gate_late_t  gate_late;
 
   // Reconciliation sublayer
@@ -424,6 +425,7 @@ module gep_olt
     .ltim             (ltim),
     .ltim_ack         (ltim_ack),
     .usmon_dereg      (usmon_dereg),
+    .usmon_dereg_ready(usmon_dereg_ready),
     .crypt_any_enabled(crypt_any_enabled),
     .crypt_retire     (crypt_retire),
     .crypt_retire_ack (crypt_retire_ack),
@@ -532,7 +534,8 @@ module gep_olt
     .ring_tail   (ring_tail),
     .ring_head   (ring_head),
     .wclose      (wclose),
-    .dereg       (usmon_dereg)
+    .dereg       (usmon_dereg),
+    .dereg_ready (usmon_dereg_ready)
   );
 
   // Upstream buffer

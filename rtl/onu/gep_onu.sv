@@ -297,6 +297,7 @@ module gep_onu
     .ltim             (),
     .ltim_ack         (1'b0),
     .usmon_dereg      ('0),
+    .usmon_dereg_ready(),
     .crypt_any_enabled(1'b0),
     .crypt_retire     (),
     .crypt_retire_ack ('0),

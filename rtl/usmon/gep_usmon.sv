@@ -31,7 +31,8 @@ module gep_usmon
     output logic        [7:0] ring_head,
 
     output gep_wclose_t   wclose,
-    output gep_llid_msg_t dereg
+    output gep_llid_msg_t dereg,
+    input  logic          dereg_ready
 );
 
   localparam int unsigned AW = CFG.llid_aw;
@@ -555,8 +556,10 @@ module gep_usmon
     end else if (mstate == M_APPLY) begin
       miss_en = op_current && ((op_outcome == OUT_GOOD) || (op_outcome == OUT_MISS));
       miss_we = miss_en;
-      if (op_outcome == OUT_MISS) miss_wdata.misses = limit_hit ? '0 : misses_inc;
-      else miss_wdata.misses = '0;
+      // Keep the count when gep_mpcp cannot take the deregistration, so the next miss retries
+      if (op_outcome != OUT_MISS) miss_wdata.misses = '0;
+      else if (!limit_hit) miss_wdata.misses = misses_inc;
+      else if (dereg_ready) miss_wdata.misses = '0;
     end
   end
 
@@ -620,7 +623,7 @@ module gep_usmon
               OUT_MISS: begin
                 cnt_evt.valid <= 1'b1;
                 cnt_evt.id    <= CNT_USMON_MISSING;
-                if (limit_hit) begin
+                if (limit_hit && dereg_ready) begin
                   dereg.valid             <= 1'b1;
                   dereg.llid              <= LLID_W'(op_llid);
                   irq_evt[IRQ_BURST_MISS] <= 1'b1;
@@ -726,6 +729,9 @@ module gep_usmon
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) wclose.valid |=> !wclose.valid || $past(
       clo_close
   ));
+
+  a_dereg_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) dereg.valid |-> $past(dereg_ready));
 
   a_dereg_with_irq :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) dereg.valid |-> irq_evt[IRQ_BURST_MISS]);

@@ -24,6 +24,11 @@
 #define GEP_MPCP_SEED          0x3Cu
 #define GEP_MPCP_REQ_LEN       0x40u
 
+/*
+ * In the OLT build a DEREG write ends with PSLVERR and no effect while the
+ * DEREG FIFO is full. Write a refused LLID again.
+ */
+
 /* CTRL fields */
 #define GEP_MPCP_CTRL_DRIFT_DEREG_EN (1u << 0)
 #define GEP_MPCP_CTRL_TIMEOUT_EN     (1u << 1)

@@ -9,7 +9,7 @@ from mpcp_env import (CNT, Env, IRQ_DEREGISTERED, IRQ_DRIFT, IRQ_REG_DROP, IRQ_R
                       RATE_10G, RATE_1G, REG, TQ_CLOCKS, val)
 
 OLT_MAC = 0x0A0B0C0D0E0F
-LLIDS = 16
+LLIDS = 64
 SYNC_TIME = 40
 
 # Discovery information of a REGISTER_REQ from an ONU of each rate
@@ -1030,3 +1030,173 @@ async def test_drift_1g(dut):
     assert env.of_kind("reg_msg", mark)[0][1]["registered"] == 0
     assert len(env.of_kind("report", mark)) == 3 and len(env.counted("DRIFT", llid, mark)) == 2
     dut._log.info("1 Gb/s drift deregistered the link")
+
+
+async def answer_retirements(env, answered):
+    """Answer each deregistration as gep_dba and gep_dsq would, at most one every three cycles."""
+    dut = env.dut
+    seen = 0
+    while True:
+        deregs = [e["llid"] for _, e in env.of_kind("reg_msg") if not e["registered"]]
+        if seen == len(deregs):
+            await env.clocks(1)
+            continue
+        llid = deregs[seen]
+        seen += 1
+        dut.dba_retired_valid.value = 1
+        dut.dba_retired_llid.value = llid
+        dut.dsq_flushed_valid.value = 1
+        dut.dsq_flushed_llid.value = llid
+        await env.clocks(1)
+        dut.dba_retired_valid.value = 0
+        dut.dsq_flushed_valid.value = 0
+        answered.append(llid)
+        await env.clocks(2)
+
+
+async def send_usmon_deregs(env, llids, spacing, refused):
+    """Present usmon_dereg for each LLID in a cycle after usmon_dereg_ready was seen high."""
+    dut = env.dut
+    for llid in llids:
+        while True:
+            await ReadOnly()
+            ready = val(dut.usmon_dereg_ready)
+            await RisingEdge(dut.clk)
+            if ready:
+                break
+            if llid not in refused:
+                refused.append(llid)
+        dut.usmon_dereg_valid.value = 1
+        dut.usmon_dereg_llid.value = llid
+        await RisingEdge(dut.clk)
+        dut.usmon_dereg_valid.value = 0
+        await env.clocks(spacing)
+
+
+@cocotb.test()
+async def test_dereg_burst(dut):
+    """DEREG writes and usmon_dereg for 40 links while the REGISTERs are held back.
+
+    Every DEREG write either deregisters its link or is refused with an error and
+    retried, usmon_dereg waits for its ready, and every link retires exactly once.
+    """
+    env = await setup(dut, watchdog=100_000)
+    await env.write_reg("SCAN_INTERVAL", 0xFFFF)
+    links = []
+    for index in range(40):
+        llid, _ = await register_onu(env, index)
+        links.append(llid)
+    dut._log.info("%d links registered", len(links))
+    answered = []
+    cocotb.start_soon(answer_retirements(env, answered))
+
+    # Hold the line and write DEREG for 26 links about 20 clocks apart
+    env.tx_ready_prob = 0.0
+    mark = env.mark()
+    by_write = links[:26]
+    by_usmon = links[26:]
+    refused = []
+    for llid in by_write:
+        start = env.cycle
+        _, err, _ = await env.cfg(REG["DEREG"], write=True, wdata=llid)
+        if err:
+            refused.append(llid)
+        await env.clocks(max(0, 20 - (env.cycle - start)))
+    dut._log.info("DEREG written for %d links with the line held, %d refused: %s",
+                  len(by_write), len(refused), refused)
+    assert refused, "every DEREG accepted although the message queue cannot take them all"
+
+    # Deregister the others through usmon_dereg, still held
+    usmon_waited = []
+    usmon_task = cocotb.start_soon(send_usmon_deregs(env, by_usmon, 18, usmon_waited))
+    await env.clocks(1600)
+    assert usmon_waited, "usmon_dereg_ready never fell while the message queue was full"
+    dut._log.info("usmon_dereg held back for LLID %d with the line held", usmon_waited[0])
+
+    # Release the line and retry the refused writes
+    env.tx_ready_prob = 1.0
+    attempts = 0
+    while refused:
+        attempts += 1
+        assert attempts < 200, f"DEREG still refused for {refused}"
+        llid = refused[0]
+        _, err, _ = await env.cfg(REG["DEREG"], write=True, wdata=llid)
+        if not err:
+            refused.pop(0)
+        await env.clocks(20)
+    await usmon_task
+    dut._log.info("refused writes retried, %d attempts; usmon_dereg waited for %d links",
+                  attempts, len(usmon_waited))
+
+    # Every link deregistered once and retired
+    def deregistered():
+        return [e["llid"] for _, e in env.of_kind("reg_msg", mark) if not e["registered"]]
+    await env.wait_for(lambda: len(deregistered()) >= len(links) and len(answered) >= len(links),
+                       limit=5000, what="deregistration of every link")
+    await env.clocks(50)
+    assert sorted(deregistered()) == sorted(links), f"deregistered {sorted(deregistered())}"
+    for llid in links:
+        assert len(env.counted("DEREG", llid, mark)) == 1, f"LLID {llid} counted DEREG " \
+            f"{len(env.counted('DEREG', llid, mark))} times"
+        frames = [f for c, f, _ in env.frames if c >= mark and f[12:16] == bytes(
+            [0x88, 0x08, 0x00, mf.OP_REGISTER]) and int.from_bytes(f[20:22], "big") == llid]
+        assert len(frames) == 1 and frames[0][22] == 2, f"deregistering REGISTERs of {llid}"
+        entry = await link_entry(env, llid)
+        assert entry["state"] == 4, f"LLID {llid} in state {entry['state']}, expected quarantine"
+    check_interrupts(env)
+    dut._log.info("all %d links deregistered once, sent their REGISTER and reached quarantine",
+                  len(links))
+
+
+@cocotb.test()
+async def test_register_ack_registered_link(dut):
+    """A REGISTER_ACK to a registered link refreshes last only, whatever port it echoes."""
+    env = await setup(dut)
+    await env.write_reg("SCAN_INTERVAL", 0xFFFF)
+    rtt = 100
+    links = []
+    for index in range(3):
+        llid, _ = await register_onu(env, index, rtt=rtt)
+        links.append(llid)
+    victim, other = links[1], links[2]
+    before = await link_entry(env, victim)
+    await env.clocks(200)
+
+    # Echo another port, then send a NACK, both in step with the RTT
+    mark = env.mark()
+    for port, flags in ((other, 1), (victim, 0)):
+        now = val(dut.now_tq)
+        arrival, phase = timed_arrival(now - rtt, TQ_CLOCKS * rtt)
+        frame = mf.pad(mf.register_ack(mf.mac_bytes(onu_mac(1)), now - rtt, port, SYNC_TIME,
+                                       flags=flags))
+        sent = val(dut.now_tq)
+        await env.send_frame(frame, victim, arrival=arrival, phase=phase)
+        await env.clocks(400)
+        entry = await link_entry(env, victim)
+        assert entry["state"] == 2, f"state {entry['state']} after a REGISTER_ACK with port " \
+            f"{port} and flags {flags}, expected registered"
+        assert sent <= entry["last"] <= sent + 20 and entry["last"] > before["last"], \
+            f"last {entry['last']} not refreshed near {sent}"
+        dut._log.info("REGISTER_ACK with port %d, flags %d: still registered, last %d",
+                      port, flags, entry["last"])
+    assert not env.counted("DEREG", since=mark), "registered link deregistered"
+    assert not [e for _, e in env.of_kind("reg_msg", mark) if not e["registered"]]
+    assert len(env.counted("RX", victim, mark)) == 2
+    assert not env.irq_cycles(IRQ_DEREGISTERED, mark)
+
+    # A pending link is still deregistered by a wrong port or a NACK
+    for index, (port_of, flags) in enumerate(((lambda llid: other, 1), (lambda llid: llid, 0))):
+        llid, _ = await register_onu(env, 10 + index, rtt=rtt, ack=False)
+        mark = env.mark()
+        now = val(dut.now_tq)
+        arrival, phase = timed_arrival(now - rtt, TQ_CLOCKS * rtt)
+        frame = mf.pad(mf.register_ack(mf.mac_bytes(onu_mac(10 + index)), now - rtt,
+                                       port_of(llid), SYNC_TIME, flags=flags))
+        await env.send_frame(frame, llid, arrival=arrival, phase=phase)
+        await env.wait_for(lambda: env.counted("DEREG", llid, mark), limit=2000,
+                           what="deregistration of the pending link")
+        entry = await link_entry(env, llid)
+        assert entry["state"] == 3 and not env.counted("REG", llid, mark), entry
+        dut._log.info("pending link %d deregistered by port %d, flags %d",
+                      llid, port_of(llid), flags)
+    check_interrupts(env)

@@ -305,3 +305,15 @@ async def test_onu_disc_info_read_only(dut):
         _, err, _ = await env.cfg(REG["SYNC_TIME_1G"], write=write, wdata=53)
         assert err, f"SYNC_TIME_1G {'write' if write else 'read'} answered without error"
     dut._log.info("DISC_INFO read only at 0x0022, SYNC_TIME_1G unknown")
+
+
+@cocotb.test()
+async def test_onu_unknown_read_no_data(dut):
+    """A read of SYNC_TIME_1G, unknown in the ONU, ends with an error and no data."""
+    env = await setup(dut)
+    data, err, _ = await env.cfg(REG["SYNC_TIME_1G"])
+    dut._log.info("SYNC_TIME_1G read: err %d, data %#x", err, data)
+    assert err and data == 0, f"read of an unknown address answered err {err}, data {data:#x}"
+    data, err, _ = await env.cfg(0x1F)
+    assert err and data == 0, f"read of word 0x1F answered err {err}, data {data:#x}"
+    dut._log.info("unknown addresses answered with an error and zero data")

@@ -15,7 +15,7 @@ from model.timeline import KIND_DISCOVERY, KIND_NORMAL
 IDLE_INPUTS = ["win_push", "win_arrival", "win_length", "win_llid", "win_gen", "win_kind",
                "win_rate", "burst_valid", "burst_llid", "burst_arrival", "burst_phase",
                "burst_first", "reg_valid", "reg_llid", "reg_gen", "reg_registered", "late_valid",
-               "late_slot", "late_llid", "rx_delay_10g", "rx_delay_1g"]
+               "late_slot", "late_llid", "rx_delay_10g", "rx_delay_1g", "dereg_hold"]
 
 REG_TOL, REG_MARGIN, REG_MISS_LIMIT, REG_STATUS = range(4)
 CNT_NAMES = {22: "early", 23: "late", 24: "missing", 25: "foreign"}
@@ -632,3 +632,32 @@ async def test_next_window_during_discovery(dut):
     dut._log.info("burst 600 TQ ahead of the next window counted early, window served")
     dog.stop()
 
+
+@cocotb.test()
+async def test_dereg_held_back(dut):
+    """A deregistration that gep_mpcp cannot take is sent at the next miss."""
+    dog, bench, model = await setup(dut, miss_limit=2)
+    await bench.register(9, 2)
+    base = val(dut.now_tq) + 200
+    windows = [await bench.push(9, 2, base + 300 * index, 100) for index in range(3)]
+    await bench.wait_until(tq_add(windows[0].arrival, 200))
+    dut.dereg_hold.value = 1
+    while len(bench.closes) < 2:
+        await RisingEdge(dut.clk)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    assert not bench.deregs and not bench.irqs, "deregistration sent while gep_mpcp had no room"
+    entry, _, _ = await cfg_access(dut, UNIT_USMON, 9, table=0)
+    assert entry & 0xFF == 1, f"miss count {entry & 0xFF} after a held deregistration, expected 1"
+    dut._log.info("second miss at the limit held back, miss count kept at 1")
+    dut.dereg_hold.value = 0
+    while len(bench.closes) < 3:
+        await RisingEdge(dut.clk)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    assert bench.deregs == [9] and bench.irqs == 1, f"deregistered {bench.deregs}"
+    assert [name for name, _ in bench.events] == ["missing"] * 3, bench.events
+    entry, _, _ = await cfg_access(dut, UNIT_USMON, 9, table=0)
+    assert entry & 0xFF == 0, f"miss count {entry & 0xFF} after the deregistration"
+    dut._log.info("deregistration sent at the third miss")
+    dog.stop()
