@@ -15,7 +15,7 @@ from model.timeline import KIND_DISCOVERY, KIND_NORMAL
 IDLE_INPUTS = ["win_push", "win_arrival", "win_length", "win_llid", "win_gen", "win_kind",
                "win_rate", "burst_valid", "burst_llid", "burst_arrival", "burst_phase",
                "burst_first", "reg_valid", "reg_llid", "reg_gen", "reg_registered", "late_valid",
-               "late_slot", "late_llid", "rx_delay_10g", "rx_delay_1g"]
+               "late_slot", "late_llid", "rx_delay_10g", "rx_delay_1g", "dereg_hold"]
 
 REG_TOL, REG_MARGIN, REG_MISS_LIMIT, REG_STATUS = range(4)
 CNT_NAMES = {22: "early", 23: "late", 24: "missing", 25: "foreign"}
@@ -228,16 +228,17 @@ async def test_discovery_windows(dut):
     """A discovery window accepts any number of bursts from 0x7FFF and is never missing."""
     dog, bench, model = await setup(dut)
     await bench.register(5, 1)
+    await bench.register(6, 1)
     base = val(dut.now_tq) + 200
     disc = await bench.push(BCAST_LLID, 0, base, 600, KIND_DISCOVERY)
     normal = await bench.push(5, 1, base + 900, 100)
     empty_disc = await bench.push(BCAST_LLID, 0, base + 1200, 300, KIND_DISCOVERY)
     for offset in (10, 150, 151, 420):
         await bench.burst(disc, BCAST_LLID, tq_add(disc.arrival, offset))
-    await bench.burst(disc, 5, tq_add(disc.arrival, 500))
+    await bench.burst(disc, 6, tq_add(disc.arrival, 500))
     await bench.burst(normal, 5, normal.arrival)
     await bench.finish()
-    assert ("foreign", 5) in bench.events, "unicast burst in a discovery window not foreign"
+    assert ("foreign", 6) in bench.events, "unicast burst in a discovery window not foreign"
     assert len(bench.closes) == 1, "discovery windows sent window-closed messages"
     dut._log.info("discovery windows accepted %d bursts", 4)
     dog.stop()
@@ -611,4 +612,52 @@ async def test_rate_random_traffic(dut):
     await bench.finish()
     dut._log.info("%d windows, %d events, %d deregistrations", len(windows), len(bench.events),
                   len(bench.deregs))
+    dog.stop()
+
+
+@cocotb.test()
+async def test_next_window_during_discovery(dut):
+    """A burst of the next window's LLID during a discovery window is judged against that window."""
+    dog, bench, model = await setup(dut)
+    await bench.register(5, 1)
+    base = val(dut.now_tq) + 200
+    disc = await bench.push(BCAST_LLID, 0, base, 600, KIND_DISCOVERY)
+    normal = await bench.push(5, 1, base + 700, 100)
+    await bench.burst(disc, BCAST_LLID, tq_add(disc.arrival, 20))
+    await bench.burst(normal, 5, tq_add(disc.arrival, 100))
+    await bench.burst(normal, 5, tq_add(disc.arrival, 140), first=0)
+    await bench.finish()
+    assert ("early", 5) in bench.events and ("foreign", 5) not in bench.events, bench.events
+    assert ("missing", 5) not in bench.events, "the next window was left unserved"
+    dut._log.info("burst 600 TQ ahead of the next window counted early, window served")
+    dog.stop()
+
+
+@cocotb.test()
+async def test_dereg_held_back(dut):
+    """A deregistration that gep_mpcp cannot take is sent at the next miss."""
+    dog, bench, model = await setup(dut, miss_limit=2)
+    await bench.register(9, 2)
+    base = val(dut.now_tq) + 200
+    windows = [await bench.push(9, 2, base + 300 * index, 100) for index in range(3)]
+    await bench.wait_until(tq_add(windows[0].arrival, 200))
+    dut.dereg_hold.value = 1
+    while len(bench.closes) < 2:
+        await RisingEdge(dut.clk)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    assert not bench.deregs and not bench.irqs, "deregistration sent while gep_mpcp had no room"
+    entry, _, _ = await cfg_access(dut, UNIT_USMON, 9, table=0)
+    assert entry & 0xFF == 1, f"miss count {entry & 0xFF} after a held deregistration, expected 1"
+    dut._log.info("second miss at the limit held back, miss count kept at 1")
+    dut.dereg_hold.value = 0
+    while len(bench.closes) < 3:
+        await RisingEdge(dut.clk)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    assert bench.deregs == [9] and bench.irqs == 1, f"deregistered {bench.deregs}"
+    assert [name for name, _ in bench.events] == ["missing"] * 3, bench.events
+    entry, _, _ = await cfg_access(dut, UNIT_USMON, 9, table=0)
+    assert entry & 0xFF == 0, f"miss count {entry & 0xFF} after the deregistration"
+    dut._log.info("deregistration sent at the third miss")
     dog.stop()
