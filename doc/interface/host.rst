@@ -460,7 +460,8 @@ TXQ_SEND with the LLID and the length in bytes (DA to the end of the
 payload, 14 to 2000 bytes). gep_mac pads the frame and appends the FCS.
 TXQ_SEND ends with PSLVERR and discards the open frame when the length is
 out of range, when ceil(length / 4) differs from the number of words
-written, or when 16 frames are already queued. A TXQ_DATA write with no free
+written, or when 16 frames are already queued. A frame counts as queued from
+its TXQ_SEND until gep_mac takes its last beat. A TXQ_DATA write with no free
 word ends with PSLVERR and the word is dropped. Frames are sent in order,
 each as one burst of beats with no gap between ``sof`` and ``eof``, and
 TXQ_DONE is set as each frame's last beat is taken. The words of a frame are
@@ -633,7 +634,8 @@ test_host_counters     events from every unit against a Python model, wraps of
                        pipeline rate
 test_host_frameq       receive queue with errored, oversized and cut frames, drop
                        counting, release, transmit queue with backpressure,
-                       length errors and a full queue
+                       length errors, a full queue, and the 16-frame limit with
+                       frames of 14 bytes up, counted until the last beat
 test_host_mdio         Clause 45 frames decoded by a Python MMD model, read and
                        post-read-increment data, MDC period and its clamp
 =====================  ============================================================

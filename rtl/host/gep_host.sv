@@ -296,7 +296,7 @@ module gep_host
   logic                        txq_abort;
   logic      [          QAW:0] txq_free_words;
   logic      [          QAW:0] txq_open_words;
-  logic                        txq_desc_full;
+  logic                        txq_frames_full;
   logic                        txq_sent;
 
   gep_host_txq #(
@@ -314,7 +314,7 @@ module gep_host
       .abort      (txq_abort),
       .free_words (txq_free_words),
       .open_words (txq_open_words),
-      .desc_full  (txq_desc_full),
+      .frames_full(txq_frames_full),
       .tx_beat    (tx_beat),
       .tx_valid   (tx_valid),
       .tx_ready   (tx_ready),
@@ -408,7 +408,7 @@ module gep_host
       .txq_abort       (txq_abort),
       .txq_free_words  (txq_free_words),
       .txq_open_words  (txq_open_words),
-      .txq_desc_full   (txq_desc_full),
+      .txq_frames_full (txq_frames_full),
       .txq_sent        (txq_sent),
       .mdio_go         (mdio_go),
       .mdio_op         (mdio_op),

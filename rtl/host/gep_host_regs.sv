@@ -76,7 +76,7 @@ module gep_host_regs
     output logic                                  txq_abort,
     input  logic      [$clog2(CFG.hostq_words):0] txq_free_words,
     input  logic      [$clog2(CFG.hostq_words):0] txq_open_words,
-    input  logic                                  txq_desc_full,
+    input  logic                                  txq_frames_full,
     input  logic                                  txq_sent,
 
     // MDIO master
@@ -145,7 +145,7 @@ module gep_host_regs
 
   assign send_length = wbits[FRAME_LEN_W-1:0];
   assign send_words = ({1'b0, send_length} + 13'd3) >> 2;
-  assign send_ok     = !txq_desc_full && (send_length >= FRAME_LEN_W'(TXQ_MIN_BYTES))
+  assign send_ok     = !txq_frames_full && (send_length >= FRAME_LEN_W'(TXQ_MIN_BYTES))
                        && (send_length <= FRAME_LEN_W'(TXQ_MAX_BYTES))
                        && (32'(send_words) == 32'(txq_open_words));
 

@@ -20,7 +20,7 @@ module gep_host_txq
     input  logic                                  abort,
     output logic      [$clog2(CFG.hostq_words):0] free_words,
     output logic      [$clog2(CFG.hostq_words):0] open_words,
-    output logic                                  desc_full,
+    output logic                                  frames_full,
 
     output tx_beat_t tx_beat,
     output logic     tx_valid,
@@ -72,11 +72,24 @@ module gep_host_txq
     else used <= used + (send ? open_words : '0) - (AW + 1)'(beat_taken);
   end
 
+  // Count a frame as queued until its last beat is taken, because its
+  // descriptor leaves the FIFO below as soon as its last word is fetched
+  logic [$clog2(HOSTQ_FRAMES):0] frames;
+  logic                          frame_sent;
+
+  assign frames_full = (frames == ($clog2(HOSTQ_FRAMES) + 1)'(HOSTQ_FRAMES));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) frames <= '0;
+    else frames <= frames + ($bits(frames))'(send) - ($bits(frames))'(frame_sent);
+  end
+
   // Queue frame descriptors
   logic [            DESC_W-1:0] desc_head;
   logic                          desc_empty;
+  logic                          desc_full;
   logic                          desc_pop;
-  logic [$clog2(HOSTQ_FRAMES):0] unused_desc_count;
+  logic [$clog2(HOSTQ_FRAMES):0] desc_count;
   logic                          unused_prefetch_full;
 
   gep_fifo #(
@@ -91,7 +104,7 @@ module gep_host_txq
       .rdata(desc_head),
       .empty(desc_empty),
       .full (desc_full),
-      .count(unused_desc_count)
+      .count(desc_count)
   );
 
   // Fetch words ahead of the transmitter
@@ -172,6 +185,7 @@ module gep_host_txq
   // Present beats
   assign tx_valid   = !prefetch_empty && core_ready;
   assign beat_taken = tx_valid && tx_ready;
+  assign frame_sent = beat_taken && head_word.eof;
 
   always_comb begin
     tx_beat           = '0;
@@ -184,7 +198,7 @@ module gep_host_txq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sent <= 1'b0;
-    else sent <= beat_taken && head_word.eof;
+    else sent <= frame_sent;
   end
 
 `ifndef SYNTHESIS
@@ -215,7 +229,13 @@ module gep_host_txq
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) push |-> free_words != '0);
   a_send_matches :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-      send |-> !desc_full && (AW + 1)'(({1'b0, send_length} + 13'd3) >> 2) == open_words);
+      send |-> !frames_full && (AW + 1)'(({1'b0, send_length} + 13'd3) >> 2) == open_words);
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) send |-> !desc_full);
+  a_frames_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) frames <= ($clog2(
+      HOSTQ_FRAMES
+  ) + 1)'(HOSTQ_FRAMES) && desc_count <= frames);
   a_no_overfill :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) used + open_words <= (AW + 1)'(DEPTH));
 `endif

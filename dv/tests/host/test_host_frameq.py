@@ -239,3 +239,75 @@ async def test_transmit_queue(dut):
     assert received == big
     assert await env.read(TXQ_STATUS) & 0x7FF == QUEUE_WORDS
     stop["done"] = True
+
+
+async def take_beats(dut, count):
+    """Take exactly count beats from the transmit side, as gep_mac would."""
+    beats = []
+    while len(beats) < count:
+        await FallingEdge(dut.clk)
+        dut.tx_ready.value = 1
+        await RisingEdge(dut.clk)
+        if int(dut.tx_valid.value):
+            beats.append((int(dut.tx_data.value), int(dut.tx_eof.value)))
+    await FallingEdge(dut.clk)
+    dut.tx_ready.value = 0
+    return beats
+
+
+@cocotb.test()
+async def test_transmit_queue_frame_limit(dut):
+    env = HostEnv(dut, cycles=3_000_000)
+    await env.reset()
+    dut.tx_ready.value = 0
+    received = []
+    stop = {"done": False}
+    for round_, lengths in enumerate([[14] * QUEUE_FRAMES, [15] + [random.randint(14, 64)
+                                                                  for _ in range(15)],
+                                      [16] + [random.randint(14, 200) for _ in range(15)]]):
+        env.log(f"round {round_}: queue 16 frames of {lengths[0]} to {max(lengths)} bytes "
+                "with gep_mac holding ready low")
+        sent = []
+        for index, length in enumerate(lengths):
+            frame = random_frame(length)
+            await write_tx(env, frame, 40 + index)
+            sent.append((40 + index, frame))
+        await ClockCycles(dut.clk, 20)
+
+        env.log("a 17th TXQ_SEND is refused and its open frame discarded")
+        extra = random_frame(random.randint(14, 16))
+        for word in words_of(extra):
+            await env.write(TXQ_DATA, word)
+        rdata, err, _ = await env.raw_access(TXQ_SEND, True, (60 << 16) | len(extra))
+        assert (rdata, err) == (0, 1), f"17th TXQ_SEND ended with err {err}, prdata {rdata:#x}"
+        assert (await env.read(TXQ_STATUS) >> 16) & 0xFFF == 0, "open frame kept"
+
+        env.log("the head frame still counts until its last beat is taken")
+        head_words = len(words_of(sent[0][1]))
+        beats = await take_beats(dut, head_words - 1)
+        assert not any(eof for _, eof in beats), "eof before the last word of the head frame"
+        for word in words_of(extra):
+            await env.write(TXQ_DATA, word)
+        _, err, _ = await env.raw_access(TXQ_SEND, True, (60 << 16) | len(extra))
+        assert err == 1, "TXQ_SEND taken while the head frame's last beat was still queued"
+        beats += await take_beats(dut, 1)
+        assert beats[-1][1] == 1, "last beat of the head frame carries no eof"
+        assert [data for data, _ in beats] == words_of(sent[0][1])
+
+        env.log("with the head frame gone, one more frame is accepted")
+        await ClockCycles(dut.clk, 4)
+        for word in words_of(extra):
+            await env.write(TXQ_DATA, word)
+        await env.write(TXQ_SEND, (60 << 16) | len(extra))
+        sent.append((60, extra))
+
+        env.log("the 16 frames in the queue leave in order")
+        received.clear()
+        stop["done"] = False
+        sink = cocotb.start_soon(tx_sink(dut, received, stop))
+        await ClockCycles(dut.clk, 1500)
+        stop["done"] = True
+        await sink
+        dut.tx_ready.value = 0
+        assert received == sent[1:], f"sent {len(received)} frames of the 16 expected"
+        assert await env.read(TXQ_STATUS) & 0x7FF == QUEUE_WORDS
