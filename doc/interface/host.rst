@@ -621,7 +621,8 @@ test_host_regs         identification, read and write with random strobes, unkno
                        offsets, unit windows and absent units, unit errors and
                        timeout, indirect tables, interrupt W1C and enable (bit 16
                        from ``irq_crypt`` included), an
-                       event in the cycle of its own clear
+                       event in the cycle of its own clear, prdata zero on every
+                       error answer whatever the unit returned
 test_host_reset        PSLVERR during core reset, access in the first cycle after
                        each reset, core reset and APB reset in mid-access (also
                        with pclk slower than the initialisation), traffic during

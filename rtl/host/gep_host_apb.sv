@@ -152,7 +152,7 @@ module gep_host_apb
             req     <= 1'b0;
             pready  <= 1'b1;
             pslverr <= rsp_err;
-            prdata  <= req_write ? 32'd0 : rsp_rdata;
+            prdata  <= (req_write || rsp_err) ? 32'd0 : rsp_rdata;
             state   <= APB_IDLE;
           end
         end
@@ -197,6 +197,8 @@ module gep_host_apb
   assert property (@(posedge pclk) disable iff (!preset_sync_n || !checks_on) pready |-> psel && penable);
   a_pready_pulse :
   assert property (@(posedge pclk) disable iff (!preset_sync_n || !checks_on) pready |=> !pready);
+  a_error_no_data :
+  assert property (@(posedge pclk) disable iff (!preset_sync_n || !checks_on) pslverr |-> prdata == '0);
 `endif
 
 endmodule

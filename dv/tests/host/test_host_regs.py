@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from host_env import (HOST_BUILD, HOST_ID, HOST_ID_VALUE, HOST_READY, IRQ_CRYPT, IRQ_ENABLE,
                       IRQ_STATUS, IRQ_TBL_DONE, IRQ_W, MDIO_DATA, MDIO_DIV, TBL_CTRL, TBL_DATA, TBL_INDEX,
-                      TBL_STATUS, UNITS, HostEnv, unit_addr)
+                      TBL_STATUS, TXQ_DATA, TXQ_SEND, UNITS, HostEnv, unit_addr)
 
 
 @cocotb.test()
@@ -158,6 +158,41 @@ async def test_indirect_tables(dut):
     assert env.cfg.requests[-2]["is_table"] == 1 and env.cfg.requests[-1]["is_table"] == 0
     assert await env.read(IRQ_STATUS) >> IRQ_TBL_DONE & 1
 
+
+
+@cocotb.test()
+async def test_error_answers_carry_no_data(dut):
+    env = HostEnv(dut)
+    await env.reset()
+
+    async def expect_error(addr, write=False, data=0, strb=0xF, what=""):
+        rdata, err, _ = await env.raw_access(addr, write, data, strb)
+        assert (rdata, err) == (0, 1), f"{what}: err {err}, prdata {rdata:#010x}"
+
+    env.log("unknown offsets of several units, answered with error and read data")
+    for unit, offset in [(1, 0x3F0), (2, 0x104), (5, 0x044), (9, 0x200), (12, 0x0FC)]:
+        env.cfg.regs[(unit, offset // 4)] = 0x35 if unit == 5 else 0xC0DE0000 | offset
+        env.cfg.error_units.add(unit)
+        await expect_error(unit_addr(unit, offset), what=f"unit {unit} read {offset:#x}")
+        await expect_error(unit_addr(unit, offset), True, 0xA5A5A5A5,
+                           what=f"unit {unit} write {offset:#x}")
+        env.cfg.error_units.clear()
+
+    env.log("refused writes and accesses the host answers itself")
+    await expect_error(unit_addr(1, 0x10), True, 0x12345678, strb=0x3, what="partial strobe")
+    absent = 3 if env.variant else 10
+    await expect_error(unit_addr(absent, 0x10), what="absent unit read")
+    await expect_error(unit_addr(absent, 0x10), True, 0x5A5A5A5A, what="absent unit write")
+    await expect_error(0x00C, what="unknown host offset read")
+    await expect_error(0x018, True, 0xFFFFFFFF, what="unknown host offset write")
+    await env.write(TXQ_DATA, 0x11223344)
+    await expect_error(TXQ_SEND, True, (5 << 16) | 64, what="TXQ_SEND with a wrong length")
+    env.cfg.hold = True
+    await env.write(TBL_CTRL, (1 << 31) | (2 << 8) | 1)
+    await expect_error(TBL_INDEX, True, 0xFFFF, what="TBL_INDEX while busy")
+    env.cfg.hold = False
+    assert await env.table_wait() == 0
+    env.log("every error answer carried prdata 0")
 
 
 @cocotb.test()
