@@ -98,12 +98,14 @@ A core reset (``rst_n``) alone clears all host state in the core domain,
 including the registers, the frame queues and the MDIO master. The counter
 table is then initialised again. While ``core_ready`` is low every access
 outside offsets 0x000 to 0x008 ends at once with PSLVERR, without waiting for
-the core, so the APB bus never stalls. An access that is already waiting for
-the core when the core reset arrives ends with PSLVERR within about four
-pclk cycles. A write in flight may or may not have taken effect. A core
-reset can be shorter than the APB side can see, so the core side answers
-with PSLVERR a request that is still high three clk cycles after its reset
-ends. An aborted request is never executed late.
+the core, so the APB bus never stalls. The APB side catches every core reset,
+however short, and an access that is waiting for the core when the core reset
+arrives ends with PSLVERR within about four pclk cycles. The response of the
+core side is not cleared by the reset, so an access that the core side had
+already answered can instead end with that answer (the register's value for
+a read). A write that ends with PSLVERR may or may not have taken effect. The
+core side never executes or answers a request that is still high after its
+reset, and an aborted request is never executed late.
 
 An APB reset (``presetn``) alone aborts the access in flight at the bridge.
 The core side completes that access, and the APB side ignores its
@@ -626,7 +628,10 @@ test_host_regs         identification, read and write with random strobes, unkno
 test_host_reset        PSLVERR during core reset, access in the first cycle after
                        each reset, core reset and APB reset in mid-access (also
                        with pclk slower than the initialisation), traffic during
-                       an APB reset
+                       an APB reset, and in the ONU build a read and a write
+                       with a core reset of 1 to 8 clocks at every clock of the
+                       last two pclk cycles before the answer is taken, with
+                       pclk 1, 2.3 and 3.8 times the clk period
 test_host_counters     events from every unit against a Python model, wraps of
                        both fields, overflow FIFO contents and loss, forwarding
                        under back-to-back events, software reads during events.

@@ -84,6 +84,7 @@ module gep_host
       .prdata    (prdata),
       .pready    (pready),
       .pslverr   (pslverr),
+      .core_rst_n(rst_n),
       .core_ready(core_ready),
       .busy      (bridge_busy),
       .done      (bridge_done),

@@ -19,6 +19,7 @@ module gep_host_apb
     output logic        pslverr,
 
     // Levels from the core domain
+    input logic core_rst_n,
     input logic core_ready,
     input logic busy,
     input logic done,
@@ -47,7 +48,10 @@ module gep_host_apb
   // verilator lint_off SYNCASYNCNET
   logic                      preset_sync_n;
   // verilator lint_on SYNCASYNCNET
+  logic                      core_rst_caught_n;
+  logic                      core_running_sync;
   logic                      core_ready_sync;
+  logic                      core_up;
   logic                      busy_sync;
   logic                      done_sync;
   apb_state_e                state;
@@ -65,14 +69,23 @@ module gep_host_apb
       .rst_out_n(preset_sync_n)
   );
 
+  // Hold every core reset, however short, until a pclk edge has seen it
+  gep_rst_sync u_core_rst_catch (
+      .clk      (pclk),
+      .rst_in_n (core_rst_n),
+      .rst_out_n(core_rst_caught_n)
+  );
+
   gep_sync #(
-      .WIDTH(3)
+      .WIDTH(4)
   ) u_level_sync (
       .clk  (pclk),
       .rst_n(preset_sync_n),
-      .d    ({core_ready, busy, done}),
-      .q    ({core_ready_sync, busy_sync, done_sync})
+      .d    ({core_rst_caught_n, core_ready, busy, done}),
+      .q    ({core_running_sync, core_ready_sync, busy_sync, done_sync})
   );
+
+  assign core_up = core_running_sync && core_ready_sync;
 
   // Setup and access phases are told apart by pready alone
   logic unused_penable;
@@ -103,7 +116,7 @@ module gep_host_apb
   // Keep the request fields through an APB reset, so that a request cut short
   // by the reset still carries its own fields if the core side caught it
   assign launch = (state == APB_IDLE) && psel && !pready && !local_hit && settled
-                  && core_ready_sync && bridge_idle;
+                  && core_up && bridge_idle;
 
   always_ff @(posedge pclk) begin
     if (launch) begin
@@ -131,7 +144,7 @@ module gep_host_apb
             if (local_hit) begin
               pready <= 1'b1;
               prdata <= pwrite ? 32'd0 : local_rdata;
-            end else if (settled && !core_ready_sync) begin
+            end else if (settled && !core_up) begin
               pready  <= 1'b1;
               pslverr <= 1'b1;
               prdata  <= '0;
@@ -142,7 +155,7 @@ module gep_host_apb
           end
         end
         APB_WAIT: begin
-          if (!core_ready_sync) begin
+          if (!core_up) begin
             req     <= 1'b0;
             pready  <= 1'b1;
             pslverr <= 1'b1;
@@ -199,6 +212,11 @@ module gep_host_apb
   assert property (@(posedge pclk) disable iff (!preset_sync_n || !checks_on) pready |=> !pready);
   a_error_no_data :
   assert property (@(posedge pclk) disable iff (!preset_sync_n || !checks_on) pslverr |-> prdata == '0);
+
+  // An access waiting when a core reset is seen ends with an error
+  a_core_reset_fails :
+  assert property (@(posedge pclk) disable iff (!preset_sync_n || !checks_on)
+      state == APB_WAIT && !core_running_sync |=> pready && pslverr);
 `endif
 
 endmodule

@@ -63,6 +63,10 @@ module gep_host_bridge
   logic                      access_write;
   logic          [     31:0] access_wdata;
   logic          [      3:0] access_strb;
+  logic                      refused;
+  logic                      answer;
+  logic          [     31:0] answer_rdata;
+  logic                      answer_err;
   logic                      unused_byte_offset;
 
   assign unused_byte_offset = ^req_addr[1:0];
@@ -79,11 +83,47 @@ module gep_host_bridge
   assign host_write = access_write;
   assign host_index = access_index;
   assign host_wdata = access_wdata;
-  assign host_strb  = access_strb;
-  assign unit_id    = access_unit;
+  assign host_strb = access_strb;
+  assign unit_id = access_unit;
   assign unit_index = access_index;
   assign unit_write = access_write;
   assign unit_wdata = access_wdata;
+
+  // Refuse absent units and partial strobes
+  assign refused = !unit_present(CFG.variant, access_unit) || (access_write && access_strb != 4'hf);
+
+  // Select the answer of the access
+  always_comb begin
+    answer       = 1'b0;
+    answer_rdata = '0;
+    answer_err   = 1'b0;
+    case (state)
+      BR_DISPATCH: begin
+        answer     = (access_unit != 4'(GEP_U_HOST)) && refused;
+        answer_err = 1'b1;
+      end
+      BR_HOST: begin
+        answer       = host_ack;
+        answer_rdata = host_rdata;
+        answer_err   = host_err;
+      end
+      BR_UNIT: begin
+        answer       = unit_ack;
+        answer_rdata = unit_rdata;
+        answer_err   = unit_err;
+      end
+      default: ;
+    endcase
+  end
+
+  // Keep the response out of the core reset, because the APB side can still
+  // take it for two pclk edges after done falls
+  always_ff @(posedge clk) begin
+    if (answer) begin
+      rsp_rdata <= answer_rdata;
+      rsp_err   <= answer_err;
+    end
+  end
 
   // Keep busy in a flop, because it crosses to pclk and a decode of the
   // state could glitch through the idle code between two other states
@@ -93,8 +133,6 @@ module gep_host_bridge
       busy         <= 1'b1;
       arm_count    <= '0;
       done         <= 1'b0;
-      rsp_rdata    <= '0;
-      rsp_err      <= 1'b0;
       host_start   <= 1'b0;
       unit_start   <= 1'b0;
       access_unit  <= '0;
@@ -106,21 +144,15 @@ module gep_host_bridge
       host_start <= 1'b0;
       unit_start <= 1'b0;
       case (state)
-        // Fail a request that was left high across a core reset, once the
-        // synchronizer output is valid. The APB side may not have seen a
-        // reset shorter than its own clock period.
+        // Let a request that was left high across a core reset fall, once
+        // the synchronizer output is valid. The APB side sees every core reset
+        // and ends that access itself, so it is never answered here.
         BR_ARM: begin
-          arm_count <= arm_count + 1'b1;
-          if (arm_count == '1) begin
-            if (req_sync) begin
-              rsp_rdata <= '0;
-              rsp_err   <= 1'b1;
-              done      <= 1'b1;
-              state     <= BR_DONE;
-            end else begin
-              state <= BR_IDLE;
-              busy  <= 1'b0;
-            end
+          if (arm_count != '1) begin
+            arm_count <= arm_count + 1'b1;
+          end else if (!req_sync) begin
+            state <= BR_IDLE;
+            busy  <= 1'b0;
           end
         end
 
@@ -142,13 +174,9 @@ module gep_host_bridge
           if (access_unit == 4'(GEP_U_HOST)) begin
             host_start <= 1'b1;
             state      <= BR_HOST;
-          end else if (!unit_present(
-                  CFG.variant, access_unit
-              ) || (access_write && access_strb != 4'hf)) begin
-            rsp_rdata <= '0;
-            rsp_err   <= 1'b1;
-            done      <= 1'b1;
-            state     <= BR_DONE;
+          end else if (refused) begin
+            done  <= 1'b1;
+            state <= BR_DONE;
           end else begin
             unit_start <= 1'b1;
             state      <= BR_UNIT;
@@ -157,19 +185,15 @@ module gep_host_bridge
 
         BR_HOST: begin
           if (host_ack) begin
-            rsp_rdata <= host_rdata;
-            rsp_err   <= host_err;
-            done      <= 1'b1;
-            state     <= BR_DONE;
+            done  <= 1'b1;
+            state <= BR_DONE;
           end
         end
 
         BR_UNIT: begin
           if (unit_ack) begin
-            rsp_rdata <= unit_rdata;
-            rsp_err   <= unit_err;
-            done      <= 1'b1;
-            state     <= BR_DONE;
+            done  <= 1'b1;
+            state <= BR_DONE;
           end
         end
 
@@ -219,6 +243,14 @@ module gep_host_bridge
       rsp_rdata
   ) && $stable(
       rsp_err
+  ));
+
+  // The response changes only with an answer, a core reset included
+  a_response_kept :
+  assert property (@(posedge clk) disable iff (!checks_on) $changed(
+      {rsp_rdata, rsp_err}
+  ) |-> $past(
+      answer
   ));
 `endif
 

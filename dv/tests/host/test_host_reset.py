@@ -1,5 +1,6 @@
 """Core reset and APB reset, alone, in mid-access and just before an access."""
 
+import math
 import random
 
 import cocotb
@@ -243,3 +244,92 @@ async def test_apb_reset_mid_access(dut):
     assert (rdata, err) == (HOST_ID_VALUE, 0)
     await env.write(IRQ_ENABLE, 0x3)
     assert await env.read(IRQ_ENABLE) == 0x3
+
+
+async def reset_meets_answer(dut, ratio):
+    """Assert a core reset at every clock of the last two pclk cycles before the APB side
+    takes a unit's answer, for a read and for a write."""
+    clk_ns = 3.2
+    pclk_ns = round(clk_ns * ratio, 2)
+    env = HostEnv(dut, cycles=1_000_000, pclk_ns=pclk_ns, cfg_idle_wait=True)
+    env.cfg.delay = (2, 2)
+    await env.reset()
+    unit, index = 5, 0x044 // 4
+
+    async def access(write, data):
+        """Start an access and return its task and the clk count at which the unit sees it."""
+        before = len(env.cfg.requests)
+        task = cocotb.start_soon(env.raw_access(unit_addr(unit, index * 4), write, data))
+        await wait_request(env, before + 1)
+        return task
+
+    async def take_clock(write):
+        """Clocks from the request reaching the unit to pready, without a reset."""
+        task = await access(write, 0x600DF00D)
+        clocks = 0
+        while not int(dut.pready.value):
+            await RisingEdge(dut.clk)
+            clocks += 1
+        await task
+        return clocks
+
+    for write in (False, True):
+        kind = "write" if write else "read"
+        take = max([await take_clock(write) for _ in range(3)])
+        window = range(max(0, take - 2 - math.ceil(2 * ratio)), take + 1)
+        # Try the middle clock alone in the OLT build. The bridge is the same in both builds, and
+        # every trial waits for the counter table, 2,048 clocks in the ONU and 16,384 in the OLT.
+        if env.variant == 0:
+            middle = (window.start + window.stop) // 2
+            window = range(middle, middle + 1)
+        env.log(f"pclk {pclk_ns} ns: {kind} answer taken {take} clocks after the request, "
+                f"core reset at clocks {window.start} to {window.stop - 1}")
+        for trial, delay in enumerate(window):
+            length = 1 + trial % 8
+            value = 0x5A000000 | ratio_tag(ratio) << 16 | write << 8 | trial
+            if not write:
+                env.cfg.regs[(unit, index)] = value
+            else:
+                env.cfg.regs.pop((unit, index), None)
+            before = len(env.cfg.requests)
+            task = await access(write, value)
+            await ClockCycles(dut.clk, delay)
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 0
+            await ClockCycles(dut.clk, length)
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 1
+            rdata, err, _ = await task
+            performed = env.cfg.regs.get((unit, index)) == value
+            env.log(f"  {kind} with a {length}-clock reset at clock {delay}: err {err}, "
+                    f"prdata {rdata:#010x}")
+            if write:
+                assert (rdata, err) == (0, 1) or (rdata, err, performed) == (0, 0, True), \
+                    f"{kind}, reset at {delay}: err {err}, prdata {rdata:#x}, performed {performed}"
+            else:
+                assert (rdata, err) in [(0, 1), (value, 0)], \
+                    f"{kind}, reset at {delay}: err {err}, prdata {rdata:#x}, register {value:#x}"
+            await env.wait_ready()
+            assert len(env.cfg.requests) == before + 1, "the request was executed again"
+            env.cfg.regs[(unit, index)] = value ^ 0xFFFF
+            rdata, err, _ = await env.raw_access(unit_addr(unit, index * 4))
+            assert (rdata, err) == (value ^ 0xFFFF, 0), f"next read gave {rdata:#x} err {err}"
+
+
+def ratio_tag(ratio):
+    return int(ratio * 10) & 0xFF
+
+
+@cocotb.test()
+async def test_core_reset_meets_answer_pclk_1x(dut):
+    await reset_meets_answer(dut, 1.0)
+
+
+@cocotb.test()
+async def test_core_reset_meets_answer_pclk_2_3x(dut):
+    await reset_meets_answer(dut, 2.3)
+
+
+@cocotb.test()
+async def test_core_reset_meets_answer_pclk_3_8x(dut):
+    await reset_meets_answer(dut, 3.8)
