@@ -99,12 +99,14 @@ A core reset (``rst_n``) alone clears all host state in the core domain,
 including the registers, the frame queues and the MDIO master. The counter
 table is then initialised again. While ``core_ready`` is low every access
 outside offsets 0x000 to 0x008 ends at once with PSLVERR, without waiting for
-the core, so the APB bus never stalls. An access that is already waiting for
-the core when the core reset arrives ends with PSLVERR within about four
-pclk cycles. A write in flight may or may not have taken effect. A core
-reset can be shorter than the APB side can see, so the core side answers
-with PSLVERR a request that is still high three clk cycles after its reset
-ends. An aborted request is never executed late.
+the core, so the APB bus never stalls. The APB side catches every core reset,
+however short, and an access that is waiting for the core when the core reset
+arrives ends with PSLVERR within about four pclk cycles. The response of the
+core side is not cleared by the reset, so an access that the core side had
+already answered can instead end with that answer (the register's value for
+a read). A write that ends with PSLVERR may or may not have taken effect. The
+core side never executes or answers a request that is still high after its
+reset, and an aborted request is never executed late.
 
 An APB reset (``presetn``) alone aborts the access in flight at the bridge.
 The core side completes that access, and the APB side ignores its
@@ -462,7 +464,8 @@ TXQ_SEND with the LLID and the length in bytes (DA to the end of the
 payload, 14 to 2000 bytes). gep_mac pads the frame and appends the FCS.
 TXQ_SEND ends with PSLVERR and discards the open frame when the length is
 out of range, when ceil(length / 4) differs from the number of words
-written, or when 16 frames are already queued. A TXQ_DATA write with no free
+written, or when 16 frames are already queued. A frame counts as queued from
+its TXQ_SEND until gep_mac takes its last beat. A TXQ_DATA write with no free
 word ends with PSLVERR and the word is dropped. Frames are sent in order,
 each as one burst of beats with no gap between ``sof`` and ``eof``, and
 TXQ_DONE is set as each frame's last beat is taken. The words of a frame are
@@ -622,11 +625,15 @@ test_host_regs         identification, read and write with random strobes, unkno
                        offsets, unit windows and absent units, unit errors and
                        timeout, indirect tables, interrupt W1C and enable (bit 16
                        from ``irq_crypt`` included), an
-                       event in the cycle of its own clear
+                       event in the cycle of its own clear, prdata zero on every
+                       error answer whatever the unit returned
 test_host_reset        PSLVERR during core reset, access in the first cycle after
                        each reset, core reset and APB reset in mid-access (also
                        with pclk slower than the initialisation), traffic during
-                       an APB reset
+                       an APB reset, and in the ONU build a read and a write
+                       with a core reset of 1 to 8 clocks at every clock of the
+                       last two pclk cycles before the answer is taken, with
+                       pclk 1, 2.3 and 3.8 times the clk period
 test_host_counters     events from every unit against a Python model, wraps of
                        both fields, overflow FIFO contents and loss, forwarding
                        under back-to-back events, software reads during events.
@@ -635,7 +642,8 @@ test_host_counters     events from every unit against a Python model, wraps of
                        pipeline rate
 test_host_frameq       receive queue with errored, oversized and cut frames, drop
                        counting, release, transmit queue with backpressure,
-                       length errors and a full queue
+                       length errors, a full queue, and the 16-frame limit with
+                       frames of 14 bytes up, counted until the last beat
 test_host_mdio         Clause 45 frames decoded by a Python MMD model, read and
                        post-read-increment data, MDC period and its clamp
 =====================  ============================================================

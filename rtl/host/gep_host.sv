@@ -84,6 +84,7 @@ module gep_host
       .prdata    (prdata),
       .pready    (pready),
       .pslverr   (pslverr),
+      .core_rst_n(rst_n),
       .core_ready(core_ready),
       .busy      (bridge_busy),
       .done      (bridge_done),
@@ -296,7 +297,7 @@ module gep_host
   logic                        txq_abort;
   logic      [          QAW:0] txq_free_words;
   logic      [          QAW:0] txq_open_words;
-  logic                        txq_desc_full;
+  logic                        txq_frames_full;
   logic                        txq_sent;
 
   gep_host_txq #(
@@ -314,7 +315,7 @@ module gep_host
       .abort      (txq_abort),
       .free_words (txq_free_words),
       .open_words (txq_open_words),
-      .desc_full  (txq_desc_full),
+      .frames_full(txq_frames_full),
       .tx_beat    (tx_beat),
       .tx_valid   (tx_valid),
       .tx_ready   (tx_ready),
@@ -408,7 +409,7 @@ module gep_host
       .txq_abort       (txq_abort),
       .txq_free_words  (txq_free_words),
       .txq_open_words  (txq_open_words),
-      .txq_desc_full   (txq_desc_full),
+      .txq_frames_full (txq_frames_full),
       .txq_sent        (txq_sent),
       .mdio_go         (mdio_go),
       .mdio_op         (mdio_op),
