@@ -12,12 +12,11 @@ create_clock -name clk -period $core_period [get_ports clk]
 set_max_transition 320 [current_design]
 set_max_fanout 32 [current_design]
 
-# Split the APB side from the core side, on the host unit only
-set apb_inputs [get_ports -quiet {paddr psel penable pwrite pwdata pstrb pprot}]
+# Split the APB and GMII sides from the core side
+set apb_inputs [get_ports -quiet {paddr psel penable pwrite pwdata pstrb pprot presetn}]
 set apb_outputs [get_ports -quiet {prdata pready pslverr}]
-set reset_ports [get_ports -quiet {rst_n presetn gmii_rx_rst_n}]
 set apb_clock [get_ports -quiet pclk]
-set gmii_inputs [get_ports -quiet {gmii_rxd gmii_rx_dv gmii_rx_er}]
+set gmii_inputs [get_ports -quiet {gmii_rxd gmii_rx_dv gmii_rx_er gmii_rx_rst_n}]
 set gmii_clock [get_ports -quiet gmii_rx_clk]
 
 if {[llength $apb_clock] > 0} {
@@ -37,29 +36,43 @@ if {[llength $apb_clock] > 0} {
   set_input_delay -min 50 -clock pclk $apb_inputs
   set_output_delay -max [expr {0.4 * $apb_period}] -clock pclk $apb_outputs
   set_output_delay -min 50 -clock pclk $apb_outputs
-  set_input_delay -max [expr {0.4 * $apb_period}] -clock pclk [get_ports presetn]
-  set_input_delay -min 50 -clock pclk [get_ports presetn]
+
+  # Leave presetn untimed, because it reaches only the APB reset synchronizer
+  set_false_path -from [get_ports presetn]
 }
 
-# Time the GMII receive side of gep_rs on its own clock. Every path into clk
-# passes the gray-coded pointers of the asynchronous FIFO through the
-# synchronizer wrapper, or a reset synchronizer, and a FIFO word is read only
-# after its write pointer has passed two flops, so the clocks are grouped as
-# asynchronous. This is the crossing's one exception.
 if {[llength $gmii_clock] > 0} {
   create_clock -name gmii_rx_clk -period $gmii_period $gmii_clock
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks gmii_rx_clk]
+
+  # Bound the GMII crossing of gep_rs to one core period. The bits of a gray
+  # pointer must reach its synchronizer within one period of the clock that
+  # samples it, and a FIFO word is read from the storage two clocks after its
+  # pointer has reached the synchronizer, so one core period covers both
+  # directions and the word with at least a clock to spare. Clock latency and
+  # hold mean nothing between these unrelated clocks.
+  set_max_delay -ignore_clock_latency -from [get_clocks gmii_rx_clk] -to [get_clocks clk] $core_period
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks gmii_rx_clk] $core_period
+  set_false_path -hold -from [get_clocks gmii_rx_clk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks gmii_rx_clk]
+
+  # Leave the clears that cross untimed. Each reaches a reset synchronizer,
+  # which asserts at once and releases through two flops of its own clock.
+  set_false_path -from [get_clocks clk] -to [all_registers -clock gmii_rx_clk -async_pins]
+  set_false_path -from [get_clocks gmii_rx_clk] -to [all_registers -clock clk -async_pins]
 
   set_input_delay -max [expr {0.4 * $gmii_period}] -clock gmii_rx_clk $gmii_inputs
   set_input_delay -min 50 -clock gmii_rx_clk $gmii_inputs
-  set_input_delay -max [expr {0.4 * $gmii_period}] -clock gmii_rx_clk [get_ports gmii_rx_rst_n]
-  set_input_delay -min 50 -clock gmii_rx_clk [get_ports gmii_rx_rst_n]
+
+  # Leave gmii_rx_rst_n untimed, because it reaches only the clears of the
+  # synchronizer that releases the GMII side on gmii_rx_clk
+  set_false_path -from [get_ports gmii_rx_rst_n]
 }
 
 # Leave 40 % of the period at each core port to the unit on the other side,
-# as the block constraints do, so that a path through a unit keeps 20 % of it
+# as the block constraints do, so that a path through a unit keeps 20 % of it.
+# The core reset rst_n is among these ports.
 set core_inputs [all_inputs -no_clocks]
-foreach port [concat $apb_inputs $reset_ports $gmii_inputs] {
+foreach port [concat $apb_inputs $gmii_inputs] {
   set core_inputs [delete_from_list $core_inputs $port]
 }
 set core_outputs [all_outputs]
@@ -71,9 +84,10 @@ set_input_delay -min 50 -clock clk $core_inputs
 set_output_delay -max [expr {0.4 * $core_period}] -clock clk $core_outputs
 set_output_delay -min 50 -clock clk $core_outputs
 
-# Give the core reset a delay like every other port, and leave the paths of
-# both resets untimed. The top synchronizes rst_n before it reaches a unit,
-# and the host unit synchronizes presetn inside.
-set_input_delay -max [expr {0.4 * $core_period}] -clock clk [get_ports rst_n]
-set_input_delay -min 50 -clock clk [get_ports rst_n]
-set_false_path -from $reset_ports
+# Time the release of rst_n at every flop that it clears, recovery at the slow
+# corner and removal at the fast one. The layout builds the reset nets, which
+# synthesis leaves unbuffered, so a netlist before placement is timed at its
+# data pins only.
+if {[info exists before_placement] && $before_placement} {
+  set_false_path -to [all_registers -async_pins]
+}
