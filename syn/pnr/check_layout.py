@@ -10,7 +10,7 @@ from pathlib import Path
 # Clock periods of the requirements and of the GMII receive clock, in picoseconds
 CLOCK_PERIODS = {"clk": 3200.0, "pclk": 10000.0, "gmii_rx_clk": 8000.0}
 
-SECTIONS = ("clocks", "nets", "cells", "setup WC", "hold BC")
+SECTIONS = ("clocks", "nets", "cells", "setup WC", "hold BC", "constraints")
 
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:[eE][-+]?[0-9]+)?"
 
@@ -172,6 +172,7 @@ def main():
         cells = parse_counts(figures_path.name, sections["cells"], ("cells", "macros"), ("cell_area_um2", "macro_area_um2"))
         setup = parse_slack(figures_path.name, sections["setup WC"])
         hold = parse_slack(figures_path.name, sections["hold BC"])
+        constraint_warnings = [text for _, text in sections["constraints"]]
     except ReportError as error:
         print(f"[check] FAIL: {error}")
         return 1
@@ -198,6 +199,9 @@ def main():
         print(f"setup_slack_slow_ps {group.replace(' ', '_')} {value * scale:.2f}")
     for group, value in sorted(hold.items()):
         print(f"hold_slack_fast_ps {group.replace(' ', '_')} {value * scale:.2f}")
+    print(f"constraint_warning_lines {len(constraint_warnings)}")
+    for text in constraint_warnings:
+        print(f"constraint_warning {text}")
 
     # Judge routing
     if drc:
@@ -245,6 +249,10 @@ def main():
         for group, value in table.items():
             if value < 0:
                 failures.append(f"negative {title} slack in {group}: {value * scale:.2f} ps")
+
+    # Judge the constraints, every endpoint timed and every port with both delays
+    if constraint_warnings:
+        failures.append(f"constraint check gave {len(constraint_warnings)} lines of warnings")
 
     if failures:
         for failure in failures:

@@ -83,4 +83,11 @@ foreach {title delay corner} {setup max WC hold min BC} {
   report_checks -path_delay $delay -corner $corner -format slack_only >> $figures_path
 }
 
+# Append the warnings of every constraint check, among them unconstrained
+# endpoints and ports without a minimum or maximum delay, none when all pass
+set handle [open $figures_path a]
+puts $handle "== constraints"
+close $handle
+check_setup -verbose >> $figures_path
+
 puts "\[pnr\] final figures in $figures_path"
