@@ -1,6 +1,6 @@
 # Slow-corner synthesis of a build or of one unit
 
-lassign $argv top llids outdir threads
+lassign $argv top llids outdir threads sdc_override
 if {[info exists ::env(FLOW_HOME)]} {
   set flow $::env(FLOW_HOME)
 } else {
@@ -62,6 +62,12 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs {*}$ma
 read_slang -top $top -D GEP_MACROS=1 -D SYNTHESIS=1 {*}$params $sources
 set_keep_hierarchy -all -across
 link_design $top
+
+# Time data pins only, because reset nets stay unbuffered until placement
+set before_placement 1
+if {$sdc_override ne ""} {
+  set sdc $sdc_override
+}
 read_sdc $sdc
 
 puts "\[synth\] synthesizing $top with [llength $sources] files and $sdc"
@@ -206,8 +212,15 @@ close $handle
 
 # Time the clock crossings of a build against their maximum delay
 if {$build} {
-  report_checks -from [get_clocks pclk] -to [get_clocks clk] -path_count 1 > $outdir/crossing.txt
-  report_checks -from [get_clocks clk] -to [get_clocks pclk] -path_count 1 >> $outdir/crossing.txt
+  set crossings {pclk clk clk pclk}
+  if {[llength [get_clocks -quiet gmii_rx_clk]] > 0} {
+    lappend crossings gmii_rx_clk clk clk gmii_rx_clk
+  }
+  set handle [open $outdir/crossing.txt w]
+  close $handle
+  foreach {from to} $crossings {
+    report_checks -from [get_clocks $from] -to [get_clocks $to] -path_count 1 >> $outdir/crossing.txt
+  }
 }
 
 lassign [worst_path [list $outdir/estimate.txt $outdir/endpoints.txt] 0] setup path_from path_to

@@ -18,15 +18,23 @@ elab-%:
 ifdef UNIT
 SYNTH_TOP  := gep_$(UNIT)
 SYNTH_NAME := $(UNIT)
+SYNTH_SDC  ?= syn/unit.sdc
 else
 SYNTH_TOP  := gep_$(VARIANT)
 SYNTH_NAME := $(VARIANT)-$(LLIDS)
+SYNTH_SDC  ?= syn/constraints.sdc
 endif
+SYNTH_DIR := $(BUILD)/synth/$(SYNTH_NAME)
 
+# Synthesize, then have laypnr's check_setup refuse an unconstrained endpoint
+# or a port without both delays in the netlist
 synth:
-	@mkdir -p $(BUILD)/synth/$(SYNTH_NAME)
-	gatesyn tools/synth.tcl $(SYNTH_TOP) $(LLIDS) $(BUILD)/synth/$(SYNTH_NAME) $(JOBS)
-	@cat $(BUILD)/synth/$(SYNTH_NAME)/report.txt
+	@mkdir -p $(SYNTH_DIR)
+	rm -f $(SYNTH_DIR)/constraints.txt
+	gatesyn tools/synth.tcl $(SYNTH_TOP) $(LLIDS) $(SYNTH_DIR) $(JOBS) $(SYNTH_SDC)
+	CHECK_NETLIST=$(SYNTH_DIR)/$(SYNTH_TOP).v CHECK_TOP=$(SYNTH_TOP) CHECK_SDC=$(SYNTH_SDC) \
+	  CHECK_REPORT=$(SYNTH_DIR)/constraints.txt laypnr -exit tools/check_constraints.tcl
+	@cat $(SYNTH_DIR)/report.txt
 
 # Layout through the stock flow with the router, then the report check. The
 # OLT build is laid out unit by unit, each unit at its default parameters,
