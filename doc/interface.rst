@@ -243,7 +243,8 @@ Clocks and resets
 write side of an asynchronous FIFO of four words in gep_rs. It must be locked
 in frequency to ``clk``, because both derive from the OLT's one reference, but
 its phase is free. Every path between the two clocks passes through the
-synchronizer wrapper, so synthesis treats them as asynchronous clock groups.
+synchronizer wrapper, and the constraints bound each direction to one core
+period.
 
 A reset of either domain resets both sides of the FIFO, and each side takes
 the two resets through a reset synchronizer of its own clock for that
