@@ -192,4 +192,7 @@ mpcp_wait_and_charges  data held for ORPT_MPCP_WAIT cycles after the pulse,
                        89-byte charge held one TQ short and sent at exactly its
                        length
 registers              reset values, read back, busy bits settle, errors
+charge_full_range      MPCPDU and host charges of 237 to 4,350 TQ and a 2,000-byte
+                       frame with ORPT_OVERHEAD 255 held in short grants and one TQ
+                       short of their length with the tail, sent at exactly that
 =====================  ==============================================================

@@ -60,7 +60,8 @@ module gep_orpt
   localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned WQ_AW = 2;
   localparam int unsigned MIN_FRAME = 60;
-  localparam int unsigned MUL_A_W = 12;
+  localparam int unsigned MUL_A_W = BYTES_W + 2;
+  localparam int unsigned CHARGE_W = MUL_A_W;
 
   localparam logic [9:0] REG_STRETCH = 10'd0;
   localparam logic [9:0] REG_OVERHEAD = 10'd1;
@@ -173,7 +174,9 @@ module gep_orpt
   end
 
   // Share one multiply between ingress and the fixed charges
-  // The operand, the product and the rounding each take one stage.
+  // The operand, the product and the rounding each take one stage. A 12-bit charge and the
+  // overhead reach 4,350 bytes, so the operand has 13 bits, and as the stretch is below one
+  // the charge in TQ never needs more.
 
   typedef enum logic [1:0] {
     MUL_FRAME = 2'd0,
@@ -187,11 +190,11 @@ module gep_orpt
   mul_use_e                mul_wire_use;
   logic     [MUL_A_W+15:0] mul_product;
   mul_use_e                mul_product_use;
-  logic     [    TQ_W-1:0] mul_tq;
+  logic     [CHARGE_W-1:0] mul_tq;
   logic                    frame_mul;
   logic                    charge_toggle;
-  logic     [    TQ_W-1:0] mpcp_charge;
-  logic     [    TQ_W-1:0] host_charge;
+  logic     [CHARGE_W-1:0] mpcp_charge;
+  logic     [CHARGE_W-1:0] host_charge;
   logic     [   BYTES_W:0] frame_total;
 
   always_comb begin
@@ -228,12 +231,8 @@ module gep_orpt
     end
   end
 
-  // Round up to whole TQ, saturating
-  always_comb begin
-    logic [MUL_A_W:0] whole;
-    whole  = (MUL_A_W + 1)'(mul_product[MUL_A_W+15:16]) + (MUL_A_W + 1)'(mul_product[15:0] != '0);
-    mul_tq = (whole > (MUL_A_W + 1)'({TQ_W{1'b1}})) ? '1 : TQ_W'(whole);
-  end
+  // Round up to whole TQ
+  assign mul_tq = mul_product[MUL_A_W+15:16] + CHARGE_W'(mul_product[15:0] != '0);
 
   // Ingress
 
@@ -387,7 +386,7 @@ module gep_orpt
         IN_WIRE: in_state <= IN_MUL;
         IN_MUL:  in_state <= IN_ROUND;
         IN_ROUND: begin
-          frame_tq  <= mul_tq;
+          frame_tq  <= TQ_W'(mul_tq);
           ring_full <= (ring_tail[in_queue] - ring_head[in_queue]) == RPTR_W'(RING_FRAMES);
           in_state  <= IN_COMMIT;
         end
@@ -628,7 +627,8 @@ module gep_orpt
       .tx_beat_t(tx_beat_t),
       .QUEUES   (QUEUES),
       .BYTES_W  (BYTES_W),
-      .TQ_W     (TQ_W)
+      .TQ_W     (TQ_W),
+      .CHARGE_W (CHARGE_W)
   ) u_tx (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -693,6 +693,11 @@ module gep_orpt
   a_read_within_queue :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     read_issue |-> data_head[read_queue] != data_tail[read_queue]);
+
+  // A data frame of 2,000 bytes with the largest overhead is 2,255 TQ at most
+  a_frame_tq_fits :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    (in_state == IN_ROUND) |-> (mul_tq >> TQ_W) == '0);
 
   a_ring_write_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ring_write |-> !refresh_issue);

@@ -6,7 +6,8 @@ module gep_orpt_tx
     parameter type tx_beat_t = gep_tx_beat_t,
     parameter int unsigned QUEUES = ONU_QUEUES,
     parameter int unsigned BYTES_W = 11,
-    parameter int unsigned TQ_W = 12
+    parameter int unsigned TQ_W = 12,
+    parameter int unsigned CHARGE_W = 13
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,10 +18,10 @@ module gep_orpt_tx
     input gep_llid_t       onu_llid,
 
     // Programmed charges and margins
-    input logic [TQ_W-1:0] mpcp_charge,
-    input logic [TQ_W-1:0] host_charge,
-    input logic [     7:0] tail_tq,
-    input logic [     4:0] mpcp_wait,
+    input logic [CHARGE_W-1:0] mpcp_charge,
+    input logic [CHARGE_W-1:0] host_charge,
+    input logic [         7:0] tail_tq,
+    input logic [         4:0] mpcp_wait,
 
     // Queue heads
     input  logic [        QUEUES-1:0]              queue_nonempty,
@@ -132,17 +133,17 @@ module gep_orpt_tx
   end
 
   // Clip the room to the charge range behind the flops
-  // Every charge is below 2^TQ_W, so a room of 2^TQ_W or more fits them all, and the fit
-  // compares need only TQ_W + 1 bits. The upper half less the borrow is judged by equality
-  // tests alone, so no carry runs behind the flops.
+  // Every charge is below 2^CHARGE_W, so a room of 2^CHARGE_W or more fits them all, and the
+  // fit compares need only CHARGE_W + 1 bits. The upper half less the borrow is judged by
+  // equality tests alone, so no carry runs behind the flops.
 
-  localparam int unsigned ROOM_W = TQ_W + 1;
+  localparam int unsigned ROOM_W = CHARGE_W + 1;
   localparam logic [HALF_W-1:0] HIGH_MIN = {1'b1, (HALF_W - 1)'(0)};
 
   function automatic logic [ROOM_W-1:0] clip(logic signed [TIME_W-1:0] room);
     if (room[TIME_W-1]) return '0;
-    if (|room[TIME_W-2:TQ_W]) return ROOM_W'(1 << TQ_W);
-    return ROOM_W'(room[TQ_W-1:0]);
+    if (|room[TIME_W-2:CHARGE_W]) return ROOM_W'(1 << CHARGE_W);
+    return ROOM_W'(room[CHARGE_W-1:0]);
   endfunction
 
   logic              run_borrow;
@@ -161,16 +162,17 @@ module gep_orpt_tx
       ((room_high == '0) || (room_high[HALF_W-1] && (room_high != HIGH_MIN))) :
       room_high[HALF_W-1];
   assign run_high_nonzero = room_high[HALF_W-2:0] != (HALF_W - 1)'(run_borrow);
-  assign run_big = run_high_nonzero || (room_low[HALF_W-1:TQ_W] != '0);
+  assign run_big = run_high_nonzero || (room_low[HALF_W-1:CHARGE_W] != '0);
 
   assign room_grant_clip = clip(TIME_W'(room_grant));
-  assign room_run_clip   = run_negative ? '0 : run_big ? ROOM_W'(1 << TQ_W) :
-                                                       ROOM_W'(room_low[TQ_W-1:0]);
+  assign room_run_clip   = run_negative ? '0 : run_big ? ROOM_W'(1 << CHARGE_W) :
+                                                       ROOM_W'(room_low[CHARGE_W-1:0]);
   assign room_clip = room_from_grant ? room_grant_clip : room_run_clip;
   assign room_negative = room_from_grant ? room_grant[LEN_W+1] : run_negative;
   assign room_empty = room_negative || (room_clip == '0);
 
-  function automatic logic fits(logic [TQ_W-1:0] length, logic negative, logic [ROOM_W-1:0] room);
+  function automatic logic fits(logic [CHARGE_W-1:0] length, logic negative,
+                                logic [ROOM_W-1:0] room);
     return !negative && (ROOM_W'(length) <= room);
   endfunction
 
@@ -199,7 +201,7 @@ module gep_orpt_tx
     for (int q = 0; q < QUEUES; q++) begin
       if (!blocked && !pick_data && queue_nonempty[q]) begin
         if (!head_valid[q]) blocked = 1'b1;
-        else if (fits(head_tq[q], room_negative, room_clip)) begin
+        else if (fits(CHARGE_W'(head_tq[q]), room_negative, room_clip)) begin
           pick_data  = 1'b1;
           pick_queue = QW'(q);
         end

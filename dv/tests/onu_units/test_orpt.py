@@ -677,3 +677,60 @@ async def mpcp_wait_and_charges(dut):
         dut._log.info(f"{source} charged {charged} bytes: held in {short} TQ, sent in {long} TQ")
     assert not counters.of(CNT_ORPT_DROP)
     dog.stop()
+
+
+@cocotb.test()
+async def charge_full_range(dut):
+    """MPCPDU, host and data frames are held by their charge over the whole range of the byte
+    counts, the overhead and the stretch; nothing wraps."""
+    rng = seed_rng(dut)
+    dog = await start_open(dut, rng, watchdog_cycles=300_000)
+    dut.onu_llid.value = ONU_LLID
+    counters = CounterMonitor(dut)
+    sink = MacSink(dut, rng)
+    model = Model()
+    mpcp = bytes([0x01, 0x80, 0xC2, 0, 0, 1]) + bytes(rng.getrandbits(8) for _ in range(54))
+    host = bytes(rng.getrandbits(8) for _ in range(86))
+    # Without the MPCPDU wait the first decision sees exactly the grant's length
+    await cfg_write(dut, REG_MPCP_WAIT, 0)
+
+    # Fixed charges, held in short grants and one TQ short of the fit
+    cases = [("mpcp", 3748, 128, 4000, [40, 72, 150]),
+             ("host", 3748, 128, 4067, [40, 92, 150]),
+             ("mpcp", 3748, 210, 4095, [4]),
+             ("mpcp", 65535, 255, 4095, [])]
+    for source, stretch, overhead, charged, shorts in cases:
+        model.stretch, model.overhead = stretch, overhead
+        await cfg_write(dut, REG_STRETCH, stretch)
+        await cfg_write(dut, REG_OVERHEAD, overhead)
+        await cfg_write(dut, REG_MPCP_BYTES if source == "mpcp" else REG_HOST_BYTES, charged)
+        fit = model.tq(charged) + model.tail
+        dut._log.info(f"{source} charged {charged} bytes, overhead {overhead}, stretch "
+                      f"{stretch}: {model.tq(charged)} TQ, fits a grant of {fit} TQ")
+        payload = mpcp if source == "mpcp" else host
+        task = cocotb.start_soon(send_source(dut, source, rng, payload, llid=LLID_BCAST))
+        for length in shorts + [fit - 1]:
+            _, sent = await pulse_grant(dut, sink, length)
+            assert not sent, f"{source} of {model.tq(charged)} TQ sent in a grant of {length} TQ"
+        _, sent = await pulse_grant(dut, sink, fit)
+        assert [f["data"] for f in sent] == [payload], \
+            f"{source} of {model.tq(charged)} TQ not sent alone in a grant of {fit} TQ"
+        assert task.done(), f"{source} frame still waiting after it was sent"
+        dut._log.info(f"{source}: held in {shorts + [fit - 1]} TQ, sent in {fit} TQ")
+
+    # Largest data frame with the largest overhead
+    model.stretch, model.overhead = 3748, 255
+    await cfg_write(dut, REG_STRETCH, model.stretch)
+    await cfg_write(dut, REG_OVERHEAD, model.overhead)
+    frame = bytes(rng.getrandbits(8) for _ in range(2000))
+    model.admit(0, frame)
+    await send_axis(dut, rng, frame, 0, gap_prob=0.0)
+    await settle(dut)
+    fit = model.tq(len(frame)) + model.tail
+    _, sent = await pulse_grant(dut, sink, fit - 1)
+    assert not sent, f"data frame of {model.tq(len(frame))} TQ sent in a grant of {fit - 1} TQ"
+    _, sent = await pulse_grant(dut, sink, fit)
+    assert [f["data"] for f in sent] == [frame], f"data frame not sent in a grant of {fit} TQ"
+    dut._log.info(f"data frame of 2000 bytes: held in {fit - 1} TQ, sent in {fit} TQ")
+    assert not counters.of(CNT_ORPT_DROP)
+    dog.stop()
