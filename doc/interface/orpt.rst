@@ -87,12 +87,20 @@ A grant starts with the ``grant_exec`` pulse, and its frames must end by
 the end time E = local time at the pulse + ``grant_exec.length``. A frame
 of length T (TQ) is started only when
 
-  E - now >= T + ORPT_TAIL
+  E - S >= T + ORPT_TAIL
 
-where now is the local time one clock before the decision. Both times are
+where S is the time at which the frame can really start. S is the later of
+now, the local time one clock before the decision, and P + T', where P is
+the local time one clock before the sof handshake of the grant's previous
+frame on ``mac_beat`` and T' is that frame's length, or its charge for an
+MPCPDU or host frame. The unit decides as soon as the previous frame's last
+beat is taken, but gep_mac still has to send that frame's end and its
+stretched gap, and T' covers both. With the reset values and the FEC gap of
+RS(255,223) in gep_mac, gep_mac can take the next frame at most two clocks
+after P + T'. ORPT_TAIL covers those clocks and the clocks from the
+decision to the sof handshake, so every frame ends by E. All times are
 counted in clocks, and E keeps the phase of the pulse, so at the first
-decision after the pulse E - now equals ``grant_exec.length`` exactly.
-ORPT_TAIL covers the end of the previous frame still inside gep_mac. At
+decision after the pulse E - S equals ``grant_exec.length`` exactly. At
 every frame boundary the unit takes the first of these that is waiting and
 fits:
 
@@ -161,7 +169,9 @@ Verification
 The unit tests are in ``dv/tests/onu_units`` (``test_orpt``) and run on the
 simulator and on Verilator. A Python model of the queues, the admission rule
 and the REPORT definition above gives every expected value. A stand-in for
-gep_mac holds ``mac_ready`` low for 2 to 6 cycles after every frame.
+gep_mac holds ``mac_ready`` low for 2 to 6 cycles after every frame, or in
+``fec_gap_fit`` for the gap that the MAC page gives with IPG_NUM 32 and
+IPG_DEN 223.
 
 =====================  ==============================================================
 test                   what it checks
@@ -195,4 +205,7 @@ registers              reset values, read back, busy bits settle, errors
 charge_full_range      MPCPDU and host charges of 237 to 4,350 TQ and a 2,000-byte
                        frame with ORPT_OVERHEAD 255 held in short grants and one TQ
                        short of their length with the tail, sent at exactly that
+fec_gap_fit            a 1,915-byte and a 220-byte frame in grants swept one TQ at a
+                       time, the second frame sent exactly when the start condition
+                       allows, every Terminate before E
 =====================  ==============================================================

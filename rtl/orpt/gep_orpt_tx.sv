@@ -138,7 +138,14 @@ module gep_orpt_tx
   // equality tests alone, so no carry runs behind the flops.
 
   localparam int unsigned ROOM_W = CHARGE_W + 1;
+  localparam int unsigned CREDIT_W = ROOM_W + 2;
   localparam logic [HALF_W-1:0] HIGH_MIN = {1'b1, (HALF_W - 1)'(0)};
+
+  function automatic logic [ROOM_W:0] clip_wide(logic signed [TIME_W-1:0] room);
+    if (room[TIME_W-1]) return '0;
+    if (|room[TIME_W-2:ROOM_W]) return (ROOM_W + 1)'(1 << ROOM_W);
+    return (ROOM_W + 1)'(room[ROOM_W-1:0]);
+  endfunction
 
   function automatic logic [ROOM_W-1:0] clip(logic signed [TIME_W-1:0] room);
     if (room[TIME_W-1]) return '0;
@@ -150,9 +157,13 @@ module gep_orpt_tx
   logic              run_negative;
   logic              run_high_nonzero;
   logic              run_big;
+  logic              run_huge;
   logic [ROOM_W-1:0] room_grant_clip;
   logic [ROOM_W-1:0] room_run_clip;
   logic [ROOM_W-1:0] room_clip;
+  logic [  ROOM_W:0] room_grant_wide;
+  logic [  ROOM_W:0] room_run_wide;
+  logic [  ROOM_W:0] room_wide_clip;
   logic              room_negative;
   logic              room_empty;
 
@@ -163,7 +174,9 @@ module gep_orpt_tx
       room_high[HALF_W-1];
   assign run_high_nonzero = room_high[HALF_W-2:0] != (HALF_W - 1)'(run_borrow);
   assign run_big = run_high_nonzero || (room_low[HALF_W-1:CHARGE_W] != '0);
+  assign run_huge = run_high_nonzero || (room_low[HALF_W-1:ROOM_W] != '0);
 
+  assign room_grant_wide = clip_wide(TIME_W'(room_grant));
   assign room_grant_clip = clip(TIME_W'(room_grant));
   assign room_run_clip   = run_negative ? '0 : run_big ? ROOM_W'(1 << CHARGE_W) :
                                                        ROOM_W'(room_low[CHARGE_W-1:0]);
@@ -171,9 +184,27 @@ module gep_orpt_tx
   assign room_negative = room_from_grant ? room_grant[LEN_W+1] : run_negative;
   assign room_empty = room_negative || (room_clip == '0);
 
+  // Same room clipped one bit higher, for the credit
+  assign room_run_wide   = run_negative ? '0 : run_huge ? (ROOM_W + 1)'(1 << ROOM_W) :
+                                                        (ROOM_W + 1)'(room_low[ROOM_W-1:0]);
+  assign room_wide_clip = room_from_grant ? room_grant_wide : room_run_wide;
+
+  // Room after the previous frame's charge
+  // gep_mac still sends the previous frame and its stretched gap after its last beat, so the
+  // next frame can start no earlier than one clock before the previous sof plus its charge.
+  // The credit holds the room left at that time. It is compared beside the room, not merged
+  // with it, so the pick gains no stage. A room clipped at 2^ROOM_W less any charge still
+  // fits every charge, so the credit is exact wherever it decides.
+
+  logic                       sof_taken;
+  logic        [CHARGE_W-1:0] frame_charge;
+  logic signed [CREDIT_W-1:0] credit;
+
+  assign sof_taken = mac_valid && mac_ready && mac_beat.beat.sof;
+
   function automatic logic fits(logic [CHARGE_W-1:0] length, logic negative,
-                                logic [ROOM_W-1:0] room);
-    return !negative && (ROOM_W'(length) <= room);
+                                logic [ROOM_W-1:0] room, logic signed [CREDIT_W-1:0] limit);
+    return !negative && (ROOM_W'(length) <= room) && ($signed({2'b0, ROOM_W'(length)}) <= limit);
   endfunction
 
   logic          wait_done;
@@ -185,8 +216,8 @@ module gep_orpt_tx
   logic [QW-1:0] pick_queue;
 
   assign wait_done = mpcp_sent || (wait_count == '0);
-  assign mpcp_fits = fits(mpcp_charge, room_negative, room_clip);
-  assign host_fits = fits(host_charge, room_negative, room_clip);
+  assign mpcp_fits = fits(mpcp_charge, room_negative, room_clip, credit);
+  assign host_fits = fits(host_charge, room_negative, room_clip, credit);
   assign pick_mpcp = grant_open && mpcp_valid && mpcp_beat.beat.sof && mpcp_fits;
   assign pick_host = grant_open && !discovery && wait_done && host_valid && host_beat.beat.sof &&
                      host_fits;
@@ -201,7 +232,7 @@ module gep_orpt_tx
     for (int q = 0; q < QUEUES; q++) begin
       if (!blocked && !pick_data && queue_nonempty[q]) begin
         if (!head_valid[q]) blocked = 1'b1;
-        else if (fits(CHARGE_W'(head_tq[q]), room_negative, room_clip)) begin
+        else if (fits(CHARGE_W'(head_tq[q]), room_negative, room_clip, credit)) begin
           pick_data  = 1'b1;
           pick_queue = QW'(q);
         end
@@ -235,6 +266,8 @@ module gep_orpt_tx
       wait_count    <= '0;
       mpcp_sent     <= 1'b0;
       data_queue    <= '0;
+      frame_charge  <= '0;
+      credit        <= '0;
     end else begin
       if (grant_exec.valid && core_ready) begin
         grant_open <= 1'b1;
@@ -243,7 +276,9 @@ module gep_orpt_tx
         discovery <= grant_exec.kind == WIN_DISCOVERY;
         wait_count <= mpcp_wait;
         mpcp_sent <= 1'b0;
+        credit <= CREDIT_W'(1 << ROOM_W);
       end else begin
+        if (sof_taken) credit <= $signed({1'b0, room_wide_clip}) - $signed({3'b0, frame_charge});
         if (wait_count != '0) wait_count <= wait_count - 1'b1;
         // Close the grant once nothing can fit any more
         if (grant_open && room_empty) grant_open <= 1'b0;
@@ -251,11 +286,16 @@ module gep_orpt_tx
 
       case (state)
         TX_SELECT: begin
-          if (pick_mpcp) state <= TX_MPCP;
-          else if (pick_host) state <= TX_HOST;
-          else if (pick_data) begin
-            state      <= TX_DATA;
-            data_queue <= pick_queue;
+          if (pick_mpcp) begin
+            state        <= TX_MPCP;
+            frame_charge <= mpcp_charge;
+          end else if (pick_host) begin
+            state        <= TX_HOST;
+            frame_charge <= host_charge;
+          end else if (pick_data) begin
+            state        <= TX_DATA;
+            data_queue   <= pick_queue;
+            frame_charge <= CHARGE_W'(head_tq[pick_queue]);
           end
         end
         TX_MPCP: begin
@@ -437,6 +477,9 @@ module gep_orpt_tx
   logic signed [  TIME_W:0] room_wide;
   logic signed [  TIME_W:0] charge_wide;
   logic        [ROOM_W-1:0] room_full_clip;
+  logic signed [  TIME_W:0] credit_full;
+
+  localparam logic signed [CREDIT_W-1:0] CREDIT_BIG = CREDIT_W'(1 << CHARGE_W);
 
   always @(posedge clk) begin
     room_expected <= margin_end_tq - now.tq - TIME_W'(room_round);
@@ -449,6 +492,14 @@ module gep_orpt_tx
   assign charge_wide    = {1'b0, TIME_W'(mpcp_charge)};
   assign room_full_clip = clip(room_full);
 
+  // Credit at full width
+  always @(posedge clk) begin
+    if (!rst_n) credit_full <= '0;
+    else if (grant_exec.valid && core_ready) credit_full <= (TIME_W + 1)'(1 << ROOM_W);
+    else if (sof_taken)
+      credit_full <= (room_wide < 0 ? '0 : room_wide) - (TIME_W + 1)'(frame_charge);
+  end
+
   a_end_split :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) end_next == now.tq + span_wide);
 
@@ -459,7 +510,13 @@ module gep_orpt_tx
   a_room_clip_exact :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     (room_clip == room_full_clip) && (room_negative == (room_full < 0)) &&
-      (room_empty == (room_full <= 0)) && (mpcp_fits == (charge_wide <= room_wide)));
+      (room_empty == (room_full <= 0)) &&
+      (mpcp_fits == ((charge_wide <= room_wide) && (charge_wide <= credit_full))));
+
+  a_credit_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    (credit_full < (TIME_W + 1)'(1 << CHARGE_W)) ? ((TIME_W + 1)'(credit) == credit_full) :
+                                                    (credit >= CREDIT_BIG));
 
   a_read_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) read_issue |-> read_slot);

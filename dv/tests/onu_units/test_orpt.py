@@ -34,11 +34,21 @@ class Model:
         self.stretch = 3748
         self.overhead = 24
         self.tail = 2
+        self.mpcp_bytes = 89
+        self.host_bytes = 1514
         self.thresholds = [2000, 4000, 6000, 65535]
 
     def tq(self, length):
         wire = max(length, 60) + self.overhead
         return -(-(wire * self.stretch) // 65536)
+
+    def charge(self, frame, host=None):
+        """Length in TQ that the unit charges for a frame it sent."""
+        if frame["mpcpdu"]:
+            return self.tq(self.mpcp_bytes)
+        if host is not None and frame["data"] == host:
+            return self.tq(self.host_bytes)
+        return self.tq(len(frame["data"]))
 
     def admit(self, queue, payload):
         words = sum((len(p) + 7) // 8 for p in self.queues[queue])
@@ -138,17 +148,37 @@ async def compare_report(dut, model, label):
     dut._log.info(f"{label}: 32 REPORT values match")
 
 
-class MacSink:
-    """gep_mac stand-in: ready between frames after a gap, never dropped inside a frame."""
+def mac_words(length):
+    """Words that gep_mac sends for a frame up to the one that holds the Terminate."""
+    return 3 + (max(length, 60) + 4) // 4
 
-    def __init__(self, dut, rng):
+
+class MacSink:
+    """gep_mac stand-in: ready between frames after a gap, never dropped inside a frame.
+
+    With ipg set to (IPG_NUM, IPG_DEN) the gap is the one of the MAC page: the next sof is taken
+    no earlier than the Start word after three idle words and the accumulator's extra words.
+    Otherwise it is 2 to 6 cycles."""
+
+    def __init__(self, dut, rng, ipg=None):
         self.dut = dut
         self.rng = rng
+        self.ipg = ipg
+        self.accumulator = 0
         self.frames = []
         self.partial = None
         self.gap = 0
         self.valid_cycles = []
         cocotb.start_soon(self._run())
+
+    def stretched_gap(self, frame):
+        """Cycles from the eof handshake to the next sof that gep_mac takes."""
+        num, den = self.ipg
+        self.accumulator += (max(len(frame["data"]), 60) + 4) * num
+        extra = self.accumulator // (4 * den)
+        self.accumulator -= extra * 4 * den
+        next_sof = frame["start"] + mac_words(len(frame["data"])) + 3 + extra
+        return next_sof - frame["end"] - 1
 
     async def _run(self):
         dut = self.dut
@@ -182,8 +212,8 @@ class MacSink:
                 self.partial["end"] = now
                 self.partial["data"] = bytes(self.partial["data"])
                 self.frames.append(self.partial)
+                self.gap = self.stretched_gap(self.partial) if self.ipg else self.rng.randint(2, 6)
                 self.partial = None
-                self.gap = self.rng.randint(2, 6)
 
 
 async def fill_queues(dut, rng, model, counters, count, low=60, high=1514):
@@ -249,9 +279,17 @@ async def run_grant(dut, rng, model, sink, length, mpcp=None, host=None, discove
         frame["end"] = unwrap(frame["end"], origin)
         assert frame["start"] >= origin, "frame started before the grant"
     # Walk the frames in order against the model
+    ready = None
     for position, frame in enumerate(sent):
         start_clock = frame["start"]
-        left = end_tq - start_clock // 5 - (1 if start_clock % 5 > end_phase else 0)
+        charge = model.charge(frame, host)
+        if ready is not None:
+            assert (end_clock - ready) // 5 >= charge + model.tail, \
+                f"frame of {charge} TQ started with {(end_clock - ready) // 5} TQ left after " \
+                f"the previous frame's charge"
+        left = (end_clock - max(start_clock, ready if ready is not None else start_clock)) // 5
+        # Earliest start of the next frame, one clock before this sof plus this charge
+        ready = start_clock - 1 + 5 * charge
         if frame["mpcpdu"]:
             assert frame["data"] == mpcp and position == 0, "MPCPDU not first"
             continue
@@ -345,15 +383,16 @@ async def packing_and_priority(dut):
         if grant % 4 == 3:
             await fill_queues(dut, rng, model, counters, 15, low=60, high=1514)
         length = rng.randint(40, 900)
-        # Margin for the MPCPDU wait, the MPCPDU and a short host frame
-        could_fit = any(model.queues[q] and model.tq(len(model.queues[q][0])) + model.tail + 25
-                        <= length for q in range(QUEUES))
+        heads = [model.tq(len(model.queues[q][0])) for q in range(QUEUES) if model.queues[q]]
         mpcp = bytes([0x01, 0x80, 0xC2, 0, 0, 1]) + bytes(rng.getrandbits(8) for _ in range(54)) \
             if rng.random() < 0.7 else None
         host = bytes(rng.getrandbits(8) for _ in range(rng.randint(64, 200))) \
             if rng.random() < 0.3 else None
         sent = await run_grant(dut, rng, model, sink, length, mpcp=mpcp, host=host)
         kinds = ["mpcp" if f["mpcpdu"] else ("host" if f["data"] == host else "data") for f in sent]
+        # Margin for the MPCPDU wait and the MPCPDU, and for the host frame's charge if it went
+        margin = 25 + (model.tq(model.host_bytes) if "host" in kinds else 0)
+        could_fit = any(head + model.tail + margin <= length for head in heads)
         order = {"mpcp": 0, "host": 1, "data": 2}
         assert [order[k] for k in kinds] == sorted(order[k] for k in kinds), f"order {kinds}"
         if mpcp is not None and length > 20:
@@ -547,7 +586,8 @@ async def registers(dut):
 
 def unused_heads(model, sent, origin, end_clock, slack):
     """Head frames that would still have fitted after the last frame of a grant."""
-    last = max([frame["end"] for frame in sent], default=origin)
+    last = max([max(frame["end"], frame["start"] - 1 + 5 * model.charge(frame))
+                for frame in sent], default=origin)
     room = end_clock - last
     return [(q, model.tq(len(model.queues[q][0]))) for q in range(QUEUES)
             if model.queues[q] and 5 * (model.tq(len(model.queues[q][0])) + model.tail) + slack
@@ -733,4 +773,62 @@ async def charge_full_range(dut):
     assert [f["data"] for f in sent] == [frame], f"data frame not sent in a grant of {fit} TQ"
     dut._log.info(f"data frame of 2000 bytes: held in {fit - 1} TQ, sent in {fit} TQ")
     assert not counters.of(CNT_ORPT_DROP)
+    dog.stop()
+
+
+@cocotb.test()
+async def fec_gap_fit(dut):
+    """With the FEC gap of gep_mac a frame starts only when the previous frame's charge leaves
+    room for it, and every frame ends by the end of the grant."""
+    rng = seed_rng(dut)
+    dog = await start_open(dut, rng, watchdog_cycles=300_000)
+    dut.onu_llid.value = ONU_LLID
+    sink = MacSink(dut, rng, ipg=(32, 223))
+    model = Model()
+    mpcp_wait = 16
+    first = bytes(rng.getrandbits(8) for _ in range(1915))
+    second = bytes(rng.getrandbits(8) for _ in range(220))
+    first_tq, second_tq = model.tq(len(first)), model.tq(len(second))
+    total = first_tq + second_tq
+    dut._log.info(f"charges {first_tq} and {second_tq} TQ, grants from {total - 16} TQ")
+
+    # Sweep the grant one TQ at a time until the second frame has gone in three grants
+    both = 0
+    length = total - 16
+    while both < 3:
+        assert length < total + 40, "the second frame never followed the first"
+        for queue, payload in ((0, first), (1, second)):
+            if not model.queues[queue]:
+                model.admit(queue, payload)
+                await send_axis(dut, rng, payload, queue, gap_prob=0.0)
+        await settle(dut)
+        origin, sent = await pulse_grant(dut, sink, length)
+        end_clock = origin + 5 * length
+
+        # Every frame's Terminate leaves before the end of the grant
+        for frame in sent:
+            last_word = frame["start"] + mac_words(len(frame["data"])) - 1
+            assert last_word < end_clock, \
+                f"grant of {length} TQ: frame of {len(frame['data'])} bytes ends at clock " \
+                f"{last_word}, {last_word - end_clock + 1} clocks past the end {end_clock}"
+
+        # The first data decision comes once the MPCPDU wait is over
+        data = [frame["data"] for frame in sent]
+        first_fits = 5 * length - mpcp_wait >= 5 * (first_tq + model.tail)
+        assert (first in data) == first_fits, \
+            f"grant of {length} TQ: first frame sent {first in data}, expected {first_fits}"
+        if first_fits:
+            start = sent[data.index(first)]["start"]
+            room = (end_clock - (start - 1 + 5 * first_tq)) // 5
+            expect = room >= second_tq + model.tail
+            assert (second in data) == expect, \
+                f"grant of {length} TQ: second frame sent {second in data} with {room} TQ " \
+                f"left after the first frame's charge"
+            both += expect
+        else:
+            assert data == [second], f"grant of {length} TQ: the second frame did not go alone"
+        for payload in data:
+            model.queues[0 if payload == first else 1].popleft()
+        dut._log.info(f"grant of {length} TQ: {[len(payload) for payload in data]} bytes sent")
+        length += 1
     dog.stop()
