@@ -21,7 +21,10 @@ tokens, so a link with nothing reported still reports once per cycle.
 The data part is computed as follows, all in TQ.
 
 #. The elapsed time is ``now - last visit``, clamped to 65,535 TQ (and treated
-   as 65,535 when the modular difference is negative).
+   as 65,535 when the modular difference is negative). ``now`` is taken once,
+   when the visit reads the entry, and the same time is written back as the
+   last visit, so successive refills cover the time between the stamps
+   exactly.
 #. Guaranteed tokens grow by ``committed rate x elapsed`` and saturate at the
    guaranteed bucket. Peak tokens grow by ``peak rate x elapsed`` and saturate
    at the peak bucket. Rates are fractions of the line rate in 0.16 fixed point
@@ -82,7 +85,7 @@ end of the last placed window, is more than ``AHEAD_LIMIT_TQ`` ahead of local
 time. The lead is ``timeline_end - now`` modulo 2^32, and it stops the engine
 only from ``AHEAD_LIMIT_TQ + 1`` up to 2^31 - 1 TQ, so a ``timeline_end`` that
 has fallen behind local time never does. The stop takes effect in the cycle
-after the one in which the lead is seen. The reset value is the lead (185 TQ)
+after the one in which the lead is seen. The reset value is the lead (213 TQ)
 plus the largest RTT (12,500 TQ) plus one maximum window (619 TQ with the reset
 guard bands). A granting visit sets the link's outstanding flag, and the
 window-closed message from gep_usmon with the same generation clears it. A
@@ -172,7 +175,7 @@ Register offsets are byte offsets in the unit's window (word index times 4).
    * - 0x14
      - AHEAD_LIMIT_TQ
      - 31:0
-     - 13,304
+     - 13,332
      - Largest lead of ``timeline_end`` over local time
    * - 0x18
      - CYCLE_TQ
@@ -405,6 +408,16 @@ visit sees a known time and every grant is compared exactly.
      - A 1 Gb/s discovery grant follows a held 10 Gb/s one with the timeline
        past the run-ahead limit and messages waiting, and the next discovery
        waits for the limit before its first grant
+   * - ``test_dba.test_time_load_with_timeline``
+     - With the unit's own timeline and AHEAD_LIMIT_TQ at 2,685, local time
+       loaded 7,974 TQ back, 7,974 TQ forward and 2^23 TQ back with the
+       allocator idle: the first discovery grant within 5 TQ of the enable and
+       both links visited at once
+   * - ``test_dba.test_refill_between_stamps``
+     - Four links with random allowances and EXCESS_TQ at 2^32 - 1, saturated
+       and lightly loaded: after every grant the service entry holds the
+       model's refill over the time between its last-visit stamps, less the
+       charge of the grant
    * - ``test_dba.test_disc_rates_mid_period``
      - Writes to DISC_RATES in mid-period apply at the next discovery without
        moving the period, a mask cleared and set again opens a window at

@@ -11,9 +11,11 @@ and occupies ``ON + SYNC_TQ + L + OFF`` TQ from A. Here ``now`` is the local
 time two cycles after the grant is accepted, plus one TQ that covers the
 placement pipeline. ``next_free`` then moves to the end of the window, so two
 windows never overlap, guards included. When ``next_free`` falls behind local
-time it is pulled up to it, so the stored time never ages. When it is more than
-2^24 TQ ahead, which only a load of local time can cause, it is pulled back to
-local time. All comparisons are modular, so placement is unaffected by the wrap
+time it is pulled up to it, so the stored time never ages. A load of local time
+(``now_loaded``) sets ``next_free`` to the loaded time, back or forward, so the
+allocator's pacing goes on at once in the new time base. When ``next_free`` is
+more than 2^24 TQ ahead, which only a load that meets a placement can leave, it
+is pulled back to local time as well. All comparisons are modular, so placement is unaffected by the wrap
 of local time at 2^32 TQ.
 
 For each placed window the timeline writes one window ring entry and presents
@@ -54,26 +56,51 @@ Lead and deadline
 
 The lead must cover the wait of a GATE request behind a full MPCP FIFO and the
 request held in the timeline's own output register (five GATEs of 25 cycles
-with the FEC stretch), one maximum data frame (442 cycles), four cycles of
+with the FEC stretch), the largest frame that the block sends, four cycles of
 phase alignment, eight cycles of pipeline and the ONU processing allowance with
-one GATE time. The reset values are:
+one GATE time.
+
+The largest frame is a data or host frame of 2,000 bytes from the DA to the end
+of the payload, so B is 2,004 bytes with the FCS. With the gap rule of gep_mac
+at IPG_NUM 32 and IPG_DEN 223, and the accumulator left at its largest
+remainder of 891 by the frames before, it takes 579 cycles from its Start word
+to the next Start word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+   * - Preamble
+     - 2
+   * - 2,004 bytes and the Terminate, ceil(2,005 / 4)
+     - 502
+   * - Minimum gap
+     - 3
+   * - Stretch, floor((891 + 2,004 x 32) / (4 x 223))
+     - 72
+   * - Total
+     - 579
+
+A 64-byte GATE takes 2 + 17 + 3 + floor((891 + 64 x 32) / 892) = 25 cycles
+by the same rule. The reset values are:
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
      - Reset value
-   * - Queueing and alignment, 125 + 442 + 4 + 8 cycles
-     - 116 TQ
+   * - Queueing and alignment, 125 + 579 + 4 + 8 cycles
+     - 144 TQ
    * - ``ONU_PROC_TQ``
      - 64 TQ
    * - ``GATE_TQ``
      - 5 TQ
    * - ``LEAD_TQ``
-     - 185 TQ
+     - 213 TQ
 
 When a GATE request is first presented, ``deadline - now`` is at least
-``LEAD_TQ - ONU_PROC_TQ - GATE_TQ`` (116 TQ at reset). This is asserted in the
+``LEAD_TQ - ONU_PROC_TQ - GATE_TQ`` (144 TQ at reset). This is asserted in the
 RTL and proved by the formal harness.
 
 Flow control
@@ -108,8 +135,8 @@ with ``ring_rd_slot``. A slot is readable from the cycle after ``ring_tail``
 has moved past it.
 
 Note that a load of local time while a grant is being placed leaves that one
-window placed against the old time. You should load local time with the
-allocator idle.
+window placed against the old time, and windows placed before a load keep
+their old times. You should load local time with the allocator idle.
 
 Burst-start strobe
 ------------------
@@ -118,7 +145,8 @@ Burst-start strobe
 start A of every window, discovery windows included. A is a TQ boundary, so the
 strobe fires at the cycle at which ``5 x (A - now.tq) - now.phase`` equals
 ``BURST_LEAD_CYC``. A window placed with less than that margin (possible only
-when ``LEAD_TQ`` is programmed below the strobe lead) strobes at once.
+when ``LEAD_TQ`` is programmed below the strobe lead) strobes late, within the
+bound given below.
 
 Link timing
 -----------
@@ -144,7 +172,7 @@ Registers
    * - 0x00
      - LEAD_TQ
      - 15:0
-     - 185
+     - 213
      - Lead of a window over local time plus RTT
    * - 0x04
      - SYNC_TQ
@@ -343,15 +371,33 @@ Burst-start strobe and burst rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``burst_start`` pulses BURST_LEAD_CYC clocks before A for a 10 Gb/s window and
-BURST_LEAD_1G_CYC clocks before A for a 1 Gb/s window. ``burst_rate`` takes
-the window's rate in the cycle of the pulse and keeps it until the next one.
-Strobes come in window order, at least one cycle apart. When the strobe time
-of a window falls before that of the previous window, because the two leads
-differ by more than the windows are apart, it fires in the cycle after the
-previous strobe. When the window after it is also due by then, that one
-fires up to six cycles after the forced strobe, because only two windows are
-counted ahead. Keep the two leads within five times the shortest window of
-each other, in clocks, to avoid this. The reset values are equal.
+BURST_LEAD_1G_CYC clocks before A for a 1 Gb/s window. This clock is the
+window's strobe time. ``burst_rate`` takes the window's rate in the cycle of
+the pulse and keeps it until the next one. Strobes come in window order, at
+least one cycle apart, and never before their strobe time.
+
+A strobe is forced when it cannot fire at its strobe time, because that time
+falls at or before the previous strobe (the two leads differ by more than the
+windows are apart) or because its window was placed too late. A forced strobe
+fires no later than 3 cycles after the previous strobe, or 8 cycles after the
+clock in which its window was placed if that is later. The bound holds for a
+run of forced strobes of any length, because the strobe reads window starts
+ahead into a queue of four and counts two windows at a time.
+
+The strobe is not held back by the previous burst. A strobe whose lead reaches
+back past the last data of the previous window resets the receiver and
+switches ``burst_rate`` while that burst is still arriving, so the receiver
+loses the rest of it. A forced strobe can even fire before the previous
+window begins. To avoid both, keep every rate's strobe lead at most five
+times the laser-off time of every window, in clocks (BURST_LEAD_CYC and
+BURST_LEAD_1G_CYC no more than 5 x laser-off, and 5 x DISC_OFF for discovery
+windows). Because every window is longer than its laser-off, no strobe is
+then forced by the leads. Keep also 5 x ``LEAD_TQ`` at least the strobe
+lead of either rate plus 12 cycles, so that no window is placed inside its
+lead. A strobe that still comes late reaches the receiver before the first
+data as long as it fires before A + laser-on + sync time, which the guard
+times ahead of the window must cover. The reset values of both leads are
+64 clocks, within 5 x 32 TQ of laser-off.
 
 Tables, ports and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -412,7 +458,7 @@ entry is compared exactly with the model.
        or back
    * - ``test_usched.test_r9_deadline_lead``
      - Design review R9: deadline room at every first presentation, and every
-       GATE taken before its deadline after waits up to 554 cycles
+       GATE taken before its deadline after waits up to 691 cycles
    * - ``test_usched.test_ring_full``
      - Back-pressure at 255 windows
    * - ``test_usched.test_discovery_and_strobe``
@@ -449,6 +495,14 @@ entry is compared exactly with the model.
    * - ``test_usched.test_strobe_order_two_leads``
      - ``burst_rate``, and strobes forced one cycle behind the previous one
        by a 1 Gb/s lead 380 cycles longer
+   * - ``test_usched.test_time_load_moves_timeline``
+     - ``next_free`` takes the loaded time after loads 7,974 TQ back, 7,974 TQ
+       forward and 2^23 TQ back with the timeline over 20,000 TQ ahead, and
+       the next window is placed against the new time
+   * - ``test_usched.test_strobe_chain_bound``
+     - A run of 54 strobes forced behind forced ones by a 1 Gb/s lead of
+       1,500 clocks against 20, and 1 Gb/s windows placed inside their lead,
+       each within the bound of the forced strobe and never early
 
 Non-overlap, the second invariant of the dual-rate upstream, the deadline room
 and the guard offset of the first data TQ are checked on the placement stage
@@ -461,4 +515,6 @@ free, with any gap that covers the difference of the delays, and is bounded at
 unit's gap is the least one that covers the difference is a concurrent
 assertion. An induction proof of the placement has not
 closed, so the result is bounded, and the formal proofs page gives the reason
-for the depth. The same properties are concurrent assertions in the RTL.
+for the depth. The same properties are concurrent assertions in the RTL, and
+so is the bound of the forced strobe, checked against each window's strobe
+time and placement clock while local time runs.

@@ -54,7 +54,11 @@ module tb_dba
     output logic [15:0] grant_length,
     output logic [ 1:0] grant_kind,
     output logic        grant_rate,
-    input  logic [31:0] timeline_end
+    input  logic [31:0] timeline_end,
+
+    // Own timeline in place of the test's grant_ready and timeline_end
+    input  logic        timeline_on,
+    output logic [31:0] timeline_placed
 );
 
   localparam gep_cfg_t CFG = gep_cfg_make(GEP_OLT, LLIDS);
@@ -68,6 +72,13 @@ module tb_dba
   gep_llid_msg_t retired;
   gep_wclose_t   wclose;
   gep_grant_t    grant;
+  gep_cfg_rsp_t  dba_rsp;
+  gep_cfg_rsp_t  usched_rsp;
+  logic          now_loaded;
+  logic          usched_ready;
+  gep_time_t     usched_end;
+  logic          dba_ready;
+  gep_time_t     dba_end;
 
   tb_usched_clock u_clock (
       .clk       (clk),
@@ -77,7 +88,8 @@ module tb_dba
       .load_tq   (time_load_tq),
       .load_phase('0),
       .set       ('0),
-      .now       (now)
+      .now       (now),
+      .loaded    (now_loaded)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,7 +146,7 @@ module tb_dba
       .core_ready  (core_ready),
       .init_done   (init_done),
       .cfg_req     (cfg_req),
-      .cfg_rsp     (cfg_rsp),
+      .cfg_rsp     (dba_rsp),
       .cnt_evt     (cnt_evt),
       .now         (now),
       .report      (report),
@@ -143,8 +155,58 @@ module tb_dba
       .wclose      (wclose),
       .grant       (grant),
       .grant_valid (grant_valid),
-      .grant_ready (grant_ready),
-      .timeline_end(timeline_end)
+      .grant_ready (dba_ready),
+      .timeline_end(dba_end)
   );
+
+  // Place grants on a timeline with every link at zero RTT
+  gep_gate_req_t  unused_gate_req;
+  logic           unused_gate_valid;
+  logic           unused_ltim_ack;
+  gep_window_t    unused_ring_data;
+  logic     [7:0] ring_tail;
+  gep_rx_delays_t unused_rx_delay;
+  gep_rx_sel_t    unused_rx_sel;
+  logic           unused_burst_start;
+  gep_rate_e      unused_burst_rate;
+  gep_cnt_evt_t   unused_usched_evt;
+  logic           unused_usched_init;
+
+  gep_usched #(
+      .CFG(CFG)
+  ) u_usched (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .core_ready    (core_ready),
+      .init_done     (unused_usched_init),
+      .cfg_req       (cfg_req),
+      .cfg_rsp       (usched_rsp),
+      .cnt_evt       (unused_usched_evt),
+      .now           (now),
+      .now_loaded    (now_loaded),
+      .grant         (grant),
+      .grant_valid   (grant_valid && timeline_on),
+      .grant_ready   (usched_ready),
+      .timeline_end  (usched_end),
+      .gate_req      (unused_gate_req),
+      .gate_req_valid(unused_gate_valid),
+      .gate_req_ready(1'b1),
+      .ltim          ('0),
+      .ltim_ack      (unused_ltim_ack),
+      .ring_rd_en    (1'b0),
+      .ring_rd_slot  ('0),
+      .ring_rd_data  (unused_ring_data),
+      .ring_tail     (ring_tail),
+      .ring_head     (ring_tail),
+      .rx_delay      (unused_rx_delay),
+      .rx_sel        (unused_rx_sel),
+      .burst_start   (unused_burst_start),
+      .burst_rate    (unused_burst_rate)
+  );
+
+  assign dba_ready = timeline_on ? usched_ready : grant_ready;
+  assign dba_end = timeline_on ? usched_end : timeline_end;
+  assign timeline_placed = usched_end;
+  assign cfg_rsp = dba_rsp | usched_rsp;
 
 endmodule

@@ -89,6 +89,7 @@ module tb_usched
   localparam gep_cfg_t CFG = gep_cfg_make(GEP_OLT, LLIDS);
 
   gep_now_t       now;
+  logic           now_loaded;
   gep_cfg_req_t   cfg_req;
   gep_cfg_rsp_t   cfg_rsp;
   gep_cnt_evt_t   cnt_evt;
@@ -108,7 +109,8 @@ module tb_usched
       .load_tq   (time_load_tq),
       .load_phase('0),
       .set       ('0),
-      .now       (now)
+      .now       (now),
+      .loaded    (now_loaded)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,6 +189,7 @@ module tb_usched
       .cfg_rsp       (cfg_rsp),
       .cnt_evt       (cnt_evt),
       .now           (now),
+      .now_loaded    (now_loaded),
       .grant         (grant),
       .grant_valid   (grant_valid),
       .grant_ready   (grant_ready),

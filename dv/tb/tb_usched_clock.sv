@@ -10,8 +10,15 @@ module tb_usched_clock
     input  gep_time_t     load_tq,
     input  gep_phase_t    load_phase,
     input  gep_time_set_t set,
-    output gep_now_t      now
+    output gep_now_t      now,
+    output logic          loaded
 );
+
+  // Flag the first clock of a loaded time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loaded <= 1'b0;
+    else loaded <= load_valid || set.valid;
+  end
 
   // Count TQ of five clocks
   always_ff @(posedge clk or negedge rst_n) begin

@@ -96,6 +96,7 @@ module formal_usched_place
       .clk          (clk),
       .rst_n        (rst_n),
       .now_tq       (now_tq),
+      .now_loaded   (1'b0),
       .lead         (lead),
       .proc_gate    (proc_gate),
       .in_valid     (in_valid && grant_ok),

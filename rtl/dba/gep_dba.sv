@@ -319,6 +319,7 @@ module gep_dba
   );
 
   // Refill the tokens and size the grant
+  gep_time_t            visit_now;
   logic     [TOK_W-1:0] gtok_new;
   logic     [TOK_W-1:0] ptok_new;
   logic                 size_done;
@@ -471,7 +472,7 @@ module gep_dba
       E_VIS_WRITE: begin
         svc_next.gtok        = gtok_new - {size_gused, {FRAC_W{1'b0}}};
         svc_next.ptok        = ptok_new - {size_pused, {FRAC_W{1'b0}}};
-        svc_next.last        = now.tq;
+        svc_next.last        = visit_now;
         svc_next.outstanding = 1'b1;
       end
       default:   ;
@@ -653,6 +654,11 @@ module gep_dba
 
   assign retired.valid = retire_now;
   assign retired.llid  = LLID_W'(retire_llid);
+
+  // Stamp the visit with the time its refill was measured from
+  always_ff @(posedge clk) begin
+    if (state == E_VIS_DECIDE) visit_now <= now.tq;
+  end
 
   // Capture table words
   always_ff @(posedge clk) begin

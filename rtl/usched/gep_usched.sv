@@ -72,7 +72,7 @@ module gep_usched
     REG_RX_DELAY_1G   = 16'd12
   } reg_e;
 
-  localparam gep_len_t LEAD_RESET = 16'd185;
+  localparam gep_len_t LEAD_RESET = 16'd213;
   localparam gep_len_t SYNC_RESET = 16'd32;
   localparam gep_len_t MAX_RTT_RESET = 16'd12500;
   localparam gep_len_t ONU_PROC_RESET = 16'd64;
@@ -414,6 +414,7 @@ module gep_usched
       .clk          (clk),
       .rst_n        (rst_n),
       .now_tq       (now.tq),
+      .now_loaded   (now_loaded),
       .lead         (lead),
       .proc_gate    (proc_gate),
       .in_valid     (place_valid),
@@ -626,6 +627,8 @@ module gep_usched
       prev_valid <= 1'b1;
       prev_end   <= out_win_end;
       prev_rate  <= place_rate;
+    end else if (now_loaded) begin
+      prev_valid <= 1'b0;
     end
   end
 
@@ -651,6 +654,73 @@ module gep_usched
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     out_valid && prev_valid && (gep_time_t'(prev_end - now.tq) < gep_time_t'(1 << 24))
     |-> drain_room >= 0);
+
+  // Follow each strobe from its placement, while local time runs one clock a cycle
+  localparam int unsigned FORCED_AFTER_STROBE = 3;
+  localparam int unsigned FORCED_AFTER_PLACE = 8;
+  localparam longint TIME_CLOCKS = 64'(CLOCKS_PER_TQ) << TIME_W;
+
+  longint          check_cycle;
+  longint          steady_since;
+  longint          strobe_due    [RING];
+  longint          strobe_placed [RING];
+  logic    [  7:0] strobe_slot_q;
+  longint          strobe_last;
+  longint          strobe_latest;
+  longint          now_clocks;
+  longint          now_clocks_q;
+  longint          place_ahead;
+  logic            strobe_tracked;
+
+  assign now_clocks = longint'(CLOCKS_PER_TQ) * longint'(now.tq) + longint'(now.phase);
+  assign place_ahead = longint'(CLOCKS_PER_TQ) * longint'($signed(out_win_start - now.tq)) -
+                       longint'(now.phase) -
+                       longint'((place_rate == RATE_1G) ? 64'(burst_lead_1g) : 64'(burst_lead));
+  assign strobe_tracked = (strobe_placed[strobe_slot_q] > steady_since);
+
+  always_comb begin
+    strobe_latest = strobe_due[strobe_slot_q];
+    if (strobe_last + longint'(FORCED_AFTER_STROBE) > strobe_latest) begin
+      strobe_latest = strobe_last + longint'(FORCED_AFTER_STROBE);
+    end
+    if (strobe_placed[strobe_slot_q] + longint'(FORCED_AFTER_PLACE) > strobe_latest) begin
+      strobe_latest = strobe_placed[strobe_slot_q] + longint'(FORCED_AFTER_PLACE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_cycle   <= 0;
+      steady_since  <= 0;
+      strobe_slot_q <= '0;
+      strobe_last   <= 0;
+      now_clocks_q  <= 0;
+    end else begin
+      check_cycle  <= check_cycle + 1;
+      now_clocks_q <= now_clocks;
+      if ((now_clocks - now_clocks_q + TIME_CLOCKS) % TIME_CLOCKS != 1) steady_since <= check_cycle;
+      if (burst_start) begin
+        strobe_slot_q <= strobe_slot_q + 1'b1;
+        strobe_last   <= check_cycle;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid) begin
+      strobe_due[ring_tail]    <= check_cycle + place_ahead;
+      strobe_placed[ring_tail] <= check_cycle;
+    end
+  end
+
+  // A strobe is never early, and a forced one keeps its bound
+  a_strobe_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    burst_start && strobe_tracked |-> check_cycle >= strobe_due[strobe_slot_q]);
+
+  a_strobe_forced_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    burst_start && strobe_tracked |-> check_cycle <= strobe_latest);
 
   a_gate_deadline_room :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) gate_new |-> $signed(

@@ -6,6 +6,7 @@ module gep_usched_place
     input logic                clk,
     input logic                rst_n,
     input gep_time_t           now_tq,
+    input logic                now_loaded,
     input gep_len_t            lead,
     input logic      [LEN_W:0] proc_gate,
 
@@ -107,8 +108,9 @@ module gep_usched_place
   assign free_end = next_free + TIME_W'(s1_total_gap);
   assign win_end = take_free ? free_end : s1_cand_end;
 
-  // Pull next_free up to local time when it falls behind, and back to it when
-  // it runs implausibly far ahead, which only a load of local time can cause.
+  // Move next_free to local time when it falls behind, when local time is
+  // loaded, and when it runs implausibly far ahead. The last only follows a
+  // load that met a placement.
   assign free_ahead = next_free - now_tq;
   assign free_behind = free_ahead[TIME_W-1];
   assign free_far = !free_ahead[TIME_W-1] && (free_ahead[TIME_W-2:FAR_BIT] != '0);
@@ -116,7 +118,7 @@ module gep_usched_place
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) next_free <= '0;
     else if (s1_valid) next_free <= win_end;
-    else if (free_behind || free_far) next_free <= now_tq;
+    else if (now_loaded || free_behind || free_far) next_free <= now_tq;
   end
 
   logic                  s2_valid;

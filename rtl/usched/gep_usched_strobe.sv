@@ -22,41 +22,58 @@ module gep_usched_strobe
 );
 
   localparam int unsigned ENTRIES = 2;
+  localparam int unsigned QUEUE = 4;
+  localparam int unsigned QUEUE_AW = 2;
   localparam int unsigned START_W = TIME_W - 1;
   localparam int unsigned DIFF_W = 24;
   localparam int unsigned CYC_W = DIFF_W + 4;
 
   // Fetch window starts ahead of the strobe
-  logic [        7:0] next_slot;
-  logic               fetch_wait;
-  logic               fetch_done;
-  logic [       31:0] fetched;
-  logic [ENTRIES-1:0] entry_armed;
-  logic               fill_sel;
-  logic               head_sel;
-  logic               fire_any;
+  //
+  // Reads are pipelined into a short queue, so a run of overdue windows is
+  // fed from flops and never waits for the shared read port.
+  logic [         7:0] next_slot;
+  logic                fetch_wait;
+  logic [QUEUE_AW:0]   queue_count;
+  logic [QUEUE_AW-1:0] queue_rd;
+  logic [QUEUE_AW-1:0] queue_wr;
+  logic [        31:0] queue_word [QUEUE];
+  logic                queue_pop;
+  logic [ENTRIES-1:0]  entry_armed;
+  logic [ENTRIES-1:0]  entry_fire;
+  logic                fill_sel;
+  logic                head_sel;
+  logic                fire_any;
 
   assign rd_slot = next_slot;
-  assign rd_req  = !fetch_wait && !fetch_done && (entry_armed != '1) && (next_slot != ring_tail);
+  assign rd_req = (next_slot != ring_tail) &&
+                  (queue_count + (QUEUE_AW + 1)'(fetch_wait) < (QUEUE_AW + 1)'(QUEUE));
+
+  // Load the next entry from the queue when it is free or fires now
+  assign queue_pop = (queue_count != '0) && (!entry_armed[fill_sel] || entry_fire[fill_sel]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_wait <= 1'b0;
-      fetch_done <= 1'b0;
-      next_slot  <= '0;
-      fill_sel   <= 1'b0;
-      head_sel   <= 1'b0;
+      fetch_wait  <= 1'b0;
+      next_slot   <= '0;
+      queue_count <= '0;
+      queue_rd    <= '0;
+      queue_wr    <= '0;
+      fill_sel    <= 1'b0;
+      head_sel    <= 1'b0;
     end else begin
       fetch_wait <= rd_req && rd_grant;
-      fetch_done <= fetch_wait;
       if (rd_req && rd_grant) next_slot <= next_slot + 1'b1;
-      if (fetch_done) fill_sel <= !fill_sel;
+      if (fetch_wait) queue_wr <= queue_wr + 1'b1;
+      if (queue_pop) queue_rd <= queue_rd + 1'b1;
+      queue_count <= queue_count + (QUEUE_AW + 1)'(fetch_wait) - (QUEUE_AW + 1)'(queue_pop);
+      if (queue_pop) fill_sel <= !fill_sel;
       if (fire_any) head_sel <= !head_sel;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fetch_wait) fetched <= rd_data;
+    if (fetch_wait) queue_word[queue_wr] <= rd_data;
   end
 
   // Register the firing points with the pipeline allowance
@@ -95,9 +112,10 @@ module gep_usched_strobe
     logic                      cyc_valid;
     logic signed [  CYC_W-1:0] cycles;
 
-    assign fetch_land = fetch_done && (fill_sel == entry[0]);
+    assign fetch_land = queue_pop && (fill_sel == entry[0]);
     assign fire = entry_due[entry] && (head_sel == entry[0]);
     assign entry_armed[entry] = armed;
+    assign entry_fire[entry] = fire;
     assign entry_rate[entry] = rate;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -115,8 +133,8 @@ module gep_usched_strobe
 
     always_ff @(posedge clk) begin
       if (fetch_land) begin
-        start_time <= fetched[START_W-1:0];
-        rate       <= gep_rate_e'(fetched[START_W]);
+        start_time <= queue_word[queue_rd][START_W-1:0];
+        rate       <= gep_rate_e'(queue_word[queue_rd][START_W]);
       end
     end
 
@@ -169,7 +187,11 @@ module gep_usched_strobe
 
   a_fill_free :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-    fetch_done |-> !entry_armed[fill_sel]);
+    queue_pop |-> !entry_armed[fill_sel] || entry_fire[fill_sel]);
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    fetch_wait |-> queue_count < (QUEUE_AW + 1)'(QUEUE) || queue_pop);
 
   a_fire_armed :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)

@@ -8,14 +8,15 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from timeline_bench import (UNIT_DBA, cfg_access, load_time, now_tq, reg_read, reg_write,
                             reset_again, start, val)
-from model.dba import Allocator, Allowance, DbaRegisters
+from model.dba import (FRAC, Allocator, Allowance, DbaRegisters, charge, elapsed_since,
+                       refill)
 from model.mpcp import BCAST_LLID, TIME_MOD, tq_diff
 from model.rates import RATE_1G, RATE_10G
 from model.timeline import KIND_DISCOVERY, KIND_NORMAL
 
 IDLE_INPUTS = ["report_valid", "report_llid", "report_gen", "report_sets", "report_totals",
                "reg_valid", "reg_llid", "reg_gen", "reg_registered", "reg_rate", "wclose_valid",
-               "wclose_llid", "wclose_gen", "grant_ready", "timeline_end"]
+               "wclose_llid", "wclose_gen", "grant_ready", "timeline_end", "timeline_on"]
 
 REG_CTRL, REG_DISC_PERIOD, REG_DISC_LEN, REG_REPORT, REG_MAX_FRAME = range(5)
 REG_AHEAD_LIMIT, REG_CYCLE, REG_EXCESS, REG_STATUS = range(5, 9)
@@ -185,7 +186,7 @@ async def test_reset_values(dut):
     """Registers and the allowance table reset to a working configuration."""
     dog, bench, model = await setup(dut, ctrl=3)
     expect = {REG_DISC_PERIOD: 62500, REG_DISC_LEN: 1024, REG_REPORT: 10, REG_MAX_FRAME: 88,
-              REG_AHEAD_LIMIT: 13304, REG_CYCLE: 15625, REG_EXCESS: 15625, REG_DISC_RATES: 0x1,
+              REG_AHEAD_LIMIT: 13332, REG_CYCLE: 15625, REG_EXCESS: 15625, REG_DISC_RATES: 0x1,
               REG_DISC_LEN_1G: 1024, REG_REPORT_1G: 52, REG_MAX_FRAME_1G: 825}
     for index, value in expect.items():
         got = await reg_read(dut, UNIT_DBA, index)
@@ -984,4 +985,114 @@ async def test_disc_rates_mid_period(dut):
     await bench.cycles(2 * period * 5)
     assert len(bench.disc) == seen + 2, "a discovery opened with DISC_EN clear"
     dut._log.info("a write during a discovery pair took effect at the next discovery")
+    dog.stop()
+
+
+# Local time loaded with the allocator idle, on the unit's own timeline
+
+UNIT_USCHED = 7
+US_MAX_RTT = 2
+US_NEXT_FREE = 7
+
+
+@cocotb.test()
+async def test_time_load_with_timeline(dut):
+    """Discovery and visits go on at once after a load of local time back or forward."""
+    limit = 2685
+    dog, bench, model = await setup(dut, ctrl=0, ahead_limit=limit, disc_period=3000, disc_len=40)
+    await reg_write(dut, UNIT_USCHED, US_MAX_RTT, 100)
+    dut.timeline_on.value = 1
+    for llid in (3, 4):
+        await bench.register(llid, 1)
+        await bench.report(llid, 1, [200])
+    for step, name in ((-7974, "back"), (7974, "forward"), (-(1 << 23), "back")):
+        await reg_write(dut, UNIT_DBA, REG_CTRL, 0)
+        await bench.cycles(5 * 3000)
+        before = now_tq(dut)
+        ahead = tq_diff(val(dut.timeline_placed), before)
+        await load_time(dut, (before + step) % TIME_MOD)
+        loaded = now_tq(dut)
+        next_free = await reg_read(dut, UNIT_USCHED, US_NEXT_FREE)
+        dut._log.info("local time loaded %d TQ %s with the timeline %d TQ ahead, NEXT_FREE "
+                      "%d TQ ahead of it", abs(step), name, ahead, tq_diff(next_free, loaded))
+        disc_seen, grants_seen = len(bench.disc), len(bench.grants)
+        for llid in (3, 4):
+            await bench.wclose(llid, 1)
+        await reg_write(dut, UNIT_DBA, REG_CTRL, 3)
+        enabled = now_tq(dut)
+        await bench.cycles(5 * 100)
+        assert len(bench.disc) > disc_seen, \
+            f"no discovery window within 100 TQ of the enable after a load {name}"
+        first = bench.disc[disc_seen]
+        assert tq_diff(first.now, enabled) <= 5, \
+            f"the first discovery grant came {tq_diff(first.now, enabled)} TQ after the enable"
+        links = sorted(grant.llid for grant in bench.grants[grants_seen:])
+        assert links == [3, 4], f"visits after a load {name} granted {links}"
+        dut._log.info("discovery %d TQ and both visits %d TQ after the enable",
+                      tq_diff(first.now, enabled), tq_diff(bench.grants[-1].now, enabled))
+    dog.stop()
+
+
+# Refill over the time between the visit stamps
+
+@cocotb.test()
+async def test_refill_between_stamps(dut):
+    """Each visit refills for exactly the time between the last-visit stamps of the link."""
+    dog, bench, model = await setup(dut, ctrl=1, excess=(1 << 32) - 1)
+    rng = random.Random(93)
+    llids = [3, 70, 200, 511]
+    allowances = {}
+    for llid in llids:
+        allowances[llid] = Allowance(crate=rng.randrange(0x100, 0x2000),
+                                     prate=rng.randrange(0x100, 0x4000),
+                                     gbucket=rng.randrange(64, 4000),
+                                     pbucket=rng.randrange(64, 65536),
+                                     max_grant=rng.randrange(100, 3000))
+        await cfg_access(dut, UNIT_DBA, llid, write=True, wdata=allowances[llid].pack(),
+                         table=TBL_ALLOWANCE)
+
+    async def service(llid):
+        entry, err, _ = await cfg_access(dut, UNIT_DBA, llid, table=TBL_SERVICE)
+        assert not err, f"service read of llid {llid} refused"
+        return entry & 0xFFFFFFFF, entry >> 32 & 0xFFFFFFFF, entry >> 64 & 0xFFFFFFFF
+
+    entries = {}
+    for llid in llids:
+        await bench.register(llid, 1)
+    await bench.wait_grants(len(llids))
+    for llid in llids:
+        entries[llid] = await service(llid)
+    checked = short = 0
+    for round_index in range(12):
+        saturated = round_index % 2 == 0
+        for llid in rng.sample(llids, len(llids)):
+            totals = [rng.randrange(3000, 6000)] if saturated else [rng.randrange(1, 40)]
+            await bench.report(llid, 1, totals)
+            await bench.cycles(rng.randrange(5, 700))
+            count = len(bench.grants)
+            await bench.wclose(llid, 1)
+            await bench.wait_grants(count + 1)
+            grant = bench.grants[-1]
+            assert grant.llid == llid, f"granted llid {grant.llid}, closed {llid}"
+            gtok, ptok, last = await service(llid)
+            old_g, old_p, old_last = entries[llid]
+            entry = allowances[llid]
+            elapsed = elapsed_since(last, old_last)
+            data = grant.length - model.p.report
+            expect_g, expect_p, _ = charge(refill(old_g, entry.crate, entry.gbucket, elapsed),
+                                           refill(old_p, entry.prate, entry.pbucket, elapsed),
+                                           data)
+            assert 0 <= tq_diff(grant.now, last) <= 3, \
+                f"llid {llid} stamped {last} for a grant taken at {grant.now}"
+            assert (gtok, ptok) == (expect_g, expect_p), \
+                f"llid {llid}: G {old_g / FRAC:.4f} P {old_p / FRAC:.4f} over the stamps " \
+                f"{old_last} to {last} ({elapsed} TQ) at rates {entry.crate} and {entry.prate}, " \
+                f"grant of {data} TQ: G {gtok / FRAC:.4f} P {ptok / FRAC:.4f}, expected " \
+                f"G {expect_g / FRAC:.4f} P {expect_p / FRAC:.4f}"
+            if elapsed < 1000:
+                short += 1
+            entries[llid] = (gtok, ptok, last)
+            checked += 1
+    dut._log.info("%d visits refilled over their stamps, %d of them under 1,000 TQ", checked,
+                  short)
     dog.stop()

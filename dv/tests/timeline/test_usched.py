@@ -19,6 +19,7 @@ IDLE_INPUTS = ["grant_valid", "grant_llid", "grant_gen", "grant_length", "grant_
 
 RTT_20KM = 12500
 RTT_2KM = 1250
+LEAD_RESET = 213
 
 REG_LEAD, REG_SYNC, REG_MAX_RTT, REG_ONU_PROC, REG_GATE, REG_BURST_LEAD, REG_DISC_LASER = range(7)
 REG_NEXT_FREE, REG_RING = 7, 8
@@ -166,7 +167,7 @@ class Bench:
 async def setup(dut, **regs):
     dog = await start(dut, IDLE_INPUTS)
     bench = Bench(dut)
-    params = PlacementParams(**regs)
+    params = PlacementParams(**{"lead": LEAD_RESET, **regs})
     for index, name in ((REG_LEAD, "lead"), (REG_SYNC, "sync"), (REG_MAX_RTT, "max_rtt"),
                         (REG_ONU_PROC, "onu_proc"), (REG_GATE, "gate"),
                         (REG_BURST_LEAD, "burst_lead"), (REG_SYNC_1G, "sync_1g"),
@@ -184,7 +185,7 @@ async def setup(dut, **regs):
 async def test_reset_values(dut):
     """Registers and the link-timing table come out of reset with working values."""
     dog, bench, params = await setup(dut)
-    expect = {REG_LEAD: 185, REG_SYNC: 32, REG_MAX_RTT: RTT_20KM, REG_ONU_PROC: 64, REG_GATE: 5,
+    expect = {REG_LEAD: LEAD_RESET, REG_SYNC: 32, REG_MAX_RTT: RTT_20KM, REG_ONU_PROC: 64, REG_GATE: 5,
               REG_BURST_LEAD: 64, REG_DISC_LASER: 32 | 32 << 16}
     for index, value in expect.items():
         got = await reg_read(dut, UNIT_USCHED, index)
@@ -294,7 +295,7 @@ async def test_r9_deadline_lead(dut):
     for llid in range(0, 512, 64):
         await bench.write_ltim(llid, rng.choice([0, RTT_2KM, RTT_20KM]), 32, 32)
     # The worst wait behind a full MPCP FIFO and a maximum frame, in clock cycles
-    worst_wait = 4 * 25 + 442 + 4 + 8
+    worst_wait = 4 * 25 + 579 + 4 + 8
     for round_index in range(16):
         dut.gate_ready.value = 0
         await bench.grant(rng.randrange(0, 512, 64), 3, rng.randrange(5, 700))
@@ -420,7 +421,7 @@ async def test_reset_mid_traffic(dut):
     dut.grant_valid.value = 0
     await reset_again(dut)
     lead, err, cycles = await cfg_access(dut, UNIT_USCHED, REG_LEAD)
-    assert not err and lead == 185 and cycles <= 2, "first register access after reset failed"
+    assert not err and lead == LEAD_RESET and cycles <= 2, "first register access after reset failed"
     assert not val(dut.gate_valid) and val(dut.ring_tail) == 0, "GATE or ring survived reset"
     entry, _, _ = await cfg_access(dut, UNIT_USCHED, 17, table=0)
     assert entry == (0 | 32 << 16 | 32 << 32), "link timing not re-initialised"
@@ -734,7 +735,7 @@ async def test_dual_rate_mix(dut):
 @cocotb.test()
 async def test_dual_rate_invariants(dut):
     """Both placement invariants over random D and guards, the 10 Gb/s D the larger."""
-    await run_mix(dut, 91, {"sync": 3, "sync_1g": 40, "lead": 185, "rx_delay_10g": 1203,
+    await run_mix(dut, 91, {"sync": 3, "sync_1g": 40, "lead": LEAD_RESET, "rx_delay_10g": 1203,
                             "rx_delay_1g": 17, "burst_lead": 30, "burst_lead_1g": 30}, 160)
 
 
@@ -768,4 +769,114 @@ async def test_strobe_order_two_leads(dut):
     assert forced >= 3, f"only {forced} strobes were forced behind the previous one"
     dut._log.info("%d strobes in window order, %d of them forced one cycle behind", len(results),
                   forced)
+    dog.stop()
+
+
+# Timeline after a load of local time
+
+@cocotb.test()
+async def test_time_load_moves_timeline(dut):
+    """next_free takes the loaded time, back or forward, and windows follow the new time."""
+    dog, bench, params = await setup(dut)
+    await bench.write_ltim(9, RTT_2KM, 16, 16)
+    for step, name in ((-7974, "back"), (7974, "forward"), (-(1 << 23), "back")):
+        for _ in range(20):
+            await bench.grant(9, 1, 1000)
+        await bench.settle()
+        now = val(dut.now_tq)
+        ahead = tq_diff(val(dut.timeline_end), now)
+        assert ahead > 10000, f"the timeline ran only {ahead} TQ ahead before the load"
+        loaded = (now + step) % TIME_MOD
+        await load_time(dut, loaded)
+        await bench.settle(2)
+        now = val(dut.now_tq)
+        left = tq_diff(val(dut.timeline_end), now)
+        dut._log.info("loaded %d TQ %s with the timeline %d TQ ahead: next_free now %d TQ ahead",
+                      abs(step), name, ahead, left)
+        assert 0 <= left <= 1, \
+            f"next_free is {left} TQ from local time after a load {abs(step)} TQ {name}"
+
+        # The next window is placed against the loaded time alone
+        bench.trace.clear()
+        model = PlacementModel(params)
+        model.next_free = loaded
+        await bench.grant(9, 1, 100)
+        await bench.settle()
+        bench.check(model)
+        assert val(dut.timeline_end) == model.next_free, "timeline_end is not the model's"
+    dog.stop()
+
+
+# Strobes forced late
+
+STROBE_AFTER_STROBE = 3
+STROBE_AFTER_PLACE = 8
+
+
+def check_strobe_bound(bench, results, lead_of):
+    """Every strobe against its time and the forced-strobe bound of the timeline page.
+
+    Returns the number of forced strobes that followed a forced one."""
+    trace = bench.trace
+    base = clock_of(trace[0])
+    for index, rec in enumerate(trace):
+        assert clock_of(rec) == (base + index) % CLOCK_MOD, "local time did not run freely"
+    fires = [i for i, r in enumerate(trace) if r["strobe"]]
+    assert len(fires) == len(results), f"{len(fires)} strobes for {len(results)} windows"
+    previous = None
+    forced_before = False
+    chained = 0
+    worst = 0
+    for fire, (_, expect, first) in zip(fires, results):
+        nominal = (TQ_CLOCKS * expect.win_start - lead_of(expect.rate) - base) % CLOCK_MOD
+        if nominal > CLOCK_MOD // 2:
+            nominal -= CLOCK_MOD
+        placed = first - 1
+        low = nominal if previous is None else max(nominal, previous + 1)
+        high = max(nominal, placed + STROBE_AFTER_PLACE)
+        if previous is not None:
+            high = max(high, previous + STROBE_AFTER_STROBE)
+        forced = previous is not None and nominal <= previous
+        if forced and forced_before:
+            chained += 1
+        if fire > nominal:
+            worst = max(worst, fire - max(placed, previous if previous is not None else placed))
+        assert low <= fire <= high, \
+            f"strobe of the window at A {expect.win_start:#x} rate {expect.rate} in cycle " \
+            f"{fire}, expected {low} to {high} (nominal {nominal}, previous strobe {previous}, " \
+            f"placed {placed})"
+        previous = fire
+        forced_before = forced
+    return chained, worst
+
+
+@cocotb.test()
+async def test_strobe_chain_bound(dut):
+    """A long run of strobes forced late, and windows placed inside their lead, keep the bound."""
+    dog, bench, params = await setup(dut, lead=250, burst_lead=20, burst_lead_1g=1500, sync=1,
+                                     sync_1g=1,
+                                     rx_delay_1g=0)
+    await bench.write_ltim(1, 2000, 1, 1, RATE_10G)
+    await bench.write_ltim(2, 2000, 1, 1, RATE_1G)
+    await bench.write_ltim(3, 0, 1, 1, RATE_1G)
+    bench.trace.clear()
+
+    # Short 1 Gb/s windows behind 10 Gb/s ones, all due by the first forced strobe
+    for llid in [1] * 6 + [2] * 40 + [1] * 6 + [2] * 12 + [1] * 4:
+        await bench.grant(llid, 0, 5)
+    await bench.settle(16000)
+    dut._log.info("68 windows placed 2,250 TQ ahead and strobed")
+
+    # 1 Gb/s windows at zero RTT, placed less than the 1 Gb/s lead ahead, some back to back
+    rng = random.Random(17)
+    for llid in (3, 3, 3, 3, 3, 3, 3, 3):
+        await bench.grant(llid, 0, 5)
+        await bench.settle(rng.randrange(0, 40))
+    await bench.settle(2000)
+    results = bench.check(PlacementModel(params))
+    lead_of = params.strobe_lead
+    chained, worst = check_strobe_bound(bench, results, lead_of)
+    dut._log.info("%d strobes forced behind a forced one, latest %d cycles after the previous "
+                  "strobe or the placement", chained, worst)
+    assert chained >= 30, f"only {chained} strobes were forced behind a forced one"
     dog.stop()

@@ -19,10 +19,10 @@ from olt_bench import (CNT, DBA_DISC_PERIOD, DBA_DISC_RATES, MON_MISS_LIMIT, U_D
 RATE_NAME = {RATE_10G: "10G", RATE_1G: "1G"}
 ONE_G_ALLOWANCE = (0x1000, 0x2000, 4096, 4096, 1024)
 
-# The timeline page says that a window placed inside its strobe lead strobes at once and
-# gives no bound. Take at once as within 16 cycles of the latest clock at which the window
-# can have been placed, a few passes of the strobe's table read.
-AT_ONCE_CYCLES = 16
+# A forced strobe fires within these cycles of the previous strobe, or of the clock in
+# which its window was placed if that is later (timeline page)
+FORCED_AFTER_STROBE = 3
+FORCED_AFTER_PLACE = 8
 
 
 def paths_config(**kw):
@@ -113,8 +113,9 @@ def windows(bench, rtts, until):
         if gate.discovery:
             length += getattr(gate, "max_rtt", cfg.max_rtt)
 
-        # A is at least LEAD_TQ + RTT ahead of local time at placement, which comes before the GATE
-        placed = min(start - TQ_CLOCKS * (cfg.lead + rtt), gate.cycle)
+        # A is at least LEAD_TQ + RTT + 1 TQ ahead of the local time sampled three clocks
+        # before the placement, which comes before the GATE
+        placed = min(start - TQ_CLOCKS * (cfg.lead + rtt) + 2, gate.cycle)
         label = "discovery" if gate.discovery else f"LLID {gate.llid:#x}"
         out.append((start, start + TQ_CLOCKS * length, gate.rate, placed, label))
     return out
@@ -123,12 +124,11 @@ def windows(bench, rtts, until):
 def check_strobes(bench, wins, since):
     """Match every window to its strobe in order and check the strobe's clock and rate.
 
-    A strobe fires its rate's lead before A. A strobe whose time falls at or
-    before the previous strobe fires in the cycle after it, and a window due
-    by the time of such a forced strobe fires up to six cycles after it. A
-    window placed with less than its lead strobes at once, which is taken as
-    no later than AT_ONCE_CYCLES after the latest clock at which it can have
-    been placed.
+    A strobe fires its rate's lead before A and never earlier. A forced strobe,
+    whose time falls at or before the previous strobe or too soon after its
+    placement, fires no later than FORCED_AFTER_STROBE cycles after the previous
+    strobe, or FORCED_AFTER_PLACE cycles after the latest clock at which its
+    window can have been placed if that is later.
     """
     strobes = bench.burst_rates
     kinds = {"exact": 0, "forced": 0, "chained": 0, "at once": 0}
@@ -141,16 +141,16 @@ def check_strobes(bench, wins, since):
             break
         seen, seen_rate = strobes[index]
         nominal = start - bench.cfg.burst_lead_at(rate)
+        low = nominal if previous is None else max(nominal, previous[0] + 1)
+        high = max(nominal, placed + FORCED_AFTER_PLACE)
+        if previous is not None:
+            high = max(high, previous[0] + FORCED_AFTER_STROBE)
         if previous is not None and nominal <= previous[0]:
             kind = "chained" if previous[1] in ("forced", "chained") else "forced"
-            low = previous[0] + 1
-            high = previous[0] + (6 if kind == "chained" else 1)
-        else:
-            kind, low, high = "exact", nominal, nominal
-        if nominal < placed + AT_ONCE_CYCLES:
+        elif nominal < placed + FORCED_AFTER_PLACE:
             kind = "at once"
-            low = max(nominal, previous[0] + 1 if previous else nominal)
-            high = max(high, placed + AT_ONCE_CYCLES)
+        else:
+            kind = "exact"
         previous = (seen, kind)
         if start < since:
             continue
@@ -240,6 +240,7 @@ async def test_unequal_strobe_leads(dut):
     bench.check(kinds["forced"] >= 1, f"no strobe was forced behind the previous one: {kinds}")
     bench.log.info(f"burst_rate changed {watch.check(since)} times, each with a strobe")
     cover("paths_strobe_forced", kinds["forced"] >= 1)
+    bench.check(kinds["chained"] >= 1, f"no strobe was forced behind a forced one: {kinds}")
     cover("paths_strobe_chained", kinds["chained"] >= 1)
     await drain(bench, rtts)
 
