@@ -20,6 +20,7 @@ cfg_req, cfg_rsp       in   configuration bus request, this unit's response
                        out
 cnt_evt, irq_evt       out  counter event and interrupt pulse of a late GATE
 now                    in   local time
+now_loaded             in   one cycle, the first in which ``now`` holds a loaded value
 nonempty               in   a queue of gep_dsq went from no frames to one
 rd_req                 out  read request to gep_dsq, valid and ready
 rd_beat                in   data frame beats, valid and ready
@@ -45,13 +46,23 @@ its first beat is offered. Beats pass through without a register, and
 and cleared on every beat of an MPCPDU or a host frame, whatever the sources
 drive.
 
-An MPCPDU with ``has_deadline`` set whose deadline is already behind
-``now.tq`` (modular comparison) when it would be selected is discarded. Its
-beats are taken from gep_mpcp and not sent, ``CNT_DSS_GATE_LATE`` is
+A GATE (an MPCPDU with ``has_deadline`` set) leaves when its DA leaves the
+XGMII, at the timestamp that gep_mac writes, ``now.tq + 3`` in the clock of
+its sof handshake (see the MAC page). It is late when that time would be
+past its deadline (modular comparison). The unit judges a GATE when it
+would be selected, and again in every clock in which its sof beat is
+offered to gep_mac and not yet taken, so a GATE that waits out the MAC's
+stretched gap is judged when it actually leaves. The second judgement is
+made a clock ahead from a register, so ``mac_valid`` of the sof beat is
+withdrawn in a clock in which the GATE would be late, and in the clock of
+``now_loaded``, whose judgement would be stale. A late GATE is discarded.
+Its beats are taken from gep_mpcp and not sent, ``CNT_DSS_GATE_LATE`` is
 counted against its LLID, ``IRQ_GATE_LATE`` is pulsed, and ``gate_late``
-tells gep_usmon the slot to withdraw. This is a safety net. The timeline
-lead makes every GATE leave before its deadline, so in normal operation it
-never fires.
+tells gep_usmon the slot to withdraw. So every GATE leaves by its deadline
+or is discarded and counted. The timeline lead makes every GATE leave
+before its deadline, so in normal operation no GATE is discarded.
+
+Every other beat offered on ``mac_beat`` is held until it is taken.
 
 Announcements to gep_crypt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -92,10 +103,15 @@ A visit starts by refilling the tokens (below) and setting
 
     deficit = min(deficit, 0) + quantum
 
-Frames are then requested one at a time. When a frame ends, its bytes are
-taken from the deficit and from the tokens. The visit goes on while the
-deficit is positive, the tokens are not negative and the queue is not
-empty. It ends in one of three ways:
+where a quantum of 0 is taken as 1. A frame is requested only while the
+deficit is positive, the first frame of a visit included, so a visit that
+starts with a deficit of 0 or less sends nothing and the LLID goes to the
+tail of the list. Its debt is repaid by one quantum a turn, and the deficit
+stays between 1 - (longest frame) and the quantum. Frames are requested
+one at a time. When a frame ends, its bytes are taken from the deficit and
+from the tokens. The visit goes on while the deficit is positive, the
+tokens are not negative and the queue is not empty. It ends in one of three
+ways:
 
 * the queue is empty (``rd_done.empty``): the deficit is cleared and the
   LLID leaves the list;
@@ -103,7 +119,8 @@ empty. It ends in one of three ways:
 * the deficit is used up: the LLID is appended to the tail of the list.
 
 When the list holds no other LLID, a visit whose deficit is used up goes on
-with a new quantum instead. The frame is charged in the cycle its
+with a new quantum instead, one quantum a cycle until the deficit is
+positive. The frame is charged in the cycle its
 ``rd_done`` arrives, and a visit that goes on sends its next ``rd_req`` in
 the following cycle. Together with the kept position of gep_dsq, the next
 frame of the queue then reaches ``rd_beat`` 5 cycles after ``rd_done``
@@ -133,10 +150,13 @@ bucket in bytes. At a visit start
 
     tokens = min(bucket, tokens + rate x (now - last)),  last = now
 
-where an elapsed time of 2^24 TQ or more fills the bucket, and a negative
-elapsed time counts as zero. ``now`` is registered at the unit, so the
-refill uses the local time of the cycle before its step. A rate of 0 turns the shaper off. Tokens are
-charged after the frame, so they may go negative by up to one frame.
+where an elapsed time of 2^24 TQ or more fills the bucket. A negative
+elapsed time means that ``last`` was written before a load of local time
+backwards, so it counts as the time since the last load (``now_loaded``),
+which is never more than the true time. ``now`` is registered at the unit,
+so the refill uses the local time of the cycle before its step. A rate of 0
+turns the shaper off. Tokens are charged after the frame, so they may go
+negative by up to one frame.
 
 Calendar
 ~~~~~~~~
@@ -156,6 +176,12 @@ release is judged from the local time of the cycle before, so it comes at
 most one cycle after the slot ends. A visit that still finds negative
 tokens after the refill sends the LLID back to the calendar. A wait longer
 than 30 slots therefore costs one extra visit per turn of the wheel.
+
+A load of local time (``now_loaded``) restarts the current slot at the
+loaded time and keeps every slot's list, so each LLID waits on the new time
+for the slots it still had to wait, at most 31 slots from the load. No
+release is due in the cycle after the load, so the list step is free for
+``nonempty`` messages and the bypass keeps its latency.
 
 Tables and writers
 ~~~~~~~~~~~~~~~~~~
@@ -206,6 +232,12 @@ The list step takes the visit's end in the third cycle after the
 ``rd_done`` of an emptied queue and in the fourth after any other, ahead of
 a ``nonempty``, so a ``nonempty`` that arrives in that cycle waits one cycle
 more.
+
+A prefetched LLID whose deficit is not positive after its quantum is never
+taken into service. It goes to the tail of the list once the visit in
+service has ended, behind the LLID of that visit, and the next head is
+prefetched. A bypassed LLID left the list with its deficit cleared, so its
+first frame always has a positive deficit.
 
 The list was empty, so the new LLID would have been its head, and DRR order
 is kept. The visit in service still ends by its own rule, and an LLID whose
@@ -321,17 +353,34 @@ test_dss_bypass_meets_retirement      a prefetched LLID flushed before its reque
 test_dss_crypt_announce               one announcement per taken ``rd_req``, in the order
                                       of the data frames at the MAC, none for control
                                       frames, and the ``data`` flag on data beats only
+test_dss_drr_quantum_zero             quanta 0 and 1 with 240 and 14-byte frames: frame
+                                      order against the model, equal bytes within a
+                                      frame, every deficit read within its bound
+test_dss_drr_quantum_below_frame      quanta 100 and 400 with 600 to 1,000-byte frames:
+                                      order, byte shares 1 to 4, deficit bound
+test_dss_bypass_after_time_load       ``nonempty`` to ``rd_req`` in 3 cycles right after
+                                      loads of +148,214, -14,502, +2^24 and -2^30 TQ
+test_dss_calendar_after_time_load     a shaped LLID on the calendar through loads of
+                                      -14,502 and +148,214 TQ: served within 31 slots,
+                                      and after a load back never before its wait
+test_dss_gate_late_in_gap             GATEs behind a 2,000-byte frame and a 400-cycle
+                                      gap: each leaves by its deadline or is discarded,
+                                      counted and reported, and only when late
 ====================================  ===================================================
 
-Every test except ``test_dss_gate_late`` fails if a GATE is discarded.
+Every test checks that a GATE sent leaves by its deadline and that every
+discarded GATE is counted and reported. Every test except
+``test_dss_gate_late`` and ``test_dss_gate_late_in_gap`` fails if a GATE is
+discarded. The bench loads local time by driving ``now_loaded`` with the
+loaded value.
 
 The tests were run in the simulator at 16 LLIDs with seeds 1 and 2, in
 Verilator with assertions and random initial state with seed 3, and a
 subset at 512 LLIDs, before the one-cycle charge was added. The present
-version, with the bypass beside a visit in service, the retirement of an
-emptied queue in its ``rd_done`` cycle and the announcements, was run in
-the simulator and in Verilator with assertions and random initial state with
-seed 7 at 16 LLIDs, and every test passed. It was not run at other seeds.
+version, with the deficit rule at the visit start, the calendar and refill
+after a load and the second GATE judgement, was run in the simulator and in
+Verilator with assertions and random initial state with seed 7 at 16 LLIDs,
+and every test passed. It was not run at other seeds.
 
 =================================================  ===========================================
 measurement                                        result
@@ -341,6 +390,9 @@ measurement                                        result
 ``rd_done`` (empty) to ``rd_req`` of a refill      6 cycles
 byte shares, quanta 1000, 2000, 3000, 1500         0.141, 0.267, 0.394, 0.198
                                                    (quantum shares 0.133, 0.267, 0.400, 0.200)
+bytes with quanta 0 and 1, 60 frames               960 and 784 (frames of 240 and 14 bytes)
+byte share, quanta 100 and 400                     0.206 (quantum share 0.200)
+``nonempty`` to ``rd_req`` right after a load      2 cycles
 1 and 2.5 Gb/s shapers over 30,000 TQ              60,000 and 149,000 bytes (the rates give
                                                    60,000 and 150,000)
 frame spacing, 1 Gb/s with 2,000-byte frames       960 to 1,024 TQ, mean 1,003 TQ
@@ -350,13 +402,22 @@ Two bounded proofs cover the bypass. The list step proof (``formal/dss``,
 ``list.sby``) runs 18 clocks with 3 LLIDs and the broadcast entry, and lets
 a bypass happen while the LLID in service is held. It checks the listed
 flag, that no LLID is linked twice, that every dequeue returns the head of
-a reference list, and that a bypass passes only an empty list. The visit
+a reference list, and that a bypass passes only an empty list. Local time
+there may also jump to any value in a cycle that flags a load, and the proof
+checks that a load restarts the current slot at the loaded time with no
+release due, and that the calendar never runs ahead of local time. The visit
 proof (``visit.sby``) runs 24 clocks with the same entries, a buffer that
 reads one frame at a time and a service pipeline of fixed latency. It
-checks that no visit start is granted while its LLID still owes a
-write-back, that requests go out one at a time for an LLID the scheduler
+checks that a frame is requested only while the deficit is positive, that
+no visit start is granted while its LLID still owes a write-back, that requests go out one at a time for an LLID the scheduler
 holds and are announced in their own cycle, and the unit's assertions on
 the bypass and its state. Its cover task reaches a bypass taken while its
 state is still loading, and the charge of that visit, within 11 clocks.
 Both passed. With the write-back check of a visit start removed from the
 unit, the visit proof fails at step 15.
+
+The transmit proof (``tx.sby``) is unbounded, by k-induction of 6, with
+every source free and local time counting or loaded. It checks the source
+order, that frames reach the MAC whole, and that every GATE the MAC takes
+leaves by its deadline or is discarded with its counter event and
+``gate_late``.

@@ -37,7 +37,9 @@ seven more in the OLT build.
 the frame's LLID, ``data`` copied from ``tx_beat.data`` of the sof beat, and
 ``pre45`` = 0x5555. gep_crypt replaces ``pre45`` of an encrypted frame, and
 gep_rs sends it as preamble bytes 4 and 5. gep_mac keeps ``tx_ready`` high from the sof
-handshake until it has taken the eof beat. A clock inside a frame without
+handshake until it has taken the eof beat. Nothing of a frame is kept before its sof
+handshake, so the source can lower ``tx_valid`` before it (gep_dss withdraws
+a GATE that would leave past its deadline). A clock inside a frame without
 ``tx_valid`` is an underrun. gep_mac then sends ``FE FD 07 07`` (Error,
 Terminate, idle) in place of the missing word, counts CNT_MAC_TX_UNDERRUN,
 pulses IRQ_MAC_ERROR and takes and discards the remaining beats up to eof. A

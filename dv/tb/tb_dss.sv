@@ -12,6 +12,7 @@ module tb_dss
 
     input logic [31:0] now_tq,
     input logic [ 2:0] now_phase,
+    input logic        now_loaded,
 
     // Configuration bus
     input  logic         cfg_valid,
@@ -190,6 +191,7 @@ module tb_dss
       .cnt_evt     (cnt_evt),
       .irq_evt     (irq_evt),
       .now         (now),
+      .now_loaded  (now_loaded),
       .nonempty    (nonempty),
       .rd_req      (rd_req),
       .rd_req_valid(rd_req_valid),

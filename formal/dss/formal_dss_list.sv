@@ -8,6 +8,7 @@ module formal_dss_list
 
     // Free inputs
     input logic     [31:0] now_tq,
+    input logic            now_loaded,
     input logic     [ 3:0] cal_shift,
     input logic            end_valid,
     input list_op_e        end_kind,
@@ -70,6 +71,7 @@ module formal_dss_list
       .clk           (clk),
       .rst_n         (rst_n),
       .now_tq        (now_tq),
+      .now_loaded    (now_loaded),
       .cal_shift     (cal_shift),
       .init_done     (init_done),
       .op_req        (op_req),
@@ -99,7 +101,8 @@ module formal_dss_list
       .cfg_rsp_data  (cfg_rsp_data)
   );
 
-  // Let local time creep forward and keep the slot width fixed
+  // Let local time creep forward, or jump to any value in a clock that flags the load, and keep the
+  // slot width fixed
   logic [31:0] now_last;
   logic [ 3:0] shift_last;
 
@@ -110,8 +113,8 @@ module formal_dss_list
 
   always_comb begin
     assume (cal_shift <= 4'd1);
-    if (rst_n)
-      assume ((now_tq == now_last || now_tq == now_last + 1'b1) && cal_shift == shift_last);
+    if (rst_n) assume (cal_shift == shift_last);
+    if (rst_n && !now_loaded) assume (now_tq == now_last || now_tq == now_last + 1'b1);
   end
 
   // Reference lists: the active list, the calendar slots, and the LLIDs the scheduler holds
@@ -276,6 +279,23 @@ module formal_dss_list
     if (rst_n && bypass_valid) assert (s2_bypass);
   end
 
+  // A load restarts the current slot at the loaded time with no release due, so the calendar never
+  // runs ahead of local time after a load backwards and never walks the slots of a load forwards
+  logic        loaded_last;
+  logic [31:0] loaded_tq;
+
+  always_ff @(posedge clk) begin
+    loaded_last <= rst_n && now_loaded && !u_list.init_busy;
+    loaded_tq   <= now_tq;
+  end
+
+  initial loaded_last = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && loaded_last) assert (u_list.cal_time == loaded_tq && !u_list.release_due);
+    if (rst_n && init_done && !now_loaded) assert (signed'(now_tq - u_list.cal_time) >= 0);
+  end
+
   // The list is active exactly when the reference list holds an LLID
   always_ff @(posedge clk) begin
     if (rst_n && init_done && !u_list.head_pending) assert (active_valid == ref_valid);
@@ -329,6 +349,7 @@ module formal_dss_list
       cover (deq_due && deq_found && (deq_idx == idx_t'(TABLE_ENTRIES)) && ref_valid);
       cover (s2_ne && held[s2_idx]);
       cover (deq_due && deq_found && released);
+      cover (loaded_last && (slot_valid != '0));
     end
   end
 

@@ -8,6 +8,7 @@ module formal_dss_svc
 
     // Free inputs
     input logic     [31:0] now_tq,
+    input logic            now_loaded,
     input logic            start_req,
     input logic            start_idx,
     input logic            end_req,
@@ -62,6 +63,7 @@ module formal_dss_svc
       .clk           (clk),
       .rst_n         (rst_n),
       .now_tq        (now_tq),
+      .now_loaded    (now_loaded),
       .init_done     (init_done),
       .start_req     (start_req),
       .start_idx     (start_idx),
@@ -205,7 +207,7 @@ module formal_dss_svc
   logic signed [DEFICIT_W-1:0] renewed;
 
   assign renewed = ((start_state.deficit > 0) ? '0 : start_state.deficit) +
-      DEFICIT_W'(start_shaping.quantum);
+      visit_quantum(start_shaping.quantum);
 
   always_ff @(posedge clk) begin
     if (rst_n && res_valid && (res_idx == watch)) begin

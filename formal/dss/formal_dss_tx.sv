@@ -8,6 +8,8 @@ module formal_dss_tx
     // Free inputs
     input logic                core_ready,
     input logic         [31:0] now_tq,
+    input gep_phase_t          now_phase,
+    input logic                now_loaded,
     input gep_tx_beat_t        mpcp_beat,
     input logic                mpcp_valid,
     input gep_tx_beat_t        host_beat,
@@ -43,6 +45,8 @@ module formal_dss_tx
       .rst_n     (rst_n),
       .core_ready(core_ready),
       .now_tq    (now_tq),
+      .now_phase (now_phase),
+      .now_loaded(now_loaded),
       .mpcp_beat (mpcp_beat),
       .mpcp_valid(mpcp_valid),
       .mpcp_ready(mpcp_ready),
@@ -97,6 +101,25 @@ module formal_dss_tx
     data_stall = 1'b0;
   end
 
+  // Local time counts a TQ every five clocks, or holds any value in the clock that flags a load
+  localparam int unsigned STAMP_TQ = 3;
+
+  logic [31:0] now_last;
+  gep_phase_t  phase_last;
+
+  always_ff @(posedge clk) begin
+    now_last   <= now_tq;
+    phase_last <= now_phase;
+  end
+
+  always_comb begin
+    assume (now_phase < 3'(CLOCKS_PER_TQ));
+    if (rst_n && !now_loaded) begin
+      if (phase_last == 3'(CLOCKS_PER_TQ - 1)) assume (now_tq == now_last + 1'b1 && now_phase == '0);
+      else assume (now_tq == now_last && now_phase == phase_last + 1'b1);
+    end
+  end
+
   always_comb begin
     if (mpcp_stall) assume (mpcp_valid && mpcp_beat == mpcp_held);
     if (host_stall) assume (host_valid && host_beat == host_held);
@@ -130,7 +153,7 @@ module formal_dss_tx
     mpcp_waiting <= mpcp_valid;
     host_waiting <= host_valid;
     data_waiting <= data_valid;
-    mpcp_late    <= mpcp_beat.has_deadline && signed'(mpcp_beat.deadline - now_tq) < 0;
+    mpcp_late    <= mpcp_beat.has_deadline && signed'(mpcp_beat.deadline - now_tq - STAMP_TQ) < 0;
   end
 
   initial idle_last = 1'b0;
@@ -160,6 +183,18 @@ module formal_dss_tx
     end
   end
 
+  // Every GATE leaves by its deadline, its DA leaving STAMP_TQ after the handshake, or is discarded
+  // and counted
+  always_ff @(posedge clk) begin
+    if (rst_n && mac_valid && mac_ready && sel == SEL_MPCP && mac_beat.beat.sof
+        && mac_beat.has_deadline)
+      assert (signed'(mac_beat.deadline - now_tq - STAMP_TQ) >= 0);
+    if (rst_n && mpcp_valid && mpcp_ready && mpcp_beat.beat.sof)
+      assert ((sel == SEL_MPCP && mac_valid && mac_ready)
+              || (sel == SEL_DISCARD && late_evt && gate_late.valid && late_llid == mpcp_beat.llid
+                  && gate_late.slot == mpcp_beat.slot));
+  end
+
   // Only the selected source can be inside a frame
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -171,6 +206,11 @@ module formal_dss_tx
       if (sel == SEL_HOST) assert (mac_in_frame == host_in_frame);
       if (sel == SEL_DATA) assert (mac_in_frame == data_in_frame);
       if (sel == SEL_IDLE || sel == SEL_DISCARD) assert (!mac_in_frame);
+      if (u_tx.gate_first) assert (sel == SEL_MPCP && !mac_in_frame && !mpcp_in_frame);
+      if (sel == SEL_DISCARD && !mpcp_in_frame) assert (late_evt);
+      if (sel == SEL_MPCP && !mpcp_in_frame) assert (mpcp_valid);
+      if (sel == SEL_MPCP && !mpcp_in_frame && mpcp_valid)
+        assert (u_tx.gate_first == mpcp_beat.has_deadline);
     end
   end
 

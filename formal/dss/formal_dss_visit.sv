@@ -149,8 +149,9 @@ module formal_dss_visit
 
   // Service pipeline: every granted start returns its result STAGES cycles later
   logic [STAGES-1:0] flight;
-  idx_t              flight_idx  [STAGES];
-  logic              flight_owner[STAGES];
+  idx_t              flight_idx   [STAGES];
+  logic              flight_owner [STAGES];
+  logic              flight_bypass[STAGES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -159,10 +160,12 @@ module formal_dss_visit
       flight[0]       <= start_grant;
       flight_idx[0]   <= start_idx;
       flight_owner[0] <= start_owner;
+      flight_bypass[0] <= start_owner || u_visit.pf_bypass;
       for (int stage = 1; stage < STAGES; stage++) begin
-        flight[stage]       <= flight[stage-1];
-        flight_idx[stage]   <= flight_idx[stage-1];
-        flight_owner[stage] <= flight_owner[stage-1];
+        flight[stage]        <= flight[stage-1];
+        flight_idx[stage]    <= flight_idx[stage-1];
+        flight_owner[stage]  <= flight_owner[stage-1];
+        flight_bypass[stage] <= flight_bypass[stage-1];
       end
     end
   end
@@ -201,6 +204,12 @@ module formal_dss_visit
     if (bypass_valid)
       assume (slot_free && !held[bypass_idx] && !(deq_rsp_valid && deq_rsp_idx == bypass_idx));
     assume (res_shaping.inv_rate[15:2] == '0);
+
+    // A start adds the quantum to a deficit of at most 0, and an LLID that can be bypassed left the
+    // list with its deficit cleared
+    if (res_valid) assume (res_state.deficit <= visit_quantum(res_shaping.quantum));
+    if (res_valid && flight_bypass[STAGES-1])
+      assume (res_state.deficit == visit_quantum(res_shaping.quantum));
     assume (cal_shift <= 4'd1);
   end
 
@@ -218,6 +227,12 @@ module formal_dss_visit
             - 3'(end_grant && end_idx == idx_t'(entry));
       end
     end
+  end
+
+  // A frame is requested only while the deficit is positive, the first of a visit included
+  always_ff @(posedge clk) begin
+    if (rst_n && u_visit.take_loaded) assert (u_visit.nxt_state.deficit > 0);
+    if (rst_n && u_visit.rq_valid && u_visit.cur_ready) assert (u_visit.cur_state.deficit > 0);
   end
 
   // No visit starts before its LLID's last write-back has been granted

@@ -50,6 +50,10 @@ module gep_dss
 );
 
   localparam int unsigned LLIDS = CFG.llids;
+
+  // Timestamp of an MPCPDU, in TQ after its sof handshake: gep_mac puts the DA on its output 4
+  // clocks after the handshake, and gep_crypt adds its latency
+  localparam int unsigned STAMP_TQ = (4 + CRYPT_TX_LATENCY + CLOCKS_PER_TQ - 1) / CLOCKS_PER_TQ;
   localparam int unsigned ENTRIES = LLIDS;
   localparam int unsigned IDX_W = CFG.llid_aw + 1;
   localparam logic [IDX_W-1:0] BCAST_IDX = IDX_W'(LLIDS);
@@ -78,12 +82,15 @@ module gep_dss
   gep_llid_t late_llid;
 
   gep_dss_tx #(
-      .tx_beat_t(tx_beat_t)
+      .tx_beat_t(tx_beat_t),
+      .STAMP_TQ (STAMP_TQ)
   ) u_tx (
       .clk       (clk),
       .rst_n     (rst_n),
       .core_ready(core_ready),
       .now_tq    (now.tq),
+      .now_phase (now.phase),
+      .now_loaded(now_loaded),
       .mpcp_beat (mpcp_beat),
       .mpcp_valid(mpcp_valid),
       .mpcp_ready(mpcp_ready),
@@ -155,6 +162,7 @@ module gep_dss
       .clk           (clk),
       .rst_n         (rst_n),
       .now_tq        (now.tq),
+      .now_loaded    (now_loaded),
       .init_done     (svc_init_done),
       .start_req     (start_req),
       .start_idx     (start_idx),
@@ -217,6 +225,7 @@ module gep_dss
       .clk           (clk),
       .rst_n         (rst_n),
       .now_tq        (now.tq),
+      .now_loaded    (now_loaded),
       .cal_shift     (cal_shift),
       .init_done     (list_init_done),
       .op_req        (lop_req),
@@ -302,10 +311,6 @@ module gep_dss
       .end_grant     (end_grant),
       .in_service    (in_service)
   );
-
-  logic unused_now;
-
-  assign unused_now = ^now.phase;
 
   // Refresh sweep
 

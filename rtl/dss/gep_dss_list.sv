@@ -10,6 +10,7 @@ module gep_dss_list
     input  logic        clk,
     input  logic        rst_n,
     input  logic [31:0] now_tq,
+    input  logic        now_loaded,
     input  logic [ 3:0] cal_shift,
     output logic        init_done,
 
@@ -415,7 +416,6 @@ module gep_dss_list
       // Walk the tables after reset
       if (init_busy) begin
         init_index <= init_index + 1'b1;
-        cal_time   <= now_tq;
         if (32'(init_index) == LAST_ENTRY) begin
           init_busy <= 1'b0;
           init_done <= 1'b1;
@@ -438,6 +438,16 @@ module gep_dss_list
       end else begin
         slot_end <= cal_time + slot_width;
         next_end <= cal_time + (slot_width << 1);
+      end
+
+      // Start the current slot at local time during the walk, and restart it at a loaded time, so that
+      // every LLID keeps the slots it still waits. Walking the wheel to the new time would hold the
+      // list step for one cycle a slot.
+      if (init_busy || now_loaded) begin
+        cal_time    <= now_tq;
+        slot_end    <= now_tq + slot_width;
+        next_end    <= now_tq + (slot_width << 1);
+        release_due <= 1'b0;
       end
 
       // Take the head's successor
@@ -575,6 +585,11 @@ module gep_dss_list
 
   // Check that the release decode follows the selection
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) release_take == (sel.kind == LS_RELEASE));
+
+  // Check that a load of local time restarts the current slot at once, with no walk of the wheel
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) now_loaded && !init_busy |=> cal_time == $past(
+      now_tq
+  ) && !release_due);
 
   // Check the calendar offset range
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) op_grant && op_kind == LIST_CAL |-> op_offset != '0 && 32'(op_offset) <= CAL_MAX_OFFSET);

@@ -29,6 +29,11 @@ package gep_dss_pkg;
 
   localparam shaping_t SHAPING_RESET = '{bucket: '0, inv_rate: '0, rate: '0, quantum: 16'd2000};
 
+  // Take a quantum of 0 as 1, so that the first visit after a leave always has a positive deficit
+  function automatic logic signed [DEFICIT_W-1:0] visit_quantum(logic [15:0] quantum);
+    return DEFICIT_W'((quantum == '0) ? 16'd1 : quantum);
+  endfunction
+
   typedef struct packed {
     logic owes;
     logic listed;

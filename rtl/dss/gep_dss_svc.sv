@@ -10,6 +10,7 @@ module gep_dss_svc
     input  logic        clk,
     input  logic        rst_n,
     input  logic [31:0] now_tq,
+    input  logic        now_loaded,
     output logic        init_done,
 
     // Visit start: refill, add the quantum
@@ -229,12 +230,25 @@ module gep_dss_svc
     else now_q <= now_tq;
   end
 
-  // Compute the elapsed time and the new deficit
+  // Keep the time of the last load of local time
+  logic [31:0] load_time;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_time <= '0;
+    else if (init_busy || now_loaded) load_time <= now_tq;
+  end
+
+  // Compute the elapsed time and the new deficit. A stamp ahead of local time was written before a
+  // load backwards, so count the time since that load, which is never more than the true time.
+  logic [31:0] since_stamp2;
+  logic [31:0] since_load2;
   logic [31:0] elapsed2;
   logic signed [DEFICIT_W-1:0] deficit2;
 
-  assign elapsed2 = now_q - state2.last;
-  assign deficit2 = ((state2.deficit > 0) ? '0 : state2.deficit) + DEFICIT_W'(shaping2.quantum);
+  assign since_stamp2 = now_q - state2.last;
+  assign since_load2 = now_q - load_time;
+  assign elapsed2 = since_stamp2[31] ? since_load2 : since_stamp2;
+  assign deficit2 = ((state2.deficit > 0) ? '0 : state2.deficit) + visit_quantum(shaping2.quantum);
 
   // Read the broadcast entry a cycle after its address, where the tables return theirs
   svc_t     state1;

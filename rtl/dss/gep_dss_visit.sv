@@ -176,6 +176,7 @@ module gep_dss_visit
   logic              pf_bypass;
   logic              nxt_valid;
   logic              nxt_blocked;
+  logic              nxt_spent;
   idx_t              nxt_idx;
   svc_t              nxt_state;
   shaping_t          nxt_shaping;
@@ -225,14 +226,17 @@ module gep_dss_visit
   logic                        done_empty_now;
   logic                        goes_on;
   logic signed [DEFICIT_W-1:0] renewed_deficit;
+  logic signed [DEFICIT_W-1:0] topped_deficit;
 
   assign done_seen = rd_done.valid || done_pending;
   assign done_bytes_now = rd_done.valid ? rd_done.bytes : done_bytes;
   assign done_empty_now = rd_done.valid ? rd_done.empty : done_empty;
   assign charged_deficit = cur_state.deficit - DEFICIT_W'(done_bytes_now);
   assign charged_tokens  = shaped ? cur_state.tokens - (TOKENS_W'(done_bytes_now) << TOKEN_FRAC) : cur_state.tokens;
-  assign renewed_deficit = charged_deficit + DEFICIT_W'(cur_shaping.quantum);
-  assign goes_on         = !done_empty_now && !(shaped && charged_tokens < 0) && (charged_deficit > 0 || alone);
+  assign renewed_deficit = charged_deficit + visit_quantum(cur_shaping.quantum);
+  assign topped_deficit  = cur_state.deficit + visit_quantum(cur_shaping.quantum);
+  assign goes_on         = !done_empty_now && !(shaped && charged_tokens < 0)
+      && (charged_deficit > 0 || (alone && renewed_deficit > 0));
 
   // Offer a bypass whenever the prefetch slot is free, also while another LLID is in service
   assign slot_free = !nxt_valid && (pf == PF_IDLE);
@@ -281,7 +285,7 @@ module gep_dss_visit
 
   assign take_slot = (sch == SCH_IDLE) || ret_take_cur || leave_now;
   assign bypass_now = bypass_valid && take_slot;
-  assign take_loaded = take_slot && !bypass_valid && nxt_valid && !nxt_blocked;
+  assign take_loaded = take_slot && !bypass_valid && nxt_valid && !nxt_blocked && !nxt_spent;
   assign take_loading = take_slot && !bypass_valid && !nxt_valid && pf_bypass && !cur_from_pf
       && (pf == PF_START || pf == PF_LOAD);
 
@@ -347,6 +351,7 @@ module gep_dss_visit
       pf_bypass         <= 1'b0;
       nxt_valid         <= 1'b0;
       nxt_blocked       <= 1'b0;
+      nxt_spent         <= 1'b0;
       nxt_idx           <= '0;
       nxt_state         <= '0;
       nxt_shaping       <= '0;
@@ -421,12 +426,14 @@ module gep_dss_visit
             cur_ready <= 1'b0;
             sch       <= SCH_IDLE;
           end else if (!done_empty && !decide_blocked && (!decide_spent || alone)) begin
-            // Nobody else waits, so a spent visit goes on with a new quantum
-            if (decide_spent)
-              cur_state.deficit <= cur_state.deficit + DEFICIT_W'(cur_shaping.quantum);
-            rq_valid <= 1'b1;
-            rq_idx   <= cur_idx;
-            sch      <= SCH_SEND;
+            // Nobody else waits, so a spent visit goes on with a new quantum, and requests a frame
+            // once its deficit is positive
+            if (decide_spent) cur_state.deficit <= topped_deficit;
+            if (!decide_spent || topped_deficit > 0) begin
+              rq_valid <= 1'b1;
+              rq_idx   <= cur_idx;
+              sch      <= SCH_SEND;
+            end
           end
         end
 
@@ -481,12 +488,12 @@ module gep_dss_visit
         if (ret_cur_kind == LIST_LEAVE) ret_state.deficit <= '0;
       end else if (ret_take_nxt) begin
         ret_busy  <= 1'b1;
-        ret_kind  <= LIST_CAL;
+        ret_kind  <= nxt_blocked ? LIST_CAL : LIST_APPEND;
         ret_idx   <= nxt_idx;
         ret_state <= nxt_state;
         ret_inv   <= nxt_shaping.inv_rate;
         ret_owed  <= owed_bytes;
-        ret_owes  <= 1'b1;
+        ret_owes  <= nxt_blocked;
         nxt_valid <= 1'b0;
       end
 
@@ -528,6 +535,7 @@ module gep_dss_visit
               nxt_state   <= res_state;
               nxt_shaping <= res_shaping;
               nxt_blocked <= (res_shaping.rate != '0) && (res_state.tokens < 0);
+              nxt_spent   <= (res_state.deficit <= 0);
             end
             pf_bypass <= 1'b0;
             pf        <= PF_IDLE;
@@ -556,8 +564,11 @@ module gep_dss_visit
     end
   end
 
-  // A shaper-blocked prefetch goes to the calendar when the retire path is free
-  assign ret_take_nxt = !ret_take_cur && !leave_now && ret_room && nxt_valid && nxt_blocked;
+  // A prefetch blocked by its shaper goes to the calendar at once. One whose deficit is not positive
+  // after its quantum goes to the tail of the list without a frame, but only once the visit in service
+  // has ended, because that LLID is appended first and DRR order would be lost otherwise.
+  assign ret_take_nxt = !ret_take_cur && !leave_now && ret_room && nxt_valid
+      && (nxt_blocked || (nxt_spent && !cur_valid));
 
 `ifndef SYNTHESIS
   // Check from the first reset on
@@ -614,6 +625,14 @@ module gep_dss_visit
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sch == SCH_SEND && done_seen && !cur_ready |-> cur_start_pending || cur_from_pf || $past(
       cur_start_pending
   ));
+
+  // Check that a frame is requested only while the deficit is positive, the first of a visit included
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) take_loaded |-> nxt_state.deficit > 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) res_valid && res_owner |-> res_state.deficit > 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) res_valid && !res_owner && (cur_from_pf || take_loading)
+      |-> res_state.deficit > 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sch == SCH_SEND && rq_valid && cur_ready
+      |-> cur_state.deficit > 0);
 
   // Check that the kept charge outcome matches the charged state
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sch == SCH_DECIDE |-> decide_spent == (cur_state.deficit <= 0)

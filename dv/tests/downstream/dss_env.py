@@ -11,6 +11,9 @@ REG_STATUS = 0
 REG_CAL_SHIFT = 1
 REG_SWEEP_INTERVAL = 2
 
+# An MPCPDU's DA leaves 3 TQ after its sof handshake in the OLT build, and that is its timestamp
+STAMP_TQ = 3
+
 TAG_DATA = 0xDA
 TAG_HOST = 0x40
 TAG_MPCP = 0x3C
@@ -52,6 +55,8 @@ class DssBench(CycleBench):
         super().__init__(dut, rng)
         self.tq = 0x1000
         self.phase = 0
+        self.load_to = None
+        self.loads = []
         # Buffer stand-in
         self.queues = {}
         self.feed = None
@@ -66,6 +71,7 @@ class DssBench(CycleBench):
         self.mpcp_frames = []
         self.mpcp_cur = None
         self.mpcp_offers = []
+        self.deadlines = {}
         self.host_frames = []
         self.host_cur = None
         self.host_offers = []
@@ -83,17 +89,31 @@ class DssBench(CycleBench):
         self.req_seen = []
         self.done_sent = []
         self.announcements = []
+        self.gates_sent = []
         self.on_cycle = []
 
     def finish(self):
         self.check(not self.gate_late or self.allow_late, f"GATE discarded in a normal test: {self.gate_late}")
+        for cycle, slot, tq, deadline in self.gates_sent:
+            slack = ((deadline - tq - STAMP_TQ + (1 << 31)) & 0xFFFFFFFF) - (1 << 31)
+            self.check(slack >= 0, f"cycle {cycle}: the GATE of slot {slot} left at {tq + STAMP_TQ:#x}, "
+                                   f"{-slack} TQ after its deadline {deadline:#x}")
+        discarded = [slot for _, slot, _ in self.gate_late]
+        counted = [event for event in self.cnt_events if event[1] == CNT_DSS_GATE_LATE]
+        self.check(len(counted) == len(discarded) and len(self.irqs) == len(discarded),
+                   f"{len(discarded)} GATEs discarded, {len(counted)} counted, {len(self.irqs)} interrupts")
         super().finish()
+
+    def load_time(self, tq):
+        """Load local time in the next clock, as TIME_SET and TIME_LOAD do, phase 0."""
+        self.load_to = tq & 0xFFFFFFFF
 
     allow_late = False
 
     async def start(self, watchdog_cycles=300000):
         self.dut.now_tq.value = self.tq
         self.dut.now_phase.value = 0
+        self.dut.now_loaded.value = 0
         await self.power_up(INPUTS, watchdog_cycles)
         self.llids = int(self.dut.LLIDS.value)
 
@@ -108,6 +128,7 @@ class DssBench(CycleBench):
 
     def mpcp(self, nbytes=60, llid=1, deadline=None, slot=0):
         self.mpcp_frames.append((nbytes, llid, deadline, slot))
+        self.deadlines[slot] = deadline
 
     def host(self, nbytes=64):
         self.host_frames.append(nbytes)
@@ -122,6 +143,14 @@ class DssBench(CycleBench):
         if self.phase == 5:
             self.phase = 0
             self.tq = (self.tq + 1) & 0xFFFFFFFF
+        if self.load_to is not None:
+            self.tq = self.load_to
+            self.phase = 0
+            self.load_to = None
+            self.loads.append(self.cycle)
+            dut.now_loaded.value = 1
+        else:
+            dut.now_loaded.value = 0
         dut.now_tq.value = self.tq
         dut.now_phase.value = self.phase
 
@@ -246,6 +275,8 @@ class DssBench(CycleBench):
                 tag = data >> 24
                 kind = {TAG_DATA: "data", TAG_HOST: "host", TAG_MPCP: "mpcp"}.get(tag, "?")
                 self.out_cur = Sent(kind, val(dut.mac_llid), 0, now, (data >> 12) & 0xFFF)
+                if kind == "mpcp" and self.mpcp_cur is not None and self.mpcp_cur[2] is not None:
+                    self.gates_sent.append((now, self.mpcp_cur[3], self.tq, self.mpcp_cur[2] & 0xFFFFFFFF))
             self.check(self.out_cur is not None, f"cycle {now}: beat outside a frame on the MAC side")
             if self.out_cur is not None:
                 self.out_cur.nbytes += bin(val(dut.mac_keep)).count("1")
@@ -284,10 +315,14 @@ class DssBench(CycleBench):
 
 
 class DrrModel:
-    """Post-charged deficit round robin over saturated queues, from the documented rule."""
+    """Post-charged deficit round robin over saturated queues, from the documented rule.
+
+    A visit adds the quantum (0 taken as 1) to the deficit, or to 0 when the deficit is positive,
+    and requests frames while the deficit is positive, so a visit that starts in debt sends none.
+    """
 
     def __init__(self, quanta, order):
-        self.quanta = quanta
+        self.quanta = {llid: max(quantum, 1) for llid, quantum in quanta.items()}
         self.order = list(order)
         self.deficit = {llid: 0 for llid in order}
 
@@ -297,12 +332,12 @@ class DrrModel:
         while len(served) < count:
             llid = self.order.pop(0)
             self.deficit[llid] = min(self.deficit[llid], 0) + self.quanta[llid]
-            while True:
+            while self.deficit[llid] > 0:
                 nbytes = lengths[llid][pos[llid]]
                 pos[llid] += 1
                 served.append((llid, nbytes))
                 self.deficit[llid] -= nbytes
-                if self.deficit[llid] <= 0 or len(served) >= count:
+                if len(served) >= count:
                     break
             self.order.append(llid)
         return served[:count]
@@ -314,12 +349,10 @@ class DrrModel:
         while self.order:
             llid = self.order.pop(0)
             self.deficit[llid] = min(self.deficit[llid], 0) + self.quanta[llid]
-            while queues[llid]:
+            while queues[llid] and self.deficit[llid] > 0:
                 nbytes = queues[llid].pop(0)
                 served.append((llid, nbytes))
                 self.deficit[llid] -= nbytes
-                if self.deficit[llid] <= 0:
-                    break
             if queues[llid]:
                 self.order.append(llid)
             else:

@@ -3,7 +3,8 @@
 import cocotb
 
 from dss_env import (BCAST, CNT_DSS_GATE_LATE, REG_CAL_SHIFT, REG_STATUS, REG_SWEEP_INTERVAL,
-                     TBL_LINKS, TBL_SERVICE, TBL_SHAPING, DrrModel, DssBench, shaping_word, val)
+                     STAMP_TQ, TBL_LINKS, TBL_SERVICE, TBL_SHAPING, DrrModel, DssBench, shaping_word,
+                     val)
 
 
 async def bench_up(dut, watchdog=300000):
@@ -156,7 +157,7 @@ async def test_dss_r7_sweep(dut):
     # Idle for about 2.5 x 2^30 TQ (43 s) in steps the sweep can follow
     entries = bench.llids + 1
     for step in range(5):
-        bench.tq = (bench.tq + (1 << 29)) & 0xFFFFFFFF
+        bench.load_time(bench.tq + (1 << 29))
         await bench.clocks(entries * 4 * 3)
         ages = []
         for llid in (0, 3, bench.llids - 1, BCAST):
@@ -669,4 +670,161 @@ async def test_dss_crypt_announce(dut):
     bad_control = [(s.kind, s.start) for s in control if set(s.data_flags) != {0}]
     bench.check(not bad_data, f"data frames without the data flag on every beat at {bad_data[:5]}")
     bench.check(not bad_control, f"control frames with the data flag at {bad_control[:5]}")
+    bench.finish()
+
+
+async def deficit_watch(bench, llids, until, limit, what):
+    """Read the deficits of `llids` from the service table until `until()` holds; return the lowest
+    and highest reading of each."""
+    seen = {llid: [] for llid in llids}
+    for _ in range(limit):
+        if until():
+            break
+        for llid in llids:
+            deficit, _, _ = await bench.service(llid)
+            seen[llid].append(deficit)
+    else:
+        raise AssertionError(f"timed out waiting for {what}")
+    return {llid: (min(values), max(values)) for llid, values in seen.items()}
+
+
+async def drr_shares(bench, quanta, lengths, count):
+    """Serve saturated queues, and check the frame order against the model and every deficit read
+    against the bound of one frame of debt and one quantum of credit."""
+    for llid, quantum in quanta.items():
+        await bench.shape(llid, quantum=quantum)
+    bench.feed = saturate(lengths)
+    for llid in quanta:
+        bench.feed(bench, llid)
+    ranges = await deficit_watch(bench, list(quanta), lambda: len(bench.data_out()) >= count, 2000,
+                                 f"{count} data frames")
+    order = [llid for _, llid in bench.nonempty_sent]
+    expected = DrrModel(quanta, order).run(lengths, count)
+    got = bench.data_out()[:count]
+    first_diff = next((i for i, (a, b) in enumerate(zip(got, expected)) if a != b), None)
+    bench.check(first_diff is None, f"served sequence departs from the model at frame {first_diff}: "
+                                    f"got {got[first_diff:first_diff + 4] if first_diff is not None else ''} "
+                                    f"model {expected[first_diff:first_diff + 4] if first_diff is not None else ''}")
+    shares = {llid: sum(n for l, n in got if l == llid) for llid in quanta}
+    bench.log.info(f"bytes in {count} frames {shares}, deficit ranges read {ranges}")
+    for llid, (low, high) in ranges.items():
+        longest = max(lengths[llid])
+        bench.check(-longest < low and high <= max(quanta[llid], 1),
+                    f"LLID {llid:#x} deficit read from {low} to {high}, the bound is "
+                    f"{-longest + 1} to {max(quanta[llid], 1)}")
+    return shares
+
+
+@cocotb.test()
+async def test_dss_drr_quantum_zero(dut):
+    """A quantum of 0 against 1: a visit in debt sends nothing, so both get the same bytes."""
+    bench = await bench_up(dut)
+    quanta = {1: 0, 2: 1}
+    lengths = {1: [240] * 200, 2: [14] * 2000}
+    shares = await drr_shares(bench, quanta, lengths, 60)
+    # Each turn gives both one byte, so they differ by at most one frame of either
+    bench.check(abs(shares[1] - shares[2]) <= 240 + 14, f"bytes {shares} with quanta 0 and 1")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_drr_quantum_below_frame(dut):
+    """Quanta of 100 and 400 with frames of 600 to 1,000 bytes share the bytes 1 to 4."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    quanta = {3: 100, BCAST: 400}
+    lengths = {llid: [rng.randint(600, 1000) for _ in range(200)] for llid in quanta}
+    shares = await drr_shares(bench, quanta, lengths, 50)
+    total = sum(shares.values())
+    bench.log.info(f"byte share of the quantum 100 LLID {shares[3] / total:.3f}, quantum share 0.200")
+    bench.check(abs(shares[3] / total - 0.2) < 0.05, f"byte shares {shares}, quanta 100 and 400")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_bypass_after_time_load(dut):
+    """Right after local time is loaded forward or back, an idle LLID is still bypassed at once."""
+    bench = await bench_up(dut)
+    await bench.cfg(REG_CAL_SHIFT, write=True, wdata=6)
+    worst = 0
+    for step, (load, delay, llid) in enumerate([(148214, 1, BCAST), (148214, 4, 3), (-14502, 1, BCAST),
+                                                (1 << 24, 2, 3), (-(1 << 30), 1, BCAST)]):
+        await bench.clocks(200)
+        bench.load_time(bench.tq + load)
+        await bench.clocks(delay)
+        mark = len(bench.requests)
+        bench.add(llid, 100)
+        await bench.wait_for(lambda: len(bench.requests) > mark, 5000, "the read request after a load")
+        sent_at = bench.nonempty_sent[-1][0]
+        first_req = min(c for c in bench.req_seen if c >= sent_at)
+        bench.log.info(f"load {load:+} TQ: non-empty {sent_at - bench.loads[-1]} cycles after it, "
+                       f"read request {first_req - sent_at} cycles after the non-empty")
+        worst = max(worst, first_req - sent_at)
+        await idle(bench)
+    bench.check(worst <= 3, f"the bypass took {worst} cycles after a load")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_calendar_after_time_load(dut):
+    """A shaped LLID on the calendar is served after its own wait when time is loaded back or forward."""
+    bench = await bench_up(dut)
+    await bench.cfg(REG_CAL_SHIFT, write=True, wdata=6)
+    slot = 1 << 6
+    for rate, nbytes, load in [(1024, 272, -14502), (1024, 272, 148214), (8192, 1500, -14502)]:
+        await bench.shape(BCAST, quantum=2000, rate=rate, bucket=0)
+        inverse = -(-(1 << 18) // rate)
+        wait = (nbytes + 1) * inverse / 256
+        mark = (len(bench.done_sent), len(bench.requests))
+        bench.add(BCAST, nbytes)
+        bench.add(BCAST, nbytes)
+        await bench.wait_for(lambda: len(bench.done_sent) > mark[0], 2000, "the first frame")
+        refilled = bench.requests[mark[1]][0]
+        await bench.clocks(int(wait * 5) // 3)
+        bench.load_time(bench.tq + load)
+        req_mark = len(bench.requests)
+        await bench.wait_for(lambda: len(bench.requests) > req_mark, 31 * slot * 5 + 100,
+                             f"the second frame after a load of {load:+} TQ")
+        waited = (bench.requests[req_mark][0] - refilled) / 5
+        bench.log.info(f"rate {rate}, load {load:+} TQ: second frame requested {waited:.0f} TQ after "
+                       f"the first, its wait is {wait:.0f} TQ")
+        # Never ahead of the shaper in real time, and within the 30 slots of the calendar
+        if load < 0:
+            bench.check(waited >= wait - 1, f"the frame came {waited:.0f} TQ after the first, wait {wait:.0f}")
+        bench.check(waited <= 31 * slot + 20, f"the frame came {waited:.0f} TQ after the first, "
+                                              f"beyond the calendar's 30 slots of {slot} TQ")
+        await idle(bench)
+        await bench.clocks(int(wait * 5) + 2 * slot * 5)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_gate_late_in_gap(dut):
+    """A GATE held by the MAC's gap past its deadline is discarded and counted; one in time is sent."""
+    bench = await bench_up(dut)
+    bench.allow_late = True
+    bench.mac_gap = 400
+    history = {}
+    bench.on_cycle.append(lambda b: history.__setitem__(b.cycle, b.tq))
+    offsets = list(range(170, 196, 2))
+    for slot, offset in enumerate(offsets, start=1):
+        mark = len(bench.out)
+        bench.add(5, 2000)
+        await bench.wait_for(lambda: bench.out_cur is not None and bench.out_cur.kind == "data", 2000,
+                             "the data frame at the MAC")
+        bench.mpcp(64, llid=9, deadline=(bench.tq + offset) & 0xFFFFFFFF, slot=slot)
+        await bench.wait_for(lambda: bench.mpcp_cur is None and not bench.mpcp_frames, 2000, "the GATE")
+        await bench.wait_for(lambda: bench.mac_gap_left == 0 and bench.out_cur is None, 2000, "the gap")
+        bench.check(len(bench.out) > mark, "the data frame was not sent")
+    sent = [slot for _, slot, _, _ in bench.gates_sent]
+    discarded = [slot for _, slot, _ in bench.gate_late]
+    bench.log.info(f"GATEs sent {sent}, discarded {discarded}")
+    bench.check(sorted(sent + discarded) == list(range(1, len(offsets) + 1)), "a GATE was lost or doubled")
+    bench.check(sent and discarded, "the deadlines did not straddle the end of the gap")
+    # A discarded GATE was late in the clock it was judged
+    for cycle, slot, _ in bench.gate_late:
+        deadline = bench.deadlines[slot]
+        judged = history[cycle - 1]
+        slack = ((deadline - judged - STAMP_TQ + (1 << 31)) & 0xFFFFFFFF) - (1 << 31)
+        bench.check(slack < 0, f"the GATE of slot {slot} was discarded with {slack} TQ to spare")
     bench.finish()
