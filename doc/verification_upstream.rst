@@ -433,7 +433,7 @@ DISC_EN is clear or DISC_RATES is 0 the period timer is held, and the first
 discovery grants come at the first visit boundary after both are set, as the
 unit test of release 1.1 expects. The rate-change gap is added to
 ``next_free`` after its pull-up to local time, so the gap also applies to a
-window placed on an idle timeline, where the reset lead of 185 TQ hides it.
+window placed on an idle timeline, where the reset lead of 216 TQ hides it.
 
 The model leaves out the pending places of REGISTER_REQ, the strobe of a
 window placed with less time than its lead, and a burst that runs past its

@@ -85,7 +85,7 @@ end of the last placed window, is more than ``AHEAD_LIMIT_TQ`` ahead of local
 time. The lead is ``timeline_end - now`` modulo 2^32, and it stops the engine
 only from ``AHEAD_LIMIT_TQ + 1`` up to 2^31 - 1 TQ, so a ``timeline_end`` that
 has fallen behind local time never does. The stop takes effect in the cycle
-after the one in which the lead is seen. The reset value is the lead (213 TQ)
+after the one in which the lead is seen. The reset value is the lead (216 TQ)
 plus the largest RTT (12,500 TQ) plus one maximum window (619 TQ with the reset
 guard bands). A granting visit sets the link's outstanding flag, and the
 window-closed message from gep_usmon with the same generation clears it. A
@@ -182,7 +182,7 @@ Register offsets are byte offsets in the unit's window (word index times 4).
    * - 0x14
      - AHEAD_LIMIT_TQ
      - 31:0
-     - 13,332
+     - 13,335
      - Largest lead of ``timeline_end`` over local time
    * - 0x18
      - CYCLE_TQ

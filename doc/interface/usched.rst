@@ -57,8 +57,10 @@ Lead and deadline
 The lead must cover the wait of a GATE request behind a full MPCP FIFO and the
 request held in the timeline's own output register (five GATEs of 25 cycles
 with the FEC stretch), the largest frame that the block sends, four cycles of
-phase alignment, eight cycles of pipeline and the ONU processing allowance with
-one GATE time.
+phase alignment, eight cycles of pipeline, the transmit path from gep_dss to
+the XGMII pins and the ONU processing allowance with one GATE time. gep_dss
+judges a GATE against the time its DA leaves the pins, 3 TQ after the clock
+in which it is offered (gep_dss page), so the transmit path counts 15 cycles.
 
 The largest frame is a data or host frame of 2,000 bytes from the DA to the end
 of the payload, so B is 2,004 bytes with the FCS. With the gap rule of gep_mac
@@ -90,17 +92,17 @@ by the same rule. The reset values are:
 
    * - Quantity
      - Reset value
-   * - Queueing and alignment, 125 + 579 + 4 + 8 cycles
-     - 144 TQ
+   * - Queueing, alignment and transmit path, 125 + 579 + 4 + 8 + 15 cycles
+     - 147 TQ
    * - ``ONU_PROC_TQ``
      - 64 TQ
    * - ``GATE_TQ``
      - 5 TQ
    * - ``LEAD_TQ``
-     - 213 TQ
+     - 216 TQ
 
 When a GATE request is first presented, ``deadline - now`` is at least
-``LEAD_TQ - ONU_PROC_TQ - GATE_TQ`` (144 TQ at reset). This is asserted in the
+``LEAD_TQ - ONU_PROC_TQ - GATE_TQ`` (147 TQ at reset). This is asserted in the
 RTL and proved by the formal harness.
 
 Flow control
@@ -172,7 +174,7 @@ Registers
    * - 0x00
      - LEAD_TQ
      - 15:0
-     - 213
+     - 216
      - Lead of a window over local time plus RTT
    * - 0x04
      - SYNC_TQ

@@ -31,7 +31,7 @@ class DbaRegisters:
     max_frame: int = 88
     disc_period: int = 62500
     disc_len: int = 1024
-    ahead_limit: int = 13304
+    ahead_limit: int = 13335
     cycle: int = 15625
     excess: int = 15625
     disc_en: bool = False

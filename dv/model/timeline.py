@@ -118,7 +118,7 @@ def fiber_faults(spans, delays=RX_DELAYS):
 
 @dataclass
 class PlacementParams:
-    lead: int = 185
+    lead: int = 216
     sync: int = 32
     max_rtt: int = 12500
     onu_proc: int = 64

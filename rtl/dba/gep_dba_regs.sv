@@ -123,7 +123,7 @@ module gep_dba_regs
       disc_len    <= 16'd1024;
       report_len  <= 16'd10;
       max_frame   <= 16'd88;
-      ahead_limit <= 32'd13332;
+      ahead_limit <= 32'd13335;
       cycle_len   <= 32'd15625;
       excess_len  <= 32'd15625;
     end else if (cfg_reg_hit && cfg_req.write) begin

@@ -72,7 +72,7 @@ module gep_usched
     REG_RX_DELAY_1G   = 16'd12
   } reg_e;
 
-  localparam gep_len_t LEAD_RESET = 16'd213;
+  localparam gep_len_t LEAD_RESET = 16'd216;
   localparam gep_len_t SYNC_RESET = 16'd32;
   localparam gep_len_t MAX_RTT_RESET = 16'd12500;
   localparam gep_len_t ONU_PROC_RESET = 16'd64;

@@ -30,7 +30,7 @@
 #define GEP_DBA_DISC_LEN_RESET       1024u
 #define GEP_DBA_REPORT_RESET         10u
 #define GEP_DBA_MAX_FRAME_RESET      88u
-#define GEP_DBA_AHEAD_LIMIT_RESET    13304u
+#define GEP_DBA_AHEAD_LIMIT_RESET    13335u
 #define GEP_DBA_CYCLE_RESET          15625u
 #define GEP_DBA_EXCESS_RESET         15625u
 

@@ -23,7 +23,7 @@
 #define GEP_USCHED_RING_HEAD_LSB      8u
 
 /* Reset values */
-#define GEP_USCHED_LEAD_RESET       185u
+#define GEP_USCHED_LEAD_RESET       216u
 #define GEP_USCHED_SYNC_RESET       32u
 #define GEP_USCHED_MAX_RTT_RESET    12500u
 #define GEP_USCHED_ONU_PROC_RESET   64u

@@ -337,7 +337,7 @@ async def configure(network, rtt_max_tq, disc_rates=None):
     max_rtt = rtt_max_tq + 64
     network.max_rtt = max_rtt
     await olt.write("MAX_RTT_TQ", max_rtt)
-    await olt.write("AHEAD_LIMIT_TQ", 185 + max_rtt + 614)
+    await olt.write("AHEAD_LIMIT_TQ", 216 + max_rtt + 614)
     await olt.write("DISC_PERIOD_TQ", 4000)
     await olt.write("DISC_LEN_TQ", 256)
     for index, onu in enumerate(network.onus):

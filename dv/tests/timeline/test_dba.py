@@ -186,7 +186,7 @@ async def test_reset_values(dut):
     """Registers and the allowance table reset to a working configuration."""
     dog, bench, model = await setup(dut, ctrl=3)
     expect = {REG_DISC_PERIOD: 62500, REG_DISC_LEN: 1024, REG_REPORT: 10, REG_MAX_FRAME: 88,
-              REG_AHEAD_LIMIT: 13332, REG_CYCLE: 15625, REG_EXCESS: 15625, REG_DISC_RATES: 0x1,
+              REG_AHEAD_LIMIT: 13335, REG_CYCLE: 15625, REG_EXCESS: 15625, REG_DISC_RATES: 0x1,
               REG_DISC_LEN_1G: 1024, REG_REPORT_1G: 52, REG_MAX_FRAME_1G: 825}
     for index, value in expect.items():
         got = await reg_read(dut, UNIT_DBA, index)

@@ -19,7 +19,7 @@ IDLE_INPUTS = ["grant_valid", "grant_llid", "grant_gen", "grant_length", "grant_
 
 RTT_20KM = 12500
 RTT_2KM = 1250
-LEAD_RESET = 213
+LEAD_RESET = 216
 
 REG_LEAD, REG_SYNC, REG_MAX_RTT, REG_ONU_PROC, REG_GATE, REG_BURST_LEAD, REG_DISC_LASER = range(7)
 REG_NEXT_FREE, REG_RING = 7, 8

@@ -87,7 +87,7 @@ class Config:
         self.laser_on = 8
         self.laser_off = 8
         self.sync = 32
-        self.lead = 185
+        self.lead = 216
         self.onu_proc = 64
         self.gate_tq = 5
         self.max_rtt = 2000

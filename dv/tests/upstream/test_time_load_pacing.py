@@ -22,7 +22,7 @@ async def test_discovery_right_after_backward_load(dut):
     """Discovery and the first visit of a new link follow the enable after a load 7,974 TQ back."""
 
     # Use an AHEAD_LIMIT_TQ of 185 + 2,000 + 500 = 2,685 TQ
-    cfg = Config(max_window=500)
+    cfg = Config(max_window=500, lead=185)
     bench = OltBench(dut, cfg)
     onu = bench.add_onu(km=2.0)
     await bench.bring_up()
