@@ -188,6 +188,18 @@ async def drain(bench, rtts):
     await bench.wait_for(lambda: bench.cycle > last + 2000, 100000, "the last windows to pass")
 
 
+async def empty_reports(bench):
+    """Empty every queue and poll until each link has had a GATE since."""
+    bench.log.info("emptying every queue and polling until each link is granted again")
+    for onu in bench.onus:
+        onu.saturate_bytes = 0
+        onu.queue.clear()
+    first = len(bench.gates)
+    llids = {onu.llid for onu in bench.onus}
+    await bench.wait_for(lambda: llids <= {gate.llid for gate in bench.gates[first:]}, 40000,
+                         "a GATE to every link after its queue was emptied")
+
+
 async def set_leads(bench, ten, one):
     bench.cfg.burst_lead, bench.cfg.burst_lead_1g = ten, one
     bench.receiver.leads = (ten, one)
@@ -199,7 +211,11 @@ async def set_leads(bench, ten, one):
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_unequal_strobe_leads(dut):
     """Strobes of back-to-back windows of both rates with unequal leads, forced and late ones."""
-    bench = await paths_bench(dut, [2.0, 2.01], [2.0, 2.02], paths_config())
+    # Place the 1 Gb/s ONUs 1.3 km nearer. With short windows a 1 Gb/s link then gets
+    # its next window about 910 TQ after its last one and a 10 Gb/s link 1,530 TQ after,
+    # so within two rounds the 1 Gb/s windows catch up and queue back to back behind the
+    # 10 Gb/s pair, as the chained strobes of the second run need
+    bench = await paths_bench(dut, [2.0, 2.01], [0.7, 0.72], paths_config())
     watch = StrobeWatch(bench)
     await register(bench)
     rtts = await link_rtts(bench)
@@ -221,16 +237,22 @@ async def test_unequal_strobe_leads(dut):
                 f"discovery windows in the run: {discovery}")
     bench.log.info(f"burst_rate changed {watch.check(since)} times, each with a strobe")
     cover("paths_strobe_exact_both_rates", kinds["exact"] >= 10)
+
+    # Empty the queues while every strobe is exact. The 1 Gb/s bursts behind forced
+    # strobes below are lost with their REPORTs, and the allocator keeps granting the
+    # last REPORT it received, so that REPORT must be empty for the windows to be short
+    await empty_reports(bench)
     await drain(bench, rtts)
+    for llid in rtts:
+        totals = await bench.table_access(U_DBA, 2, llid) & ((1 << 64) - 1)
+        bench.check(totals == 0, f"LLID {llid:#x}: queue-set totals {totals:#x} in the report "
+                                 f"table after its queue was emptied")
 
     # A 1 Gb/s lead 1,060 clocks longer, past short 10 Gb/s windows: forced strobes, and
     # chained ones behind them once the 1 Gb/s windows are short too. The receiver model
     # then switches late, so misses are expected and must not deregister
     await bench.unit_write(U_USMON, MON_MISS_LIMIT, 0)
     await set_leads(bench, 40, 1100)
-    for onu in bench.onus:
-        onu.saturate_bytes = 0
-        onu.queue.clear()
     bench.collisions_expected = True
     since = bench.cycle
     await bench.enable(poll=True, discovery=False)
