@@ -111,15 +111,10 @@ failing the run.
        REGISTER_REQ. The efficiency run with both rates counts the 1 Gb/s
        FEC parity as used line time, because it takes the place of idle
        between frames. Without it the figure of the efficiency case with both
-       rates is 96.0 %. The
-       timeline page gives no bound for a window placed inside its strobe
-       lead, which strobes "at once", so ``test_dualrate_paths`` allows 16
-       cycles after the latest clock at which the window can have been
-       placed, and in its phase of strobes forced late the burst monitor's
-       counters are not checked, because the receiver model switches late
-       behind such a strobe. No run reached two windows that fall due by a
-       forced strobe back to back (cover point ``paths_strobe_chained``).
-       The mutant row of ``gep_async_fifo`` is caught by the FIFO's own
+       rates is 96.0 %. In the phase of ``test_dualrate_paths`` with
+       strobes forced late the burst monitor's counters are not checked,
+       because the receiver model switches late behind such a strobe. The
+       mutant row of ``gep_async_fifo`` is caught by the FIFO's own
        testbench only, because the packer writes at the earliest in the
        fourth GMII clock after the reset it shares with the FIFO's write
        side, which was reasoned from the RTL and not proved, and the packer
@@ -144,10 +139,7 @@ failing the run.
        it nor the simulation models metastability. The placement proof with
        free rates is bounded at 8 clocks, one pair of windows with its gap,
        and that the rate-change gap is the least one is checked by an
-       assertion and the unit tests only. A run of two or
-       more burst-start strobes forced late by unequal leads can fire up to
-       six cycles late, because the strobe counts only two windows ahead.
-       The receive-select proof cuts the GMII crossing out and leaves the
+       assertion and the unit tests only. The receive-select proof cuts the GMII crossing out and leaves the
        packer, the FIFO and the GMII-side reset free, so the crossing and
        the select are not proved together. The equivalence proofs of
        ``gep_rs`` and of the OLT build run with glitch and crossing checks
@@ -172,6 +164,37 @@ failing the run.
        build meets the clock by 59.5 ps, on a path inside ``gep_orpt`` whose
        RTL has not changed since release 1.0 (``make synth UNIT=usched`` and
        ``make synth VARIANT=onu``).
+   * - Period timers of the allocator after a load of local time
+     - The timeline and the scheduler's calendar follow a load of local time
+       in either direction, but the allocator's excess-cycle timer and, while
+       DISC_EN is set, its discovery period timer keep the old time stamp. A
+       load back by X TQ then holds off the next reload of the excess budget,
+       and of discovery if it was enabled, until local time has caught up by
+       X TQ. Visits go on meanwhile on the guaranteed tokens and what is left
+       of the excess budget. Loading the time with discovery disabled, as the
+       timeline page asks, avoids the discovery part. Restarting both timers
+       at the load changed the pacing that the allocator model and several
+       unit tests assume, so it was not done.
+   * - Bound of the retirement FIFO of gep_mpcp
+     - The eight-entry FIFO between ``dsq_flushed`` and ``crypt_retire`` has
+       no bound shown from the design. A long run of deregistrations, each
+       answered by gep_crypt near its 28-clock limit, could in principle fill
+       it. The assertion ``a_retire_room`` checks it in simulation, and no
+       test reaches a full FIFO. The DEREG register and ``usmon_dereg`` have
+       flow control, and ``dba_retired`` and ``crypt_retire_ack`` are bounded
+       by the pacing of their sources (gep_mpcp page, Link pipeline).
+   * - A request just after a core reset at a slow pclk
+     - With pclk slower than about a third of the counter table's
+       initialization (about 2 µs a cycle), an APB access launched just after
+       a core reset can end with PSLVERR and still be performed by the core
+       once it is ready. Release 1.2 had the same gap through ``core_ready``.
+   * - Reach of the constraint check
+     - ``make synth`` and ``make pnr`` fail on any warning of the timer's
+       constraint check (``tools/README.rst``), which finds an unconstrained
+       endpoint or a port without both delays. A clock crossing removed from
+       timing by clock groups still leaves its endpoints timed against their
+       own clock, so the check would not catch such a cut. The two crossings
+       are bounded by maximum delays in both constraint files.
    * - Forwarding order of the link table
      - No unit test of ``gep_mpcp`` has two older writes to one LLID, three
        and two cycles before an event, with no write between. A probe that

@@ -171,6 +171,24 @@ test_apb_reset_mid_access        downstream frames flow: the aborted access does
 test_olt_reset.                  second review case 5: a link held by XOFF        XON at queue opening after reset
 test_xon_after_core_reset        registers again after a core reset and its
                                  queue opens with an XON event
+test_olt_time_load.              the first frame after a forward load of the      load forward, empty queue
+test_bypass_after_forward_load   local time by 148,214 TQ leaves at most 24
+                                 clocks after its first beat
+test_olt_time_load.              a shaped broadcast frame waiting on the          load back, LLID on the calendar
+test_calendar_after_backward_    calendar leaves within three calendar stays of
+load                             the frame before it across a load 14,502 TQ back
+test_olt_gate_deadline.          three registered links and a downstream full of  GATEs behind 2,000-byte frames
+test_gates_meet_deadline_under_  2,000-byte frames with the stretch 32/223 and
+full_load                        the reset lead: every GATE leaves by its
+                                 deadline, or is missing and counted in
+                                 CNT_DSS_GATE_LATE
+test_olt_host_queue.             the line held by a stretched gap, 17 host frames ``TXQ_SEND`` refused
+test_txq_full_while_line_held    of 14 to 120 bytes: the 17th TXQ_SEND ends with
+                                 PSLVERR, the 16 others leave in order
+test_olt_read_meets_reset.       reads of three unit registers met by a core      core reset at every clock of the
+test_read_meets_core_reset       reset of 1 to 8 clocks in their last two pclk    answer window
+                                 cycles, pclk 1 to 3.8 times the clk period: each
+                                 ends with PSLVERR or the register's value
 test_olt_upstream.               random frames for three enabled LLIDs and        good and errored frames, every LLID
 test_upstream_delivery           broadcast reach the egress in order with TUSER
                                  = LLID, one in five with a bad FCS never does
@@ -189,6 +207,8 @@ test_onu_framing.                the eight SLD patterns on the ONU              
 test_onu_sld_parsing
 test_onu_framing.                good and corrupted CRC-8 on the ONU              both outcomes
 test_onu_crc8_checking
+test_onu_error_answer.           reads of SYNC_TIME_1G, an unknown gep_mpcp word  error answers
+test_unknown_offset_reads_zero   and an absent unit end with PSLVERR and prdata 0
 ================================ ================================================ =======================================
 
 The LLID filter of the OLT is opened for a test LLID by writing its link-table

@@ -95,6 +95,25 @@ test_time_wrap                       grants that end at, start at and run across
                                      timestamps on both sides of the wrap, link kept
 ===================================  ==========================================================
 
+The modules ``test_large_charges`` and ``test_stretched_gap`` run on the same
+bench. Each grant has a chosen room after its guards, and every frame must
+start where the gep_orpt page allows and end before the grant's laser-off
+time.
+
+===================================  ==========================================================
+test                                 what it checks
+===================================  ==========================================================
+test_report_charge_past_4096_bytes   with ORPT_MPCP_BYTES 4,000 and ORPT_OVERHEAD 128 the
+                                     REPORT, charged 237 TQ, waits through grants of 40 to
+                                     238 TQ and goes in one of 243 TQ
+test_host_charge_past_4096_bytes     with ORPT_HOST_BYTES 4,067 a queued host frame, charged
+                                     240 TQ, waits through grants of 92 to 241 TQ and goes
+                                     behind the REPORT in one of 259 TQ
+test_frames_end_by_laser_off_with_   MAC_IPG 32/223, a 1,915-byte frame and a 220-byte frame
+fec_gap                              behind it in grants one TQ apart: both end before
+                                     laser-off and leave in order
+===================================  ==========================================================
+
 The OLT emulator of ``test_time_wrap`` adds an offset to every timestamp and
 grant start it sends, so the ONU's local time reaches the wrap a few thousand TQ
 after registration. For the second wrap the test clears DRIFT_DEREG_EN, moves

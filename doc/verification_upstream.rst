@@ -213,6 +213,25 @@ test_register_ack_window   R3, the REGISTER_ACK of an ONU at 2 km reaches the
                            measured on the REGISTER_REQ
 ========================== ====================================================
 
+Two more modules check the same path after a load of local time and after a
+REGISTER_ACK that echoes another port.
+
+============================================ ==================================
+Test                                         What it shows
+============================================ ==================================
+test_time_load_pacing.                       after a load 7,974 TQ back with
+test_discovery_right_after_backward_load     AHEAD_LIMIT_TQ 2,685, the first
+                                             discovery GATE leaves within 100
+                                             TQ of the enable and the new
+                                             link's first GATE follows its
+                                             REGISTER
+test_register_ack_refresh.                   a registered link that sends a
+test_register_ack_echoing_other_port         REGISTER_ACK echoing another port
+                                             stays registered with ``last``
+                                             refreshed, and both links keep
+                                             their GATEs
+============================================ ==================================
+
 Corner cases (``test_corners``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -584,23 +603,25 @@ strobe check walks the windows in placement order, each taken from its GATE
 as ``A = start + RTT`` with the RTT of the OLT's link table, and matches
 them one for one with the strobes. A strobe is expected at A less the lead
 of its rate. Where that time is at or before the previous strobe, it is
-expected in the cycle after the previous strobe, and up to six cycles after
-it where the previous strobe was itself forced. The timeline page gives no
-bound for a window placed inside its lead, which strobes "at once", so the
-test takes at once as no later than 16 cycles after the latest clock at
-which the window can have been placed, ``A - 5 x (LEAD_TQ + RTT)``.
+expected no later than the timeline page's bound for a forced strobe, 3
+cycles after the previous strobe or 8 cycles after the latest clock at which
+the window can have been placed, ``A - 5 x (LEAD_TQ + RTT)``, if that is
+later, and never before its own time.
 
 =============================== =================================================
 Test                            What it shows
 =============================== =================================================
-test_unequal_strobe_leads       two 10 Gb/s and two 1 Gb/s links at 2 km; with
+test_unequal_strobe_leads       two 10 Gb/s links at 2 km and two 1 Gb/s links
+                                at 0.7 km; with
                                 leads of 40 and 210 clocks every strobe of
                                 back-to-back and alternating windows, discovery
                                 windows of both rates included, comes exactly
                                 at its lead with its rate; with 40 and 1,100
                                 clocks, with every window a REPORT slot, a
-                                1 Gb/s window behind a 10 Gb/s one strobes in
-                                the cycle after it; 1 Gb/s
+                                1 Gb/s window behind a 10 Gb/s one is forced
+                                behind its strobe, and a second 1 Gb/s window
+                                behind that one is forced behind the forced
+                                strobe (a chain); 1 Gb/s
                                 discovery windows placed on an idle timeline
                                 inside the 1,100-clock lead strobe at once;
                                 ``burst_rate`` changes only with a strobe, one
@@ -738,17 +759,7 @@ cover point                          test                             condition
 ``paths_rtt_1g_steps_late``          test_rtt_1g_steps_late_phase     the same at the late GMII phase
 ===================================  ===============================  ======================================
 
-Cover points not reached
-------------------------
-
-==============================  ==========================================================
-cover point                     reason
-==============================  ==========================================================
-``paths_strobe_chained``        no second window fell due by a forced strobe in the run,
-                                because the allocator alternates the two rates and each
-                                link waits for its own window to close, so no two short
-                                1 Gb/s windows follow a short 10 Gb/s one back to back
-==============================  ==========================================================
+Every cover point of the dual-rate tests is reached at seed 7.
 
 Results
 -------
@@ -796,8 +807,9 @@ test_rtt_1g_steps_early_    pass   1 Gb/s RTT error at most 0.4 TQ
 phase
 test_rtt_1g_steps_late_     pass   1 Gb/s RTT error at most 0.4 TQ
 phase
-test_unequal_strobe_leads   pass   26 windows matched to strobes, 20 exact, 3
-                                   forced, 3 at once, no fault
+test_unequal_strobe_leads   pass   14 exact strobes with leads of 40 and 210
+                                   clocks, then 8 exact, 3 forced and 3 chained
+                                   with 40 and 1,100, then 3 at once, no fault
 test_realigned_frames       pass   32 frames, counters match
 =========================== ====== =============================================
 

@@ -115,6 +115,9 @@ module formal_dss_list
     assume (cal_shift <= 4'd1);
     if (rst_n) assume (cal_shift == shift_last);
     if (rst_n && !now_loaded) assume (now_tq == now_last || now_tq == now_last + 1'b1);
+`ifdef CREEP_ONLY
+    assume (!now_loaded);
+`endif
   end
 
   // Reference lists: the active list, the calendar slots, and the LLIDs the scheduler holds

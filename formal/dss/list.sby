@@ -1,10 +1,13 @@
 [tasks]
 bmc
+load
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 18
+load: mode bmc
+load: depth 12
 cover: mode cover
 cover: depth 18
 
@@ -12,7 +15,9 @@ cover: depth 18
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS gep_pkg.sv gep_ram_1r1w.sv gep_dss_pkg.sv gep_dss_list.sv formal_dss_list.sv --top formal_dss_list
+bmc: read_slang -D SYNTHESIS -D CREEP_ONLY gep_pkg.sv gep_ram_1r1w.sv gep_dss_pkg.sv gep_dss_list.sv formal_dss_list.sv --top formal_dss_list
+load: read_slang -D SYNTHESIS gep_pkg.sv gep_ram_1r1w.sv gep_dss_pkg.sv gep_dss_list.sv formal_dss_list.sv --top formal_dss_list
+cover: read_slang -D SYNTHESIS gep_pkg.sv gep_ram_1r1w.sv gep_dss_pkg.sv gep_dss_list.sv formal_dss_list.sv --top formal_dss_list
 prep -top formal_dss_list
 
 [files]
