@@ -155,10 +155,9 @@ class Bench:
             self.check(False, f"{signal._name} is X or Z while its valid is high")
         return None
 
-    async def start(self):
+    def drive_inputs(self):
+        """Drive every input to its idle value, resets asserted."""
         dut = self.dut
-
-        # Drive every input before the clocks start
         dut.rst_n.value = 0
         dut.presetn.value = 0
         dut.mdio_i.value = 1
@@ -173,6 +172,12 @@ class Bench:
         if hasattr(dut, "gmii_rx_rst_n"):
             for name in ("gmii_rx_rst_n", "gmii_rx_clk", "gmii_rxd", "gmii_rx_dv", "gmii_rx_er"):
                 getattr(dut, name).value = 0
+
+    async def start(self):
+        dut = self.dut
+
+        # Drive every input before the clocks start
+        self.drive_inputs()
         await Timer(1, "ns")
 
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start())

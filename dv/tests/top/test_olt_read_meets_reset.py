@@ -25,15 +25,7 @@ class RatioBench(Bench):
 
     async def start(self):
         dut = self.dut
-        dut.rst_n.value = 0
-        dut.presetn.value = 0
-        dut.mdio_i.value = 1
-        dut.s_axis_tvalid.value = 0
-        dut.m_axis_tready.value = 1
-        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
-            getattr(dut, name).value = 0
-        for name in ("gmii_rx_rst_n", "gmii_rx_clk", "gmii_rxd", "gmii_rx_dv", "gmii_rx_er"):
-            getattr(dut, name).value = 0
+        self.drive_inputs()
         dut.pclk.value = 0
         await Timer(1, "ns")
         Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
