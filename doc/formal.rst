@@ -26,8 +26,9 @@ The four invariants of the requirements map onto the proofs as follows.
      - ``formal/usched/place.sby``
      - bounded, depth 10
    * - Every GATE leaves before its deadline
-     - ``formal/usched/place.sby``
-     - bounded, depth 10
+     - ``formal/usched/place.sby`` (placed with the lead),
+       ``formal/dss/tx.sby`` (sent by its deadline or discarded and counted)
+     - bounded, depth 10, and unbounded, k-induction of 6
    * - No grant exceeds the LLID's report or peak allowance
      - ``formal/dba/grant.sby``
      - unbounded, k-induction of 8
@@ -279,8 +280,14 @@ step 22, so they run to 26 and 22 clocks only. Within those depths the chosen
 frame's read ends (the ``cover`` task reaches it at step 22), but neither
 depth reaches a resumed read or a cell crossing, so the frame and beat checks
 fall short of a full pass, and beyond those depths they are checked only by
-the same assertions in simulation. The list proof runs to 18 clocks, which
-reaches R1 at step 14. The service proof runs to 26 clocks, because its
+the same assertions in simulation. The list proof runs to 16 clocks, which
+reaches R1 at step 14 and a load of local time with calendar slots in use at
+step 16. Past that its solver time grows about sevenfold a clock (116 s of
+CPU at 16 clocks and 807 s at 18), so its ``bmc`` task keeps local time
+creeping by 0 or 1 TQ, and a ``load`` task, in which local time may also jump
+to any value in a clock that flags the load, runs to 12 clocks. There a load
+must restart the current slot at the loaded time with no release due, and the
+calendar must never run ahead of local time. The service proof runs to 26 clocks, because its
 longest sequence is reset, the two-entry walk, a start through the six stages,
 the write-back through the six stages and a second start that reads it back,
 which the ``cover`` task reaches at step 24.
@@ -344,25 +351,31 @@ which the ``cover`` task reaches at step 24.
    * - The listed flag is set exactly for an LLID that is listed, on the
        calendar or held
      - gep_dss
-     - bounded, depth 18
+     - bounded, depth 16
      - pass
-     - 29 s CPU, 1 min 54 s
+     - 116 s CPU, 1 min 56 s
    * - No LLID is linked twice into the active list or the calendar
      - gep_dss
-     - bounded, depth 18
+     - bounded, depth 16
      - pass
-     - 29 s CPU, 1 min 54 s
+     - 116 s CPU, 1 min 56 s
    * - Every dequeue returns the reference head, so an append behind the LLID
        in service survives its write-back (R1)
      - gep_dss
-     - bounded, depth 18
+     - bounded, depth 16
      - pass
-     - 29 s CPU, 1 min 54 s
+     - 116 s CPU, 1 min 56 s
    * - A bypass passes only an empty active list
      - gep_dss
-     - bounded, depth 18
+     - bounded, depth 16
      - pass
-     - 29 s CPU, 1 min 54 s
+     - 116 s CPU, 1 min 56 s
+   * - A load of local time restarts the calendar's current slot with no
+       release due, and the calendar never runs ahead of local time
+     - gep_dss
+     - bounded, depth 12
+     - pass
+     - 7 s CPU
    * - A visit start and a software read return the last write-back, sweep
        and software write in grant order
      - gep_dss

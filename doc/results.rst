@@ -24,85 +24,65 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    302.4                  19,290               86     150,160           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   253.6                  19,964               144    218,516           ``make synth VARIANT=olt LLIDS=512``
-ONU build      64    59.5                   12,986               25     37,896            ``make synth VARIANT=onu``
-``gep_rs``     512   456.4                  515                  0      0                 ``make synth UNIT=rs``
-``gep_mac``    512   300.6                  929                  0      0                 ``make synth UNIT=mac``
-``gep_dsq``    512   115.6                  2,252                46     111,176           ``make synth UNIT=dsq``
-``gep_dss``    512   16.1                   1,978                15     4,103             ``make synth UNIT=dss``
-``gep_mpcp``   512   281.9                  3,273                9      2,477             ``make synth UNIT=mpcp``
-``gep_dba``    512   393.5                  1,134                22     6,467             ``make synth UNIT=dba``
-``gep_usched`` 512   10.3                   1,210                9      2,477             ``make synth UNIT=usched``
-``gep_usmon``  512   45.8                   758                  2      688               ``make synth UNIT=usmon``
-``gep_usq``    512   883.7                  926                  8      26,831            ``make synth UNIT=usq``
-``gep_host``   512   126.6                  2,845                25     56,093            ``make synth UNIT=host``
-``gep_ogate``  512   155.3                  1,307                2      550               ``make synth UNIT=ogate``
-``gep_orpt``   512   66.1                   2,798                12     28,207            ``make synth UNIT=orpt``
-``gep_crypt``  512   282.3                  4,832                8      8,204             ``make synth UNIT=crypt``
+OLT build      64    146.9                  19,698               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   163.3                  20,345               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+ONU build      64    321.3                  13,317               25     37,896            ``make synth VARIANT=onu``
+``gep_rs``     512   153.0                  523                  0      0                 ``make synth UNIT=rs``
+``gep_mac``    512   297.0                  933                  0      0                 ``make synth UNIT=mac``
+``gep_dsq``    512   110.8                  2,312                46     111,176           ``make synth UNIT=dsq``
+``gep_dss``    512   -222.0                 2,058                15     4,103             ``make synth UNIT=dss``
+``gep_mpcp``   512   17.0                   3,307                9      2,477             ``make synth UNIT=mpcp``
+``gep_dba``    512   435.3                  1,155                22     6,467             ``make synth UNIT=dba``
+``gep_usched`` 512   74.8                   1,342                9      2,477             ``make synth UNIT=usched``
+``gep_usmon``  512   52.8                   760                  2      688               ``make synth UNIT=usmon``
+``gep_usq``    512   799.6                  927                  8      26,831            ``make synth UNIT=usq``
+``gep_host``   512   212.4                  2,852                25     56,093            ``make synth UNIT=host``
+``gep_ogate``  512   105.7                  1,321                2      550               ``make synth UNIT=ogate``
+``gep_orpt``   512   75.1                   2,847                12     28,207            ``make synth UNIT=orpt``
+``gep_crypt``  512   236.0                  4,837                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
-The build rows and the row of ``gep_rs`` were measured on the RTL of release
-1.2. The rows of ``gep_mac``, ``gep_mpcp``, ``gep_dba``, ``gep_usched``,
-``gep_usmon``, ``gep_usq`` and ``gep_host`` were measured on the RTL as the
-dual-rate upstream first landed, which release 1.2 left alone outside
-``gep_rs`` and the asynchronous FIFO. The rows of
-``gep_dsq`` and ``gep_crypt`` were measured on release 1.1.1 before the
-dual-rate changes, which left their RTL alone, those of ``gep_dss`` on
-release 1.1 and again, with the same figures, on the RTL with the dual-rate
-upstream, which left it alone, and those of ``gep_ogate`` and ``gep_orpt``, in the area scaling
-table below and in the column of each unit alone in the slack-by-unit table,
-on release 1.0, and none of them was repeated. With the dual-rate upstream
-the OLT build grows by 880 µm² at 64 LLIDs and 848 µm² at 512, and the area
-growth from 64 to 512 LLIDs is 3.5 %. ``syn/constraints.sdc`` and
-``syn/unit.sdc`` time ``gmii_rx_clk`` at 125 MHz, with the crossing into
-``clk`` as one asynchronous clock group, because every path between the two
-clocks passes through the synchronizer wrapper or the gray-coded pointers of
-the FIFO. ``make synth UNIT=rs`` meets it with 4,775.3 ps to spare on the
-GMII input registers. The worst path of the OLT build runs at 64 LLIDs from
-the local time of ``gep_mpcp`` into the miss FIFO of ``gep_usmon`` (+302.4 ps
-by the estimate of the layout) and at 512 inside ``gep_host``, from its bridge
-into the used count of its receive queue (+253.6 ps), and that of the
-ONU build inside ``gep_orpt`` (+59.5 ps), whose RTL has not changed since
-release 1.0 and whose path moved with the rest of the build. ``gep_usched``
-alone has 10.3 ps, on the path from its ``ring_head`` port to its
-``grant_ready`` port against the 40 % port budgets. Its worst path between
-registers has 678.6 ps.
+Every row was measured on the RTL of release 1.2.1. The worst path of the OLT
+build runs at both sizes inside ``gep_rs``, from its receive input register
+into the burst-gap count of the 1 Gb/s path (+146.9 ps at 64 LLIDs and
++163.3 ps at 512), and that of the ONU build inside ``gep_orpt``, from the
+room of its transmit decision into its frame ring (+321.3 ps).
 
-Release 1.1 missed the clock by 68.4 ps at 64 LLIDs on a path from the link
-table of ``gep_mpcp`` through the forwarding of an entry into the drift and
-timeout arithmetic. The forwarding source is now chosen in the stage before.
-A keystream path of ``gep_crypt``, from the context head into an engine's
-state, then came to -7.7 ps at 512 LLIDs with no change to its RTL, so both
-candidates' first states are now formed beside the pick.
+A unit alone meets the 40 % port budgets of ``syn/unit.sdc`` except
+``gep_dss``, whose path from its ``now_loaded`` port through the calendar's
+restart into the next slot end misses it by 222.0 ps. Its worst path between
+registers has 427.0 ps. In both builds ``now_loaded`` comes from a register
+of ``gep_mpcp``, and the layout of ``gep_dss`` against the same budgets meets
+setup by 68.8 ps (below). ``gep_mpcp`` alone has 17.0 ps, on a path from an
+input port, and 875.5 ps between registers.
+
+Synthesis times the release of the resets after layout only. Before
+placement the reset nets are not yet buffered, so every recovery and removal
+check is left out of ``make synth``, and ``make pnr`` times them at both
+corners (below).
 
 ``gep_crypt`` is synthesized alone in its OLT configuration.
 Its key table (513 x 256 bits) takes two ``fakeram7_256x256`` and one
 ``fakeram7_64x256``, and its key-state table (513 x 37 bits) four
 ``fakeregfile_128x64`` and one ``fakeregfile_32x46``. Its worst path is one
-AES round of an engine, from its state register back into it. Of its cells,
-3,219 µm² are the three engines with their contexts and banks, 886 µm² the
-tables, the announcement queue and the command sequencer, and 273 µm² the
-transmit path.
-
-The synthesis script takes no parameter for a unit, so the ONU configuration
-of ``gep_crypt`` is not synthesized as a whole. Its two parts were synthesized
+AES round of an engine, from its state register back into it. The synthesis
+script takes no parameter for a unit, so the ONU configuration of
+``gep_crypt`` is not synthesized as a whole. Its two parts were synthesized
 alone. The receive path with its registers (``make synth UNIT=crypt_onu``)
-takes 983 µm² with 522.9 ps of slack. The keystream contexts with their
-engines and banks (``make synth UNIT=crypt_ks``) take 3,343 µm² with 433.4 ps
+takes 1,001 µm² with 522.7 ps of slack. The keystream contexts with their
+engines and banks (``make synth UNIT=crypt_ks``) take 3,490 µm² with 78.2 ps
 of slack, and alone they also meet the 40 % port budgets.
 
 Encryption engine
 ~~~~~~~~~~~~~~~~~
 
 One AES-128 engine (``gep_crypt_engine``, one round and its key step between
-registers) was synthesized alone before the rest of ``gep_crypt``, to confirm
-that a round fits the clock.
+registers) is synthesized alone to confirm that a round fits the clock.
 
 ============================= ========== ============ ========== ==============================
 S-box                         Slack (ps) Cells (µm²)  Registers  Measured by
 ============================= ========== ============ ========== ==============================
-GF((2^4)^2) inverse           1,344.7    614          260        ``make synth UNIT=crypt_engine``
+GF((2^4)^2) inverse           1,450.6    613          260        ``make synth UNIT=crypt_engine``
 lookup table (replaced)       1,515.4    975          260        ``make synth UNIT=crypt_engine``
 ============================= ========== ============ ========== ==============================
 
@@ -111,9 +91,9 @@ registers. The engine takes its block and first round key from its ports
 into its registers, so no input port reaches the round. It hands its result
 to the keystream bank straight from the last round, so alone it also has a
 path from its state register through one round to the ``result`` port,
-which meets the 40 % output budget by 10.8 ps. In ``gep_crypt`` that path
-ends at a register. The lookup-table row was measured on the earlier RTL,
-whose engine added the first round key in its first round.
+which meets the 40 % output budget by 0.8 ps. In ``gep_crypt`` that path
+ends at a register. The lookup-table row was measured on an earlier engine,
+which added the first round key in its first round and was replaced.
 
 Macro tiling
 ~~~~~~~~~~~~
@@ -135,30 +115,27 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build grows from
-19,290 µm² to 19,964 µm², which is 3.5 %, so the target of growth under 5 %
-is met with the dual-rate upstream in. Release 1.1.1 before the dual-rate
-changes grew from 18,410 µm² to 19,116 µm² (3.8 %), and release 1.1 from
-18,204 µm² to 18,931 µm² (4.0 %). Release 1.0, without ``gep_crypt``, grew
-from 13,390 µm² to 14,019 µm² (4.7 %). Runs of the same RTL have moved single
-instances by up to 15 µm². The table gives the area of every unit instance in
-both builds of release 1.0, from ``hierarchy.txt`` of ``make synth
-VARIANT=olt LLIDS=64`` and ``LLIDS=512``. The top level holds the few cells that the instances leave
-out.
+19,698 µm² to 20,345 µm², which is 3.3 %, so the target of growth under 5 %
+is met. Runs of the same RTL have moved single instances by up to 15 µm². The
+table gives the area of every unit instance in both builds, from
+``hierarchy.txt`` of ``make synth VARIANT=olt LLIDS=64`` and ``LLIDS=512``.
+The top level holds the few cells that the instances leave out.
 
 ============ ================= ================== ============ ============ ============= ====================== =======================
 Instance     Cells at 64 (µm²) Cells at 512 (µm²) Growth (µm²) Macros at 64 Macros at 512 Macro area at 64 (µm²) Macro area at 512 (µm²)
 ============ ================= ================== ============ ============ ============= ====================== =======================
-``u_rs``     318               317                -0.4         0            0             0                      0
-``u_mac``    916               915                -1.6         0            0             0                      0
-``u_dsq``    1,969             2,034              64.9         37           46            108,562                111,176
-``u_dss``    1,755             1,896              140.4        8            15            907                    4,103
-``u_mpcp``   2,950             3,092              141.9        3            9             541                    2,477
-``u_dba``    953               1,058              105.1        7            22            1,143                  6,467
-``u_usched`` 714               737                23.3         6            9             1,605                  2,477
-``u_usmon``  623               659                36.4         1            2             56                     688
-``u_usq``    898               898                -0.1         8            8             26,831                 26,831
-``u_host``   2,158             2,274              116.2        11           25            9,139                  56,093
-Whole build  13,390            14,019             628.8        81           136           148,784                210,311
+``u_rs``     492               492                0.0          0            0             0                      0
+``u_mac``    976               977                1.0          0            0             0                      0
+``u_dsq``    2,126             2,178              51.7         37           46            108,562                111,176
+``u_dss``    1,853             2,005              152.4        8            15            907                    4,103
+``u_mpcp``   3,127             3,220              93.9         3            9             541                    2,477
+``u_dba``    1,037             1,138              101.3        7            22            1,143                  6,467
+``u_usched`` 1,272             1,293              20.8         6            9             1,605                  2,477
+``u_usmon``  698               710                11.9         1            2             56                     688
+``u_usq``    924               924                -0.1         8            8             26,831                 26,831
+``u_host``   2,233             2,360              127.1        11           25            9,139                  56,093
+``u_crypt``  4,799             4,878              79.3         5            8             1,376                  8,204
+Whole build  19,698            20,345             646.9        86           144           150,160                218,516
 ============ ================= ================== ============ ============ ============= ====================== =======================
 
 What still grows is the LLID index itself, which widens from 6 to 9 bits in
@@ -181,142 +158,137 @@ buffer is the instance ``u_egress``.
 ============== ============= ============= ============== ============= ========================
 Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured by
 ============== ============= ============= ============== ============= ========================
-``gep_rs``     456.4         448.9         547.0          947.4         ``make synth UNIT=rs``
-``gep_mac``    300.6         447.1         510.4          530.1         ``make synth UNIT=mac``
-``gep_dsq``    115.6         774.4         795.9                        ``make synth UNIT=dsq``
-``gep_dss``    16.1          470.5         470.5                        ``make synth UNIT=dss``
-``gep_mpcp``   281.9         757.2         318.4          753.3         ``make synth UNIT=mpcp``
-``gep_dba``    393.5         396.4         284.6                        ``make synth UNIT=dba``
-``gep_usched`` 10.3          659.6         664.8                        ``make synth UNIT=usched``
-``gep_usmon``  45.8          351.3         661.7                        ``make synth UNIT=usmon``
-``gep_usq``    883.7         715.7         796.1          1,152.0       ``make synth UNIT=usq``
-``gep_host``   126.6         493.2         253.6          510.0         ``make synth UNIT=host``
-``gep_ogate``  155.3                                      294.3         ``make synth UNIT=ogate``
-``gep_orpt``   66.1                                       59.5          ``make synth UNIT=orpt``
-``gep_crypt``  282.3         430.8         329.2          631.6         ``make synth UNIT=crypt``
+``gep_rs``     153.0         195.6         163.3          983.7         ``make synth UNIT=rs``
+``gep_mac``    297.0         501.1         585.0          530.9         ``make synth UNIT=mac``
+``gep_dsq``    110.8         759.0         840.6                        ``make synth UNIT=dsq``
+``gep_dss``    -222.0        470.5         372.8                        ``make synth UNIT=dss``
+``gep_mpcp``   17.0          757.4         169.1          672.0         ``make synth UNIT=mpcp``
+``gep_dba``    435.3         361.0         421.7                        ``make synth UNIT=dba``
+``gep_usched`` 74.8          632.8         679.1                        ``make synth UNIT=usched``
+``gep_usmon``  52.8          484.8         564.5                        ``make synth UNIT=usmon``
+``gep_usq``    799.6         683.0         772.9          1,268.7       ``make synth UNIT=usq``
+``gep_host``   212.4         461.4         412.0          661.0         ``make synth UNIT=host``
+``gep_ogate``  105.7                                      330.7         ``make synth UNIT=ogate``
+``gep_orpt``   75.1                                       321.3         ``make synth UNIT=orpt``
+``gep_crypt``  236.0         406.8         348.6          627.4         ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,
 ``make synth VARIANT=olt LLIDS=512`` and ``make synth VARIANT=onu LLIDS=64``.
-Every build column comes from the RTL of release 1.2.
 
-Unit port paths
+Clock crossings
 ~~~~~~~~~~~~~~~
 
-Every unit meets the 40 % port budget of ``syn/unit.sdc`` alone. The table
-gives the paths from the time ports of ``gep_dba``, alone and in the builds.
-The column for the unit alone is the worst path to each end point, from
-``endpoints.txt``. In both builds
-``now`` comes from the time register of ``gep_mpcp`` and ``timeline_end``
-from ``next_free`` of ``gep_usched``, and the figures are written to
-``paths.txt`` when ``PATHS`` names the start cells and the end pin, as in
-``PATHS='u_mpcp/u_time/* {u_dba/ahead_stop$_DFF_PN0_/D}' make synth
-VARIANT=olt LLIDS=64``.
+Two crossings leave ``clk``: the register bridge to ``pclk`` in both builds,
+and the receive FIFO of the 1 Gb/s path from ``gmii_rx_clk`` in the OLT build.
+Each direction of each crossing is bounded to one core period (3,200 ps) of
+data path, with clock latency ignored and no hold check, and the worst path of
+each direction is written to ``crossing.txt``.
 
-============ ============================================== ========== ============= ==============
-Unit         Path                                           Alone (ps) OLT, 64 (ps)  OLT, 512 (ps)
-============ ============================================== ========== ============= ==============
-``gep_dba``  ``now`` to ``ahead_stop``                      776.9      1,703.1       1,772.9
-``gep_dba``  ``timeline_end`` to ``ahead_stop``             776.9      1,798.3       1,741.1
-``gep_dba``  ``now`` to ``disc_due``                        593.5      1,554.4       1,631.2
-``gep_dba``  ``now`` to ``cycle_reload``                    630.8      1,518.6       1,630.2
-``gep_dba``  ``now`` to ``since_q`` (elapsed time)          642.9      1,578.2       1,612.9
-============ ============================================== ========== ============= ==============
+============== =========== =========== ================= ================= ====================================
+Build          pclk to clk clk to pclk gmii_rx_clk to    clk to            Measured by
+               (ps)        (ps)        clk (ps)          gmii_rx_clk (ps)
+============== =========== =========== ================= ================= ====================================
+OLT, 64 LLIDs  3,001.9     2,870.5     1,027.2           2,929.1           ``make synth VARIANT=olt LLIDS=64``
+OLT, 512 LLIDs 3,001.9     2,784.2     1,091.2           2,942.9           ``make synth VARIANT=olt LLIDS=512``
+ONU, 64 LLIDs  3,005.1     2,811.0                                         ``make synth VARIANT=onu``
+============== =========== =========== ================= ================= ====================================
 
-Alone, the worst path to ``ahead_stop`` starts at ``now``, so the
-``timeline_end`` row repeats that figure as a bound.
-
-Clock crossing
-~~~~~~~~~~~~~~
-
-The register bridge is the only path between ``pclk`` and ``clk``. Each
-direction is bounded to one core period (3,200 ps) of data path, and the
-worst path of each direction is written to ``crossing.txt``.
-
-============== =============================== =============================== ====================================
-Build          ``pclk`` to ``clk`` slack (ps)  ``clk`` to ``pclk`` slack (ps)  Measured by
-============== =============================== =============================== ====================================
-OLT, 64 LLIDs  3,001.9                         2,941.5                         ``make synth VARIANT=olt LLIDS=64``
-OLT, 512 LLIDs 3,001.9                         2,963.4                         ``make synth VARIANT=olt LLIDS=512``
-ONU, 64 LLIDs  2,992.6                         2,882.7                         ``make synth VARIANT=onu``
-============== =============================== =============================== ====================================
-
-Every crossing path of both builds meets its bound at the slow corner in synthesis.
+The worst GMII path runs from a FIFO word, written on ``gmii_rx_clk``, into
+the burst-gap count of ``gep_rs``. Every crossing path of both builds meets
+its bound at the slow corner in synthesis, and ``make synth`` fails when the
+timer's constraint check finds an unconstrained end point or a port without
+both delays.
 
 Layout
 ------
 
 Every layout runs the stock flow with the router from ``syn/pnr/config.mk``.
-Setup is timed at the slow (WC) corner and hold at the fast (BC) corner of the
-kit, after extraction of the routed wires. The ONU build is laid out whole
-against ``syn/constraints.sdc``. The OLT build has about 90,000 cells at 512
-LLIDs and 86,000 at 64, past the 40,000 up to which a block is laid out whole,
-so each of its eleven units is laid out on its own against ``syn/unit.sdc``. A
-unit is synthesized at its default parameters, which are those of its
-instance in the 512-LLID build. The logic of the OLT top level itself (the
-core reset synchronizer, the core-ready register and the wiring between the
-units) is not laid out.
+Setup and recovery are timed at the slow (WC) corner and hold and removal at
+the fast (BC) corner of the kit, after extraction of the routed wires. The ONU
+build is laid out whole against ``syn/constraints.sdc``. The OLT build has
+about 90,000 cells at 512 LLIDs and 86,000 at 64, past the 40,000 up to which
+a block is laid out whole, so each of its eleven units is laid out on its own
+against ``syn/unit.sdc``. A unit is synthesized at its default parameters,
+which are those of its instance in the 512-LLID build. The logic of the OLT
+top level itself (the core reset synchronizer, the core-ready register and the
+wiring between the units) is not laid out.
 
 After each layout ``syn/pnr/check_layout.py`` reads the reports and fails on a
 missing report or section, on a line that it cannot parse, on any router DRC
 violation, wiring fault or net without wire, on a clock other than ``clk`` at
 3.2 ns, ``pclk`` at 10 ns and ``gmii_rx_clk`` at 8 ns, on a clock that does
 not come from a port of its own that drives a clock tree, on a register clock
-pin that no clock reaches, and on negative slack in any path group. ``make
-pnr`` fails when the check fails.
+pin that no clock reaches, on any warning of the timer's constraint check, and
+on negative slack in any path group. ``make pnr`` fails when the check fails.
 
 OLT units
 ~~~~~~~~~
 
-All eleven units are laid out on the RTL with the dual-rate upstream as it
-landed, and every one passes the check. Cells are the standard cells of the
-routed netlist, with the tie cells and buffers that the layout adds and
-without fill and tap cells. The slack is the lowest over the path
-groups of the unit. A net counts as routed when it has wire and the wiring
-check finds no open, dead end or ring on it.
+All eleven units are laid out on the RTL of release 1.2.1, and every one
+passes the check. Cells are the standard cells of the routed netlist, with the
+tie cells and buffers that the layout adds and without fill and tap cells. The
+setup and hold columns give the ``clk`` path group. A net counts as routed
+when it has wire and the wiring check finds no open, dead end or ring on it.
 
 ============== ====== ====== ========== ================ =============== ================ ==================================
 Unit           Cells  Macros Router DRC Setup, slow (ps) Hold, fast (ps) Nets routed      Measured by
 ============== ====== ====== ========== ================ =============== ================ ==================================
-``gep_rs``     3,914  0      0          1,536.5          24.6            4,079 of 4,079   ``make pnr VARIANT=olt UNIT=rs``
-``gep_mac``    6,855  0      0          366.4            27.6            7,269 of 7,269   ``make pnr VARIANT=olt UNIT=mac``
-``gep_dsq``    31,709 46     0          36.4             28.8            33,575 of 33,575 ``make pnr VARIANT=olt UNIT=dsq``
-``gep_dss``    17,950 15     0          120.4            18.6            19,558 of 19,558 ``make pnr VARIANT=olt UNIT=dss``
-``gep_mpcp``   29,232 9      0          165.3            20.4            30,556 of 30,556 ``make pnr VARIANT=olt UNIT=mpcp``
-``gep_dba``    13,278 22     0          373.7            20.1            15,024 of 15,024 ``make pnr VARIANT=olt UNIT=dba``
-``gep_usched`` 12,971 9      0          159.9            20.3            14,289 of 14,289 ``make pnr VARIANT=olt UNIT=usched``
-``gep_usmon``  7,265  2      0          111.3            30.4            7,762 of 7,762   ``make pnr VARIANT=olt UNIT=usmon``
-``gep_usq``    7,774  8      0          1,487.1          27.4            8,195 of 8,195   ``make pnr VARIANT=olt UNIT=usq``
-``gep_host``   35,176 25     0          29.1             18.3            38,709 of 38,709 ``make pnr VARIANT=olt UNIT=host``
-``gep_crypt``  40,096 8      0          1,019.0          18.9            41,474 of 41,474 ``make pnr VARIANT=olt UNIT=crypt``
+``gep_rs``     3,855  0      0          1,487.6          24.1            4,020 of 4,020   ``make pnr VARIANT=olt UNIT=rs``
+``gep_mac``    6,900  0      0          359.4            26.3            7,314 of 7,314   ``make pnr VARIANT=olt UNIT=mac``
+``gep_dsq``    28,623 46     0          38.7             21.8            30,490 of 30,490 ``make pnr VARIANT=olt UNIT=dsq``
+``gep_dss``    19,088 15     0          68.8             19.8            20,774 of 20,774 ``make pnr VARIANT=olt UNIT=dss``
+``gep_mpcp``   29,026 9      0          425.1            22.0            30,346 of 30,346 ``make pnr VARIANT=olt UNIT=mpcp``
+``gep_dba``    15,126 22     0          283.6            18.6            16,872 of 16,872 ``make pnr VARIANT=olt UNIT=dba``
+``gep_usched`` 13,681 9      0          176.2            26.1            14,998 of 14,998 ``make pnr VARIANT=olt UNIT=usched``
+``gep_usmon``  6,956  2      0          120.9            29.5            7,454 of 7,454   ``make pnr VARIANT=olt UNIT=usmon``
+``gep_usq``    8,007  8      0          1,395.7          26.3            8,427 of 8,427   ``make pnr VARIANT=olt UNIT=usq``
+``gep_host``   35,204 25     0          11.5             16.3            38,742 of 38,742 ``make pnr VARIANT=olt UNIT=host``
+``gep_crypt``  39,464 8      0          1,054.2          19.0            40,842 of 40,842 ``make pnr VARIANT=olt UNIT=crypt``
 ============== ====== ====== ========== ================ =============== ================ ==================================
 
+The core reset ``rst_n`` of a unit is the top level's synchronized reset and
+clears the unit's registers directly, so its release is timed at every
+register that it reaches, as recovery at the slow corner and removal at the
+fast corner. ``presetn`` and ``gmii_rx_rst_n`` reach only reset synchronizers
+and are not timed. The recovery and removal figures are the worst of the
+unit's ``asynchronous`` path group, which also holds the resets that the
+unit's own synchronizers drive.
+
+============== ========================== =========================
+Unit           Recovery, slow (ps)        Removal, fast (ps)
+============== ========================== =========================
+``gep_rs``     1,697.3                    34.9
+``gep_mac``    1,596.2                    40.4
+``gep_dsq``    1,168.5                    170.3
+``gep_dss``    894.4                      88.9
+``gep_mpcp``   1,406.9                    73.3
+``gep_dba``    1,589.5                    109.7
+``gep_usched`` 1,192.3                    68.9
+``gep_usmon``  1,562.0                    45.2
+``gep_usq``    1,451.2                    97.2
+``gep_host``   1,110.2                    37.7
+``gep_crypt``  1,268.5                    77.9
+============== ========================== =========================
+
 ``gep_host`` and ``gep_rs`` are the units with two clocks, and each of their
-clocks has its own clock tree. Their figures by path group are these:
+clocks has its own clock tree. Their other path groups are these:
 
 ============= ======================================= ================ ===============
 Unit          Path group                              Setup, slow (ps) Hold, fast (ps)
 ============= ======================================= ================ ===============
-``gep_host``  ``clk``                                 29.1             18.3
-``gep_host``  ``pclk``                                5,227.5          33.4
-``gep_host``  Bridge crossing (``path delay``)        1,869.5          not timed
-``gep_host``  Recovery and removal (``asynchronous``) 9,749.0          45.5
-``gep_rs``    ``clk``                                 1,536.5          24.6
-``gep_rs``    ``gmii_rx_clk``                         4,774.8          30.7
-``gep_rs``    Recovery and removal (``asynchronous``) 3,053.9          37.2
+``gep_host``  ``pclk``                                5,380.4          30.9
+``gep_host``  Bridge crossing (``path delay``)        1,876.2          not timed
+``gep_rs``    ``gmii_rx_clk``                         4,774.1          30.8
+``gep_rs``    GMII crossing (``path delay``)          1,758.8          not timed
 ============= ======================================= ================ ===============
 
-The GMII receive clock of ``gep_rs`` and ``clk`` are asynchronous clock
-groups in ``syn/unit.sdc``, so no path between them is timed. Every such path
-passes the synchronizer wrapper or a reset synchronizer.
-
-``gep_host`` met setup by only 29.1 ps, on the path from its ``cnt_evt``
-input port into the lost-event count of the counter unit. Most of that path's
-delay is a chain of hold buffers that the layout puts on the input net, to
-cover the insertion delay of the clock tree against the 50 ps minimum input
-delay. A first layout with the same settings as the other units missed setup
-by 50.4 ps on that path, so ``syn/pnr/config.mk`` keeps 100 ps of setup slack
-in hand through the repairs of ``gep_host`` alone.
+``gep_host`` meets setup by only 11.5 ps, with 100 ps of setup slack kept in
+hand through its layout repairs (``SETUP_SLACK_MARGIN`` in
+``syn/pnr/config.mk``), on the path from its ``cnt_evt`` input port into the
+lost-event count of the counter unit. Most of that path's delay is a chain of
+hold buffers that the layout puts on the input net, to cover the insertion
+delay of the clock tree against the 50 ps minimum input delay.
 
 The port delays of ``syn/unit.sdc`` count from the clock at the unit's clock
 port, as those of the block constraints do. The insertion delay of the unit's
@@ -331,20 +303,23 @@ ONU build
 ~~~~~~~~~
 
 ``make pnr VARIANT=onu`` lays out the ONU build whole, ``gep_crypt``
-included, here on the dual-rate RTL as it landed. The ONU build has no GMII
-port, so ``clk`` and ``pclk`` are its only clocks. Every net is routed,
-the router leaves no DRC violation and no antenna violation, and no path
-group has negative slack.
+included, on the RTL of release 1.2.1. The ONU build has no GMII port, so
+``clk`` and ``pclk`` are its only clocks. Every net is routed, the router
+leaves no DRC violation and no antenna violation, and no path group has
+negative slack.
 
 ============================== =================== ========================
 Figure                         ONU build, 64 LLIDs Measured by
 ============================== =================== ========================
-Cells                          96,857              ``make pnr VARIANT=onu``
+Cells                          97,427              ``make pnr VARIANT=onu``
 Macros                         25                  ``make pnr VARIANT=onu``
 Router DRC violations          0                   ``make pnr VARIANT=onu``
-Nets routed                    99,377 of 99,377    ``make pnr VARIANT=onu``
-Worst setup slack, slow corner +684.3 ps           ``make pnr VARIANT=onu``
-Worst hold slack, fast corner  +17.5 ps            ``make pnr VARIANT=onu``
+Nets routed                    99,968 of 99,968    ``make pnr VARIANT=onu``
+Worst setup slack, slow corner +423.5 ps           ``make pnr VARIANT=onu``
+Worst hold slack, fast corner  +12.6 ps            ``make pnr VARIANT=onu``
+Recovery, slow corner          +2,321.6 ps         ``make pnr VARIANT=onu``
+Removal, fast corner           +54.9 ps            ``make pnr VARIANT=onu``
+Bridge crossing                +2,890.8 ps         ``make pnr VARIANT=onu``
 ============================== =================== ========================
 
 The router used to leave about 2,000 violations at the pins of the register

@@ -5,7 +5,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 16
 load: mode bmc
 load: depth 12
 cover: mode cover
