@@ -44,6 +44,13 @@ failing the run.
        step of local time while windows are in flight, because k-induction
        did not close with the strengthening invariants listed in
        ``doc/formal.rst``.
+   * - Proof depth of the scheduler's list step
+     - The list proof of ``gep_dss`` (``formal/dss/list.sby``) runs to 16
+       clocks with local time creeping and to 12 clocks with loads of local
+       time, because its solver time grows about sevenfold a clock past 16
+       since the calendar restarts at a load. It reaches R1 at step 14 and
+       every cover point by step 16. Longer traces are checked by the unit's
+       assertions in simulation only.
    * - Reach of the service pipeline proof
      - Software writes in the ``gep_dss`` service proof carry a rate of zero,
        so the token refill arithmetic is left to the unit tests, and its
