@@ -62,7 +62,7 @@ def test_rate_change_gap():
 
 
 def test_mixed_rate_placement():
-    model = PlacementModel()
+    model = PlacementModel(PlacementParams(lead=185))
     model.pull_up(1000)
 
     # 10 Gb/s, L 100, RTT 200, lasers 8: A = 1000 + 185 + 200, end = A + 8 + 32 + 100 + 8
@@ -100,7 +100,7 @@ def test_mixed_rate_placement():
 
 def test_gap_against_lead_and_reset_rate():
     # A gap behind a pulled-up next_free is hidden by the lead: A = 10,000 + 185
-    model = PlacementModel()
+    model = PlacementModel(PlacementParams(lead=185))
     model.pull_up(0)
     model.place(0, 1, 1, 10, KIND_NORMAL, 0, 8, 8, RATE_1G)
     model.pull_up(10000)
@@ -116,7 +116,7 @@ def test_gap_against_lead_and_reset_rate():
 
 
 def test_strobe_order_with_unequal_leads():
-    model = PlacementModel(PlacementParams(burst_lead_1g=2000))
+    model = PlacementModel(PlacementParams(burst_lead_1g=2000, lead=185))
     model.pull_up(1000)
     first = model.place(1000, 1, 1, 100, KIND_NORMAL, 200, 8, 8, RATE_10G)
     second = model.place(1000, 2, 1, 300, KIND_NORMAL, 100, 8, 8, RATE_1G)
@@ -142,8 +142,8 @@ def test_mixed_rate_sequence_never_overlaps():
 
         # Hold the grants back to the reset run-ahead limit, as the allocator does
         ahead = mpcp.tq_diff(good.next_free, now)
-        if ahead > 13304:
-            now = (now + ahead - 13304) % TIME_MOD
+        if ahead > DbaRegisters().ahead_limit:
+            now = (now + ahead - DbaRegisters().ahead_limit) % TIME_MOD
         rate = rng.choice((RATE_10G, RATE_1G))
         kind = KIND_DISCOVERY if rng.random() < 0.03 else KIND_NORMAL
         args = (BCAST_LLID if kind == KIND_DISCOVERY else rng.randint(0, 511), 1,
@@ -155,7 +155,7 @@ def test_mixed_rate_sequence_never_overlaps():
             model.pull_up(now)
             window = model.place(now, *args)
             if kind == KIND_NORMAL:
-                assert mpcp.tq_diff(window.win_start, now) >= 185 + args[4]
+                assert mpcp.tq_diff(window.win_start, now) >= PlacementParams().lead + args[4]
             placed[name].append(window)
 
     # Both invariants, and receive selects and strobes in strictly rising clocks
@@ -362,7 +362,7 @@ def test_discovery_windows_per_mask():
 
 def test_discovery_pair_placed_back_to_back():
     dba = Allocator(DbaRegisters(disc_en=True, disc_rates=0x3))
-    model = PlacementModel()
+    model = PlacementModel(PlacementParams(lead=185))
     model.pull_up(1000)
     placed = [model.place(1000, g.llid, g.gen, g.length, g.kind, rate=g.rate)
               for g in dba.discovery(1000)]
@@ -374,7 +374,7 @@ def test_discovery_pair_placed_back_to_back():
 
 
 def test_pacing_limit():
-    dba = Allocator()
+    dba = Allocator(DbaRegisters(ahead_limit=13304))
     assert not dba.paced(13304, 0)
     assert dba.paced(13305, 0)
     assert dba.paced((1 << 31) - 1, 0)
