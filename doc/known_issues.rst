@@ -155,22 +155,22 @@ failing the run.
        ``gep_rs`` drives a clock tree of its own but not which registers
        each tree reaches.
    * - Timing margins
-     - The layout of ``gep_host`` meets setup by 29.1 ps, and only with
+     - The layout of ``gep_host`` meets setup by 11.5 ps, and only with
        100 ps of setup slack kept in hand through the layout repairs
-       (``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``). Without it the
-       path from a ``cnt_evt`` input port into the lost-event count missed by
-       50.4 ps, because about 590 ps of its delay were the router's hold
-       buffers on the input net. Registering the counter events at the
-       unit's input would remove that path. The layout of ``gep_dsq`` meets
-       setup by 36.4 ps, on a path from the ``core_ready`` port whose delay
-       is mostly hold buffers on the input net as well. The keystream fix of ``gep_crypt`` costs about 140 µm²
-       in every build, and its issue decision still comes combinationally
-       from the context head in the issue clock. With the dual-rate upstream
-       ``gep_usched`` alone meets its port budgets by only 10.3 ps, on the path
-       from its ``ring_head`` port to its ``grant_ready`` port, and the ONU
-       build meets the clock by 59.5 ps, on a path inside ``gep_orpt`` whose
-       RTL has not changed since release 1.0 (``make synth UNIT=usched`` and
-       ``make synth VARIANT=onu``).
+       (``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``), on the path from a
+       ``cnt_evt`` input port into the lost-event count, most of whose delay
+       is the router's hold buffers on the input net. Registering the counter
+       events at the unit's input would remove that path. The layout of
+       ``gep_dsq`` meets setup by 38.7 ps, on a path from the ``core_ready``
+       port whose delay is mostly hold buffers on the input net as well, and
+       that of ``gep_dss`` by 68.8 ps. Synthesized alone against the 40 %
+       port budgets, ``gep_dss`` misses by 222.0 ps on the path from its
+       ``now_loaded`` port through the calendar's restart into the next slot
+       end, and ``gep_mpcp`` meets them by 17.0 ps (``make synth UNIT=dss``
+       and ``UNIT=mpcp``). Both builds meet the clock, because in them
+       ``now_loaded`` comes from a register. The keystream issue decision of
+       ``gep_crypt`` still comes combinationally from the context head in the
+       issue clock.
    * - Period timers of the allocator after a load of local time
      - The timeline and the scheduler's calendar follow a load of local time
        in either direction, but the allocator's excess-cycle timer and, while
