@@ -398,8 +398,10 @@ then forced by the leads. Keep also 5 x ``LEAD_TQ`` at least the strobe
 lead of either rate plus 12 cycles, so that no window is placed inside its
 lead. A strobe that still comes late reaches the receiver before the first
 data as long as it fires before A + laser-on + sync time, which the guard
-times ahead of the window must cover. The reset values of both leads are
-64 clocks, within 5 x 32 TQ of laser-off.
+times ahead of the window must cover. The reset values of both leads, 64
+clocks, keep the first rule only for laser-off times of 13 TQ or more. With
+the reset laser-off of 8 TQ (LASER of gep_mpcp), raise LASER bits 15:8 to 13
+or lower both leads to 40 clocks before windows are placed back to back.
 
 Tables, ports and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
