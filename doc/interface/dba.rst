@@ -42,9 +42,11 @@ The data part is computed as follows, all in TQ.
 #. The data part is charged in whole TQ, to the whole TQ of G first, keeping
    G's fraction, and the rest to P and the excess budget.
 
-The excess budget is reloaded with ``EXCESS_TQ`` every ``CYCLE_TQ``. No data
-part ever exceeds the largest reported total or the allowance, and this is
-asserted in the RTL and proved by the formal harness.
+The excess budget is reloaded with ``EXCESS_TQ`` every ``CYCLE_TQ``. A load of
+local time (``now_loaded``), back or forward, also reloads the budget and
+starts a new cycle at the loaded time, so the next reload comes ``CYCLE_TQ``
+after the load. No data part ever exceeds the largest reported total or the
+allowance, and this is asserted in the RTL and proved by the formal harness.
 
 REPORT allowance
 ~~~~~~~~~~~~~~~~
@@ -99,6 +101,13 @@ enable at once. Discovery is disabled after reset, so that you can program the
 timeline, the allocator and gep_mpcp before the first discovery GATE leaves.
 Set DISC_EN once they are programmed. Both periods are measured modulo 2^32, so a ``CYCLE_TQ`` or
 ``DISC_PERIOD_TQ`` of 2^31 or more never elapses.
+
+A load of local time while discovery is enabled restarts the discovery period
+at the loaded time, so the next discovery grant comes ``DISC_PERIOD_TQ`` after
+the load, whichever way the time moved. No discovery grant is issued in the
+first cycle of the loaded time, and a discovery that was due but not yet
+issued at the load waits for the new period. The first discovery after DISC_EN
+is set waits for no period, whether or not a load comes between.
 
 DISC_PERIOD_TQ must be longer than the span of the discovery windows of one
 period on the timeline (for each enabled rate its GATE length plus
@@ -262,6 +271,9 @@ Ports
    * - ``timeline_end``
      - in
      - End of the last placed window, OLT time at the receiver
+   * - ``now_loaded``
+     - in
+     - One cycle, the first in which ``now`` holds a loaded value
 
 Dual-rate upstream
 ------------------

@@ -149,6 +149,7 @@ module tb_dba
       .cfg_rsp     (dba_rsp),
       .cnt_evt     (cnt_evt),
       .now         (now),
+      .now_loaded  (now_loaded),
       .report      (report),
       .reg_msg     (reg_msg),
       .retired     (retired),

@@ -19,6 +19,7 @@ module gep_dba
     output gep_cnt_evt_t cnt_evt,
 
     input gep_now_t now,
+    input logic     now_loaded,
 
     // Messages
     input  gep_report_t   report,
@@ -164,6 +165,7 @@ module gep_dba
   logic      disc_on;
   logic      disc_issue;
   logic      disc_second;
+  logic      budget_reload;
 
   // A discovery needs at least one rate, so an empty mask holds the timer as DISC_EN clear does
   assign disc_on = disc_en && (disc_rates != '0);
@@ -173,6 +175,8 @@ module gep_dba
   assign lead_sum = timeline_end ^ ~now.tq ^ ~ahead_limit;
   assign lead_carry = (timeline_end & ~now.tq) | ((timeline_end ^ ~now.tq) & ~ahead_limit);
 
+  // A load of local time restarts both periods at the loaded time. The compares skip the first
+  // loaded cycle, because their stamps still hold the old time base in that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_stop   <= 1'b0;
@@ -184,18 +188,23 @@ module gep_dba
       ahead_stop <= !ahead_limit[TIME_W-1] && (lead_sum >= ~(lead_carry << 1)) &&
           (timeline_end[TIME_W-1] ^ now.tq[TIME_W-1] ^
            (timeline_end[TIME_W-2:0] >= now.tq[TIME_W-2:0]));
-      disc_due <= disc_on && !disc_issue && (!disc_started || !disc_period[TIME_W-1] && time_in(
+      disc_due <= disc_on && !disc_issue && (!disc_started ||
+                                             !now_loaded && !disc_period[TIME_W-1] && time_in(
           now.tq, (TIME_W + 1)'(disc_last) + disc_period, (TIME_W + 1)'(disc_last) + HALF_RANGE
       ));
-      cycle_reload <= !cycle_reload && !cycle_len[TIME_W-1] && time_in(
+      cycle_reload <= !cycle_reload && !now_loaded && !cycle_len[TIME_W-1] && time_in(
           now.tq, (TIME_W + 1)'(cycle_start) + cycle_len, (TIME_W + 1)'(cycle_start) + HALF_RANGE
       );
       if (!disc_on || disc_issue) begin
         disc_last    <= now.tq;
         disc_started <= disc_on;
+      end else if (now_loaded) begin
+        disc_last <= now.tq;
       end
     end
   end
+
+  assign budget_reload = cycle_reload || now_loaded;
 
   // Instantiate the tables
   logic          svc_en;
@@ -485,8 +494,10 @@ module gep_dba
 
   assign wc_pop = (state == E_IDLE) && init_done && !wc_empty;
   assign rm_pop = (state == E_IDLE) && init_done && wc_empty && !rm_empty;
-  assign disc_issue = (state == E_IDLE) && init_done && core_ready && wc_empty && rm_empty &&
-                      disc_due && (disc_rates != '0) && !ahead_stop;
+
+  // Issue no discovery in the first loaded cycle, whose due flag comes from the old time base
+  assign disc_issue = (state == E_IDLE) && init_done && core_ready && !now_loaded && wc_empty &&
+                      rm_empty && disc_due && (disc_rates != '0) && !ahead_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -509,8 +520,8 @@ module gep_dba
     end else begin
       retire_now <= 1'b0;
 
-      // Reload the excess budget once per cycle
-      if (cycle_reload) begin
+      // Reload the excess budget once per cycle and at a load
+      if (budget_reload) begin
         excess_left <= excess_len;
         cycle_start <= now.tq;
       end
@@ -622,7 +633,7 @@ module gep_dba
           grant.kind   <= WIN_NORMAL;
           grant.rate   <= svc_q.rate;
           grant_valid  <= 1'b1;
-          excess_left  <= cycle_reload ? excess_len : excess_left - TIME_W'(size_pused);
+          excess_left  <= budget_reload ? excess_len : excess_left - TIME_W'(size_pused);
           prev         <= cur;
           cur          <= svc_q.next[AW-1:0];
           state        <= E_GRANT_OUT;
@@ -825,6 +836,16 @@ module gep_dba
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     (state == E_VIS_WRITE) |-> TIME_W'(size_pused) <= excess_left);
 
+  // Check the restart of both periods at a load
+  a_load_restarts_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    now_loaded |=> cycle_start == $past(now.tq) && excess_left == $past(excess_len) &&
+                   !cycle_reload);
+
+  a_load_restarts_discovery :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    now_loaded |=> disc_last == $past(now.tq) && !(disc_due && $past(disc_started)));
+
   // Check the time tests against plain differences
   gep_time_t lead_plain;
   gep_time_t disc_plain;
@@ -839,9 +860,10 @@ module gep_dba
 
   always_ff @(posedge clk) begin
     stop_plain <= !lead_plain[TIME_W-1] && (lead_plain > ahead_limit);
-    due_plain <= disc_on && !disc_issue && (!disc_started ||
+    due_plain <= disc_on && !disc_issue && (!disc_started || !now_loaded &&
                                             !disc_plain[TIME_W-1] && (disc_plain >= disc_period));
-    reload_plain <= !cycle_reload && !cycle_plain[TIME_W-1] && (cycle_plain >= cycle_len);
+    reload_plain <= !cycle_reload && !now_loaded && !cycle_plain[TIME_W-1] &&
+        (cycle_plain >= cycle_len);
   end
 
   // Start these checks on a sampled rst_n, because the flops load first at the clock after release

@@ -454,6 +454,7 @@ module gep_olt
     .cfg_rsp     (cfg_rsp[GEP_U_DBA]),
     .cnt_evt     (cnt_evt[GEP_U_DBA]),
     .now         (now),
+    .now_loaded  (now_loaded),
     .report      (report),
     .reg_msg     (reg_msg),
     .retired     (dba_retired),
