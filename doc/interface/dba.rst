@@ -398,7 +398,7 @@ visit sees a known time and every grant is compared exactly.
      - The run-ahead limit at leads of the limit, one more, 2^31 - 1, 2^31 and
        a ``timeline_end`` behind local time, then the elapsed time and the
        excess cycle against the model and the discovery period, all across
-       the 2^32 wrap
+       the 2^32 wrap, with local time counting through it
    * - ``test_dba.test_stale_generation``
      - Reports of another generation count as empty
    * - ``test_dba.test_retire``
@@ -432,6 +432,15 @@ visit sees a known time and every grant is compared exactly.
        loaded 7,974 TQ back, 7,974 TQ forward and 2^23 TQ back with the
        allocator idle: the first discovery grant within 5 TQ of the enable and
        both links visited at once
+   * - ``test_dba.test_time_load_restarts_periods``
+     - Two links with no committed rate and a peak rate of 0x4000, reporting
+       far above their allowance, with CYCLE_TQ at 2,000, EXCESS_TQ at 500
+       and DISC_PERIOD_TQ at 3,000. Local time is loaded 60,000 TQ back after
+       three reloads with CTRL clear, then 70,000 TQ back with a due discovery
+       held by the run-ahead limit and 90,000 TQ forward, both with DISC_EN
+       set. Every grant equals the model's, every cycle after a load grants
+       between EXCESS_TQ less MAX_FRAME_TQ and EXCESS_TQ of data, and the next
+       discovery comes DISC_PERIOD_TQ after each load with DISC_EN set
    * - ``test_dba.test_refill_between_stamps``
      - Four links with random allowances and EXCESS_TQ at 2^32 - 1, saturated
        and lightly loaded: after every grant the service entry holds the

@@ -174,9 +174,17 @@ class Allocator:
             link.outstanding = False
 
     def time_moved(self, now):
+        """Local time counted on to now, with a call at every TQ it passed."""
         if tq_diff(now, self.cycle_start) >= self.p.cycle:
             self.excess_left = self.p.excess
             self.cycle_start = now
+
+    def time_loaded(self, now):
+        """Local time loaded with now, back or forward."""
+        self.excess_left = self.p.excess
+        self.cycle_start = now
+        if self.discovery_start is not None:
+            self.discovery_start = now
 
     # Visits
 

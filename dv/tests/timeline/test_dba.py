@@ -112,10 +112,29 @@ async def setup(dut, ctrl=1, **regs):
     return dog, bench, Allocator(DbaRegisters(disc_en=bool(ctrl & 2), **regs))
 
 
-async def freeze(dut, tq):
-    """Hold local time at tq, so that every visit sees a known time."""
+async def freeze(dut, model, tq):
+    """Hold local time at tq, so that every visit sees a known time, and load it in the model."""
     dut.time_hold.value = 1
     await load_time(dut, tq)
+    model.time_loaded(tq)
+
+
+async def run_to(dut, model, target, since=None):
+    """Let local time count on to target, or a TQ past it, and hold it there; returns the time.
+
+    The model counts through every TQ from since, by default the time at the call.
+    """
+    since = now_tq(dut) if since is None else since
+    dut.time_hold.value = 0
+    while tq_diff(now_tq(dut), target) < 0:
+        await RisingEdge(dut.clk)
+    dut.time_hold.value = 1
+    for _ in range(2):
+        await RisingEdge(dut.clk)
+    held = now_tq(dut)
+    for step in range(1, tq_diff(held, since) + 1):
+        model.time_moved((since + step) % TIME_MOD)
+    return held
 
 
 def check_grant(model, grant, now, visits=None):
@@ -154,8 +173,7 @@ async def next_grant(dut, bench, model, llid, gen, totals, now, report_gen=None)
     report_gen = gen if report_gen is None else report_gen
     model.report(llid, report_gen, totals)
     await bench.report(llid, report_gen, totals)
-    await freeze(dut, now)
-    model.time_moved(now)
+    await freeze(dut, model, now)
     await bench.cycles(3)
     model.window_closed(llid, gen)
     count = len(bench.grants)
@@ -166,8 +184,7 @@ async def next_grant(dut, bench, model, llid, gen, totals, now, report_gen=None)
 
 async def close_windows(dut, bench, model, rng, llids, gens, now, checked):
     """Move time to now, close every window, eight with a stale generation, and wait."""
-    await freeze(dut, now)
-    model.time_moved(now)
+    await freeze(dut, model, now)
     await bench.cycles(3)
     stale = set(rng.sample(llids, 8))
     for llid in llids:
@@ -209,9 +226,7 @@ async def test_grant_limits(dut):
     dog, bench, model = await setup(dut, cycle=3000, excess=2500)
     rng = random.Random(2)
     now = 1000
-    await freeze(dut, now)
-    model.time_moved(now)
-    model.cycle_start = now
+    await freeze(dut, model, now)
     llids = list(range(512))
     gens = {llid: rng.randrange(16) for llid in llids}
     custom = rng.sample(llids, 64)
@@ -268,7 +283,7 @@ async def test_case2_backlog_gets_allowance(dut):
     """A backlog whose smallest set exceeds the allowance is granted the allowance itself."""
     dog, bench, model = await setup(dut)
     now = 5000
-    await freeze(dut, now)
+    await freeze(dut, model, now)
     allowance = Allowance(crate=0x1000, prate=0, gbucket=4000, pbucket=0, max_grant=2000)
     await admit(dut, bench, model, 42, 6, allowance, now)
     # Committed rate 1/16: 6.25, 131.25, 25.25, 1275.25 and 378.375 TQ before each grant
@@ -311,11 +326,14 @@ async def test_discovery_period(dut):
 async def test_r2_run_ahead_and_one_window(dut):
     """No visit while the timeline runs too far ahead, and one window per link (review R2)."""
     limit = 500
-    dog, bench, model = await setup(dut, ctrl=3, ahead_limit=limit, disc_period=100)
+    dog, bench, model = await setup(dut, ctrl=1, ahead_limit=limit, disc_period=100)
     now = 20000
-    await freeze(dut, now)
+    await freeze(dut, model, now)
+
+    # Enable discovery after the load, with the timeline past the limit
     dut.timeline_end.value = now + limit + 1
     await bench.cycles(3)
+    await reg_write(dut, UNIT_DBA, REG_CTRL, 3)
     for llid in (3, 4, 5):
         await bench.register(llid, 1)
     await bench.cycles(2000)
@@ -353,21 +371,25 @@ async def test_timers_across_wrap(dut):
 
     async def move(now):
         dut.timeline_end.value = now
-        await freeze(dut, now)
-        model.time_moved(now)
+        await freeze(dut, model, now)
         await bench.cycles(3)
+
+    async def count_to(target):
+        now = await run_to(dut, model, target)
+        dut.timeline_end.value = now
+        await bench.cycles(3)
+        return now
 
     async def regrant(now, totals):
         model.report(9, 1, totals)
         await bench.report(9, 1, totals)
-        await move(now)
         model.window_closed(9, 1)
         count = len(bench.grants)
         await bench.wclose(9, 1)
         await bench.wait_grants(count + 1)
         return check_grant(model, bench.grants[-1], now)
 
-    # Walk the excess cycle up to the wrap in steps under 2^31 TQ
+    # Load times up to the wrap in steps under 2^31 TQ
     for now in (1 << 30, half + (1 << 29), TIME_MOD - 350):
         await move(now)
     model.register(9, 1, now)
@@ -375,12 +397,13 @@ async def test_timers_across_wrap(dut):
     await bench.register(9, 1)
     await bench.wait_grants(1)
     check_grant(model, bench.grants[0], now)
-    data = await regrant(TIME_MOD - 100, [60, 120, 2500])
-    dut._log.info("granted %d TQ at %d, %d TQ of excess left", data, TIME_MOD - 100,
-                  model.excess_left)
+
+    # Count on short of one excess cycle, so the budget is not reloaded
+    now = await count_to(TIME_MOD - 100)
+    data = await regrant(now, [60, 120, 2500])
+    dut._log.info("granted %d TQ at %d, %d TQ of excess left", data, now, model.excess_left)
 
     # Hold the timeline at leads around the limit and the sign of the lead
-    now = TIME_MOD - 100
     armed = False
     for lead in (limit + 1, limit, half - 1, half, TIME_MOD - 1, limit + 1, 0):
         stop = lead < half and lead > limit
@@ -402,8 +425,14 @@ async def test_timers_across_wrap(dut):
             armed = False
     dut._log.info("run-ahead limit of %d TQ held across the wrap", limit)
 
-    # Refill across the wrap, after a step back and after a step past the clamp
-    for now in (600, 550, 70550):
+    # Count on across the wrap through three reloads
+    now = await count_to(600)
+    data = await regrant(now, [60, 120, 2500])
+    dut._log.info("granted %d TQ at %d, %d TQ of excess left", data, now, model.excess_left)
+
+    # Refill after a load a step back and after one past the clamp
+    for now in (550, 70550):
+        await move(now)
         data = await regrant(now, [60, 120, 2500])
         dut._log.info("granted %d TQ at %d, %d TQ of excess left", data, now, model.excess_left)
 
@@ -432,7 +461,7 @@ async def test_stale_generation(dut):
     """A report of another generation counts as empty."""
     dog, bench, model = await setup(dut)
     now = 100
-    await freeze(dut, now)
+    await freeze(dut, model, now)
     allowance = Allowance(crate=0x8000, prate=0, gbucket=4000, pbucket=0, max_grant=3000)
     await admit(dut, bench, model, 7, 3, allowance, now)
     for gen in (2, 3, 4):
@@ -447,7 +476,7 @@ async def test_stale_generation(dut):
 async def test_retire(dut):
     """A deregistered link leaves the list after its window closes, then is retired."""
     dog, bench, model = await setup(dut)
-    await freeze(dut, 50)
+    await freeze(dut, model, 50)
     for llid in (10, 11, 12):
         await bench.register(llid, 1)
     await bench.wait_grants(3)
@@ -586,10 +615,8 @@ async def test_dual_rate_grants(dut):
     dog, bench, model = await setup(dut, **regs)
     rng = random.Random(6)
 
-    # Load a time past one excess cycle, so the first reload lines up with the model's
     now = 5000
-    await freeze(dut, now)
-    model.time_moved(now)
+    await freeze(dut, model, now)
     await bench.cycles(3)
     llids = list(range(512))
     gens = {llid: rng.randrange(16) for llid in llids}
@@ -666,7 +693,7 @@ async def test_registration_rates(dut):
     """Registration messages set a link's rate, which its service entry and grants carry."""
     dog, bench, model = await setup(dut)
     now = 700
-    await freeze(dut, now)
+    await freeze(dut, model, now)
     links = {20: RATE_10G, 21: RATE_1G, 22: RATE_1G, 23: RATE_10G}
 
     async def service_rate(llid):
@@ -818,7 +845,7 @@ async def test_discovery_pair_run_ahead(dut):
     dog, bench, model = await setup(dut, ctrl=1, ahead_limit=limit, disc_period=period,
                                     disc_rates=3, disc_len=700, disc_len_1g=900)
     now = 50000
-    await freeze(dut, now)
+    await freeze(dut, model, now)
     dut.timeline_end.value = now
     for llid, rate in ((30, RATE_10G), (31, RATE_1G)):
         model.register(llid, 1, now, rate)
@@ -861,10 +888,12 @@ async def test_discovery_pair_run_ahead(dut):
     for grant in bench.grants[count:]:
         check_grant(model, grant, now)
     assert sorted(g.llid for g in bench.grants[count:]) == [30, 31, 32], "messages were lost"
-    now += period
-    dut.timeline_end.value = now + limit + 1
-    await freeze(dut, now)
+
+    # Count on through one period with the timeline past the limit
     taken = len(bench.order)
+    dut.timeline_end.value = now + period + limit + 100
+    now = await run_to(dut, model, now + period)
+    dut.timeline_end.value = now + limit + 1
     await bench.cycles(2000)
     assert len(bench.order) == taken, "a discovery grant ignored the run-ahead limit"
     dut.timeline_end.value = now + limit
@@ -1030,6 +1059,115 @@ async def test_time_load_with_timeline(dut):
         assert links == [3, 4], f"visits after a load {name} granted {links}"
         dut._log.info("discovery %d TQ and both visits %d TQ after the enable",
                       tq_diff(first.now, enabled), tq_diff(bench.grants[-1].now, enabled))
+    dog.stop()
+
+
+@cocotb.test()
+async def test_time_load_restarts_periods(dut):
+    """A load of local time reloads the excess budget and restarts the discovery period."""
+    cycle, excess, period = 2000, 500, 3000
+    dog, bench, model = await setup(dut, ctrl=0, cycle=cycle, excess=excess, disc_period=period,
+                                    disc_len=40)
+    assert now_tq(dut) < cycle, "CYCLE_TQ was written after its first reload"
+    allowance = Allowance(crate=0, prate=0x4000, gbucket=0, pbucket=4000, max_grant=2000)
+    links = (5, 6)
+    for llid in links:
+        _, err, _ = await cfg_access(dut, UNIT_DBA, llid, write=True, wdata=allowance.pack(),
+                                     table=TBL_ALLOWANCE)
+        assert not err, f"allowance write of llid {llid} refused"
+        model.set_allowance(llid, allowance)
+        model.report(llid, 1, [6000])
+        await bench.report(llid, 1, [6000])
+    disc_seen = 0
+
+    def check_discoveries(now, what):
+        nonlocal disc_seen
+        for event in discovery_events(bench.disc[disc_seen:]):
+            start = model.discovery_start
+            if start is not None:
+                late = tq_diff(event[0].offered, (start + period) % TIME_MOD)
+                assert late <= 1, f"{what}: discovery at {event[0].offered}, {late} TQ late"
+            check_event(model, event, what)
+        disc_seen = len(bench.disc)
+        start = model.discovery_start
+        assert start is None or tq_diff(now, (start + period) % TIME_MOD) < 2, \
+            f"{what}: no discovery by {now}, due at {(start + period) % TIME_MOD}"
+
+    async def load(tq):
+        """Load local time and move timeline_end to it in the same cycle."""
+        dut.time_hold.value = 1
+        await RisingEdge(dut.clk)
+        dut.time_load.value = 1
+        dut.time_load_tq.value = tq
+        dut.timeline_end.value = tq
+        await RisingEdge(dut.clk)
+        dut.time_load.value = 0
+        model.time_loaded(tq)
+        await bench.cycles(3)
+
+    async def poll(loaded, steps, what):
+        """Count on in steps of a quarter cycle and grant both links at each step."""
+        spent = {}
+        now = loaded
+        for _ in range(steps):
+            now = await run_to(dut, model, (now + cycle // 4) % TIME_MOD)
+            dut.timeline_end.value = now
+            check_discoveries(now, what)
+            count = len(bench.grants)
+            for llid in links:
+                model.window_closed(llid, 1)
+                await bench.wclose(llid, 1)
+            await bench.wait_grants(count + len(links))
+            index = tq_diff(now, loaded) // cycle
+            for grant in bench.grants[count:]:
+                spent[index] = spent.get(index, 0) + check_grant(model, grant, now)
+        full = [spent.get(index, 0) for index in range(tq_diff(now, loaded) // cycle)]
+        dut._log.info("%s: %s TQ of data in each cycle after the load", what, full)
+        assert all(excess - model.p.max_frame < data <= excess for data in full), \
+            f"{what}: {full} TQ of data in the cycles after the load, budget {excess} TQ"
+        return now
+
+    # Let the budget reload three times with CTRL clear
+    now = await run_to(dut, model, 3 * cycle + 100, since=0)
+    dut.timeline_end.value = now
+    dut._log.info("local time %d with CTRL clear, budget last reloaded at %d", now,
+                  model.cycle_start)
+
+    # Load back with CTRL clear, then enable and register both links
+    loaded = (now - 60000) % TIME_MOD
+    await load(loaded)
+    model.p.disc_en = False
+    model.discovery(loaded)
+    model.p.disc_en = True
+    await reg_write(dut, UNIT_DBA, REG_CTRL, 3)
+    for llid in links:
+        model.register(llid, 1, loaded)
+        await bench.register(llid, 1)
+    await bench.wait_grants(len(links))
+    for grant in bench.grants:
+        check_grant(model, grant, loaded)
+    now = await poll(loaded, 11, "load 60,000 TQ back with CTRL clear")
+
+    # Hold a due discovery back with the run-ahead limit up to the next load, whose first cycle
+    # lifts the limit
+    seen = len(bench.disc)
+    dut.timeline_end.value = (now + 2 * model.p.ahead_limit) % TIME_MOD
+    now = await run_to(dut, model, (model.discovery_start + period + 100) % TIME_MOD)
+    assert len(bench.disc) == seen, "a discovery ignored the run-ahead limit"
+
+    # Load back, then forward, with DISC_EN set
+    for step, what in ((-70000, "load 70,000 TQ back with DISC_EN set"),
+                       (90000, "load 90,000 TQ forward with DISC_EN set")):
+        since = tq_diff(now, model.discovery_start)
+        loaded = (now + step) % TIME_MOD
+        await load(loaded)
+        check_discoveries(loaded, what)
+        now = await poll(loaded, 8, what)
+        after = tq_diff(model.discovery_start, loaded)
+        dut._log.info("%s, %d TQ into the discovery period: next discovery %d TQ after it",
+                      what, since, after)
+        assert period <= after <= period + 1, \
+            f"{what}: the discovery after the load came {after} TQ after it"
     dog.stop()
 
 
