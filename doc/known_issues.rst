@@ -179,17 +179,6 @@ failing the run.
        timeline page states the rule that software must keep. The 10 Gb/s
        top-level benches model no receiver reset at the strobe, and no test
        checks for that loss.
-   * - Period timers of the allocator after a load of local time
-     - The timeline and the scheduler's calendar follow a load of local time
-       in either direction, but the allocator's excess-cycle timer and, while
-       DISC_EN is set, its discovery period timer keep the old time stamp. A
-       load back by X TQ then holds off the next reload of the excess budget,
-       and of discovery if it was enabled, until local time has caught up by
-       X TQ. Visits go on meanwhile on the guaranteed tokens and what is left
-       of the excess budget. Loading the time with discovery disabled, as the
-       timeline page asks, avoids the discovery part. Restarting both timers
-       at the load changed the pacing that the allocator model and several
-       unit tests assume, so it was not done.
    * - Bound of the retirement FIFO of gep_mpcp
      - The eight-entry FIFO between ``dsq_flushed`` and ``crypt_retire`` has
        no bound shown from the design. A long run of deregistrations, each
