@@ -106,27 +106,33 @@ A visit starts by refilling the tokens (below) and setting
 where a quantum of 0 is taken as 1. A frame is requested only while the
 deficit is positive, the first frame of a visit included, so a visit that
 starts with a deficit of 0 or less sends nothing and the LLID goes to the
-tail of the list. Its debt is repaid by one quantum a turn, and the deficit
-stays between 1 - (longest frame) and the quantum. Frames are requested
-one at a time. When a frame ends, its bytes are taken from the deficit and
-from the tokens. The visit goes on while the deficit is positive, the
-tokens are not negative and the queue is not empty. It ends in one of three
-ways:
+tail of the list, unless it is alone (below). Its debt is repaid by one
+quantum a turn, and the deficit stays between 1 - (longest frame) and the
+quantum. Frames are requested one at a time. When a frame ends, its bytes
+are taken from the deficit and from the tokens. The visit goes on while the
+deficit is positive, the tokens are not negative and the queue is not
+empty. It ends in one of three ways:
 
 * the queue is empty (``rd_done.empty``): the deficit is cleared and the
   LLID leaves the list;
 * the tokens are negative: the LLID goes to the calendar (below);
 * the deficit is used up: the LLID is appended to the tail of the list.
 
-When the list holds no other LLID, a visit whose deficit is used up goes on
-with a new quantum instead, one quantum a cycle until the deficit is
-positive. The frame is charged in the cycle its
-``rd_done`` arrives, and a visit that goes on sends its next ``rd_req`` in
-the following cycle. Together with the kept position of gep_dsq, the next
-frame of the queue then reaches ``rd_beat`` 5 cycles after ``rd_done``
-when its words are in the RAM (up to 4 more when it starts near the end of
-a cell), so back-to-back frames of one queue leave at the MAC's minimum
-gap.
+An LLID is alone when no other LLID is in the active list, in the prefetch
+slot or on its way to the list from the end of a visit. LLIDs on the
+calendar do not count. An LLID that is alone never waits on its deficit.
+Where the rules above would end its visit on a used-up deficit, or give it
+a visit that sends nothing, its deficit is set to the quantum in one step
+and the visit goes on. No other LLID waits, so dropping the debt changes
+no share, and the deficit keeps its bounds.
+
+The frame is charged in the cycle its ``rd_done`` arrives, and a visit
+that goes on sends its next ``rd_req`` in the following cycle, whatever the
+quantum. Together with the kept position of gep_dsq, the next frame of the
+queue then reaches ``rd_beat`` 5 cycles after ``rd_done`` when its words
+are in the RAM (up to 4 more when it starts near the end of a cell), so
+back-to-back frames of a visit, and every frame of a lone queue, leave at
+the MAC's minimum gap.
 
 An LLID joins the list on ``nonempty`` only when its listed flag is clear,
 so an LLID that is in service, prefetched, listed or on the calendar is
@@ -233,8 +239,11 @@ The list step takes the visit's end in the third cycle after the
 a ``nonempty``, so a ``nonempty`` that arrives in that cycle waits one cycle
 more.
 
-A prefetched LLID whose deficit is not positive after its quantum is never
-taken into service. It goes to the tail of the list once the visit in
+A prefetched LLID whose deficit is not positive after its quantum is taken
+into service only when it is alone, and its deficit is then set to the
+quantum. That happens in the cycle the visit in service ends without an
+append, or, when no LLID is in service, in the cycle after its state
+arrives. Otherwise it goes to the tail of the list once the visit in
 service has ended, behind the LLID of that visit, and the next head is
 prefetched. A bypassed LLID left the list with its deficit cleared, so its
 first frame always has a positive deficit.
@@ -358,6 +367,14 @@ test_dss_drr_quantum_zero             quanta 0 and 1 with 240 and 14-byte frames
                                       frame, every deficit read within its bound
 test_dss_drr_quantum_below_frame      quanta 100 and 400 with 600 to 1,000-byte frames:
                                       order, byte shares 1 to 4, deficit bound
+test_dss_drr_lone_queue               a lone LLID with 24 frames at quanta 3, 33 and 0
+                                      and frames of 1,681, 1,042 and 1,518 bytes: order
+                                      against the model, every ``rd_req`` in the cycle
+                                      after the ``rd_done`` before it
+test_dss_drr_left_alone_in_debt       an LLID in debt left alone as the other LLID's
+                                      queue empties or is flushed: next ``rd_req`` as
+                                      for an LLID without debt, at the end of that visit
+                                      when prefetched, then back to back
 test_dss_bypass_after_time_load       ``nonempty`` to ``rd_req`` in 3 cycles right after
                                       loads of +148,214, -14,502, +2^24 and -2^30 TQ
 test_dss_calendar_after_time_load     a shaped LLID on the calendar through loads of
@@ -378,15 +395,20 @@ The tests were run in the simulator at 16 LLIDs with seeds 1 and 2, in
 Verilator with assertions and random initial state with seed 3, and a
 subset at 512 LLIDs, before the one-cycle charge was added. The present
 version, with the deficit rule at the visit start, the calendar and refill
-after a load and the second GATE judgement, was run in the simulator and in
-Verilator with assertions and random initial state with seed 7 at 16 LLIDs,
-and every test passed. It was not run at other seeds.
+after a load, the second GATE judgement and the rule for an LLID that is
+alone, was run at 16 LLIDs in the simulator with seeds 1 and 7 and in
+Verilator with assertions and random initial state with seed 7, and every
+test passed. It was not run at other seeds.
 
 =================================================  ===========================================
 measurement                                        result
 =================================================  ===========================================
 ``nonempty`` to ``rd_req``, idle scheduler         2 cycles
 ``rd_done`` to the next ``rd_req`` of a visit       1 cycle
+the same, lone LLID at quanta 0, 3 and 33          1 cycle (frames of 1,518, 1,681 and 1,042
+                                                   bytes)
+``rd_req`` of an LLID left alone in debt           0 cycles after the emptying ``rd_done`` when
+                                                   prefetched, otherwise as without debt
 ``rd_done`` (empty) to ``rd_req`` of a refill      6 cycles
 byte shares, quanta 1000, 2000, 3000, 1500         0.141, 0.267, 0.394, 0.198
                                                    (quantum shares 0.133, 0.267, 0.400, 0.200)
@@ -409,12 +431,20 @@ release due, and that the calendar never runs ahead of local time. The visit
 proof (``visit.sby``) runs 24 clocks with the same entries, a buffer that
 reads one frame at a time and a service pipeline of fixed latency. It
 checks that a frame is requested only while the deficit is positive, that
-no visit start is granted while its LLID still owes a write-back, that requests go out one at a time for an LLID the scheduler
+a prefetched LLID in debt is taken only while the list is empty, that the
+deficit never exceeds the quantum, and that a visit goes on in the cycle
+after its charge, whatever its deficit, when no other LLID is listed,
+prefetched or on its way and neither its queue nor its shaper ends it. It
+also checks that no visit start is granted while its LLID still owes a
+write-back, that requests go out one at a time for an LLID the scheduler
 holds and are announced in their own cycle, and the unit's assertions on
 the bypass and its state. Its cover task reaches a bypass taken while its
-state is still loading, and the charge of that visit, within 11 clocks.
-Both passed. With the write-back check of a visit start removed from the
-unit, the visit proof fails at step 15.
+state is still loading, the charge of that visit and a lone visit that goes
+on after its deficit was used up within 11 clocks, and a prefetched LLID in
+debt taken alone within 12. Both passed. With the write-back check of a visit
+start removed from the unit, the visit proof fails at step 15, and with a
+lone visit that adds one quantum a cycle until its deficit is positive, at
+step 11.
 
 The transmit proof (``tx.sby``) is unbounded, by k-induction of 6, with
 every source free and local time counting or loaded. It checks the source

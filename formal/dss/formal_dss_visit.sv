@@ -229,10 +229,37 @@ module formal_dss_visit
     end
   end
 
-  // A frame is requested only while the deficit is positive, the first of a visit included
+  // A frame is requested only while the deficit is positive, the first of a visit included, and a
+  // prefetch in debt is taken only with the list empty
+  logic take_q;
+
   always_ff @(posedge clk) begin
-    if (rst_n && u_visit.take_loaded) assert (u_visit.nxt_state.deficit > 0);
+    take_q <= rst_n && u_visit.take_loaded;
+    if (rst_n && u_visit.take_loaded && u_visit.nxt_state.deficit <= 0) assert (!active_valid);
+    if (rst_n && take_q) assert (u_visit.cur_state.deficit > 0);
     if (rst_n && u_visit.rq_valid && u_visit.cur_ready) assert (u_visit.cur_state.deficit > 0);
+  end
+
+  // The deficit never exceeds the quantum
+  always_ff @(posedge clk) begin
+    if (rst_n && u_visit.cur_ready)
+      assert (u_visit.cur_state.deficit <= visit_quantum(u_visit.cur_shaping.quantum));
+  end
+
+  // A visit with the list empty, nothing prefetched and no list op pending or landing goes on in the
+  // cycle after its charge, whatever its deficit, unless its queue or its shaper ends it
+  logic [1:0] granted;
+  logic       lone_charge;
+  logic       lone_spent;
+
+  always_ff @(posedge clk) begin
+    granted <= rst_n ? {granted[0], lop_grant} : '0;
+    lone_charge <= rst_n && (u_visit.sch == 3'd1) && u_visit.done_seen && u_visit.cur_ready && !u_visit.rq_valid
+        && !active_valid && !u_visit.nxt_valid && (u_visit.pf == 3'd0) && !u_visit.ret_busy
+        && (u_visit.lq_count == '0) && (granted == '0) && !u_visit.done_empty_now
+        && !(u_visit.shaped && u_visit.charged_tokens < 0);
+    lone_spent <= u_visit.charged_deficit <= 0;
+    if (rst_n && lone_charge) assert (u_visit.rq_valid && u_visit.cur_state.deficit > 0);
   end
 
   // No visit starts before its LLID's last write-back has been granted
@@ -297,6 +324,8 @@ module formal_dss_visit
       cover (start_grant && bypass_q);
       cover (taken && u_visit.take_loaded);
       cover (taken && u_visit.leave_now);
+      cover (u_visit.take_loaded && u_visit.nxt_spent);
+      cover (lone_charge && lone_spent);
     end
   end
 

@@ -203,6 +203,27 @@ module gep_dss_visit
 
   assign ret_room = !ret_busy && (lq_count <= 3'(VQ_DEPTH - 2)) && (eq_count <= 3'(VQ_DEPTH - 2));
 
+  // Count an append as on its way to the active list until active_valid shows it, which the list
+  // step does two cycles after its grant
+  logic [1:0] append_landing;
+  logic       append_queued;
+  logic       list_clear;
+
+  always_comb begin
+    append_queued = ret_busy && (ret_kind == LIST_APPEND);
+    for (int entry = 0; entry < VQ_DEPTH; entry++) begin
+      if (3'(entry) < lq_count && lq_mem[2'(lq_rptr+2'(entry))].kind == LIST_APPEND)
+        append_queued = 1'b1;
+    end
+  end
+
+  assign list_clear = !active_valid && !append_queued && (append_landing == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) append_landing <= '0;
+    else append_landing <= {append_landing[0], lop_grant && (lop_kind == LIST_APPEND)};
+  end
+
   // Charge the visit
   logic signed [DEFICIT_W-1:0] charged_deficit;
   logic signed [ TOKENS_W-1:0] charged_tokens;
@@ -218,25 +239,20 @@ module gep_dss_visit
 
   assign unused_bucket = ^cur_shaping.bucket;
   assign shaped = (cur_shaping.rate != '0);
-  assign alone = !nxt_valid && (pf == PF_IDLE) && !active_valid;
+  assign alone = !nxt_valid && (pf == PF_IDLE) && list_clear;
 
   // Take the end of a frame in the cycle it arrives
-  logic                        done_seen;
-  gep_len_t                    done_bytes_now;
-  logic                        done_empty_now;
-  logic                        goes_on;
-  logic signed [DEFICIT_W-1:0] renewed_deficit;
-  logic signed [DEFICIT_W-1:0] topped_deficit;
+  logic     done_seen;
+  gep_len_t done_bytes_now;
+  logic     done_empty_now;
+  logic     goes_on;
 
   assign done_seen = rd_done.valid || done_pending;
   assign done_bytes_now = rd_done.valid ? rd_done.bytes : done_bytes;
   assign done_empty_now = rd_done.valid ? rd_done.empty : done_empty;
   assign charged_deficit = cur_state.deficit - DEFICIT_W'(done_bytes_now);
   assign charged_tokens  = shaped ? cur_state.tokens - (TOKENS_W'(done_bytes_now) << TOKEN_FRAC) : cur_state.tokens;
-  assign renewed_deficit = charged_deficit + visit_quantum(cur_shaping.quantum);
-  assign topped_deficit  = cur_state.deficit + visit_quantum(cur_shaping.quantum);
-  assign goes_on         = !done_empty_now && !(shaped && charged_tokens < 0)
-      && (charged_deficit > 0 || (alone && renewed_deficit > 0));
+  assign goes_on         = !done_empty_now && !(shaped && charged_tokens < 0) && (charged_deficit > 0 || alone);
 
   // Offer a bypass whenever the prefetch slot is free, also while another LLID is in service
   assign slot_free = !nxt_valid && (pf == PF_IDLE);
@@ -282,17 +298,27 @@ module gep_dss_visit
   logic take_slot;
   logic take_loaded;
   logic take_loading;
+  logic take_spent;
+
+  // Take a spent prefetch as well when it will be alone, that is with the list clear and no append
+  // ending the visit in service. This is decided from registers alone, because rd_done already runs
+  // through take_slot to rd_req_valid.
+  assign take_spent = list_clear && !(sch == SCH_DECIDE && !done_empty && !decide_blocked);
 
   assign take_slot = (sch == SCH_IDLE) || ret_take_cur || leave_now;
   assign bypass_now = bypass_valid && take_slot;
-  assign take_loaded = take_slot && !bypass_valid && nxt_valid && !nxt_blocked && !nxt_spent;
+  assign take_loaded = take_slot && !bypass_valid && nxt_valid && !nxt_blocked && (!nxt_spent || take_spent);
   assign take_loading = take_slot && !bypass_valid && !nxt_valid && pf_bypass && !cur_from_pf
       && (pf == PF_START || pf == PF_LOAD);
 
-  // Request the first frame of a visit in the cycle it is taken
+  // Request the first frame of a visit in the cycle it is taken. Gate the candidates, which come
+  // from registers, with take_slot last, to keep the path from rd_done to rd_req_valid short.
+  logic take_offer;
   logic take_any;
 
-  assign take_any = bypass_now || take_loaded || take_loading;
+  assign take_offer = bypass_valid || (nxt_valid && !nxt_blocked && (!nxt_spent || take_spent))
+      || (!nxt_valid && pf_bypass && !cur_from_pf && (pf == PF_START || pf == PF_LOAD));
+  assign take_any = take_slot && take_offer;
   assign rd_req_valid = rq_valid || take_any;
 
   // Select the LLID from registers alone. A free prefetch slot leaves only the bypass to take, and
@@ -407,7 +433,7 @@ module gep_dss_visit
             decide_spent      <= (charged_deficit <= 0);
             decide_blocked    <= shaped && (charged_tokens < 0);
             if (goes_on) begin
-              if (charged_deficit <= 0) cur_state.deficit <= renewed_deficit;
+              if (charged_deficit <= 0) cur_state.deficit <= visit_quantum(cur_shaping.quantum);
               rq_valid <= 1'b1;
               rq_idx   <= cur_idx;
             end else if (leave_now) begin
@@ -426,14 +452,11 @@ module gep_dss_visit
             cur_ready <= 1'b0;
             sch       <= SCH_IDLE;
           end else if (!done_empty && !decide_blocked && (!decide_spent || alone)) begin
-            // Nobody else waits, so a spent visit goes on with a new quantum, and requests a frame
-            // once its deficit is positive
-            if (decide_spent) cur_state.deficit <= topped_deficit;
-            if (!decide_spent || topped_deficit > 0) begin
-              rq_valid <= 1'b1;
-              rq_idx   <= cur_idx;
-              sch      <= SCH_SEND;
-            end
+            // Nobody else waits, so a spent visit goes on at once with its deficit set to the quantum
+            if (decide_spent) cur_state.deficit <= visit_quantum(cur_shaping.quantum);
+            rq_valid <= 1'b1;
+            rq_idx   <= cur_idx;
+            sch      <= SCH_SEND;
           end
         end
 
@@ -459,6 +482,7 @@ module gep_dss_visit
         rq_valid    <= !rd_req_ready;
         rq_idx      <= nxt_idx;
         sch         <= SCH_SEND;
+        if (nxt_spent) cur_state.deficit <= visit_quantum(nxt_shaping.quantum);
       end else if (take_loading) begin
         cur_valid   <= 1'b1;
         cur_idx     <= pf_idx;
@@ -566,9 +590,10 @@ module gep_dss_visit
 
   // A prefetch blocked by its shaper goes to the calendar at once. One whose deficit is not positive
   // after its quantum goes to the tail of the list without a frame, but only once the visit in service
-  // has ended, because that LLID is appended first and DRR order would be lost otherwise.
+  // has ended, because that LLID is appended first and DRR order would be lost otherwise. With the
+  // list clear it is taken into service instead.
   assign ret_take_nxt = !ret_take_cur && !leave_now && ret_room && nxt_valid
-      && (nxt_blocked || (nxt_spent && !cur_valid));
+      && (nxt_blocked || (nxt_spent && !cur_valid && !list_clear));
 
 `ifndef SYNTHESIS
   // Check from the first reset on
@@ -579,6 +604,9 @@ module gep_dss_visit
       .rst_n(rst_n),
       .on   (checks_on)
   );
+
+  // Check that the factored take matches its three cases
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) take_any == (bypass_now || take_loaded || take_loading));
 
   // Check that requests hold and run one frame at a time
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) take_any |-> !rq_valid);
@@ -626,13 +654,24 @@ module gep_dss_visit
       cur_start_pending
   ));
 
-  // Check that a frame is requested only while the deficit is positive, the first of a visit included
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) take_loaded |-> nxt_state.deficit > 0);
+  // Check that a frame is requested only while the deficit is positive, the first of a visit included,
+  // and that a spent prefetch is taken only with the list clear
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) take_loaded |-> nxt_state.deficit > 0 || list_clear);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) take_loaded |=> cur_state.deficit > 0);
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) res_valid && res_owner |-> res_state.deficit > 0);
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) res_valid && !res_owner && (cur_from_pf || take_loading)
       |-> res_state.deficit > 0);
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sch == SCH_SEND && rq_valid && cur_ready
       |-> cur_state.deficit > 0);
+
+  // Check that the deficit never exceeds the quantum
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) cur_ready |-> cur_state.deficit <= visit_quantum(
+      cur_shaping.quantum
+  ));
+
+  // Check that a lone visit goes on in the cycle after its charge unless its queue or shaper ends it
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sch == SCH_SEND && done_seen && cur_ready && !rq_valid
+      && alone && !done_empty_now && !(shaped && charged_tokens < 0) |=> rq_valid && sch == SCH_SEND);
 
   // Check that the kept charge outcome matches the charged state
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sch == SCH_DECIDE |-> decide_spent == (cur_state.deficit <= 0)
