@@ -319,26 +319,41 @@ class DrrModel:
 
     A visit adds the quantum (0 taken as 1) to the deficit, or to 0 when the deficit is positive,
     and requests frames while the deficit is positive, so a visit that starts in debt sends none.
+    An LLID alone in the list never waits on its deficit: where the rule would make it wait, the
+    deficit is set to the quantum and the visit goes on. Every visit is kept in `visits` as the
+    LLID and the frames it sent.
     """
 
     def __init__(self, quanta, order):
         self.quanta = {llid: max(quantum, 1) for llid, quantum in quanta.items()}
         self.order = list(order)
         self.deficit = {llid: 0 for llid in order}
+        self.visits = []
+
+    def _start(self, llid):
+        self.deficit[llid] = min(self.deficit[llid], 0) + self.quanta[llid]
+        self._renew(llid)
+
+    def _renew(self, llid):
+        # Set a lone LLID's used-up deficit to the quantum
+        if self.deficit[llid] <= 0 and not self.order:
+            self.deficit[llid] = self.quanta[llid]
 
     def run(self, lengths, count):
         pos = {llid: 0 for llid in self.order}
         served = []
         while len(served) < count:
             llid = self.order.pop(0)
-            self.deficit[llid] = min(self.deficit[llid], 0) + self.quanta[llid]
-            while self.deficit[llid] > 0:
+            self._start(llid)
+            frames = []
+            while self.deficit[llid] > 0 and len(served) < count:
                 nbytes = lengths[llid][pos[llid]]
                 pos[llid] += 1
                 served.append((llid, nbytes))
+                frames.append(nbytes)
                 self.deficit[llid] -= nbytes
-                if len(served) >= count:
-                    break
+                self._renew(llid)
+            self.visits.append((llid, frames))
             self.order.append(llid)
         return served[:count]
 
@@ -348,13 +363,25 @@ class DrrModel:
         served = []
         while self.order:
             llid = self.order.pop(0)
-            self.deficit[llid] = min(self.deficit[llid], 0) + self.quanta[llid]
+            self._start(llid)
+            frames = []
             while queues[llid] and self.deficit[llid] > 0:
                 nbytes = queues[llid].pop(0)
                 served.append((llid, nbytes))
+                frames.append(nbytes)
                 self.deficit[llid] -= nbytes
+                if queues[llid]:
+                    self._renew(llid)
+            self.visits.append((llid, frames))
             if queues[llid]:
                 self.order.append(llid)
             else:
                 self.deficit[llid] = 0
         return served
+
+    def continues(self):
+        """For every frame served, whether it follows the frame before in the same visit."""
+        flags = []
+        for _, frames in self.visits:
+            flags += [index > 0 for index in range(len(frames))]
+        return flags

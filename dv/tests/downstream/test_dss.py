@@ -741,6 +741,128 @@ async def test_dss_drr_quantum_below_frame(dut):
     bench.finish()
 
 
+def visit_timing(bench, model, marks, label):
+    """Check that every frame the model serves inside a visit, after that visit's first, is
+    requested in the cycle after the rd_done of the frame before; return those request gaps."""
+    # Pair each read with its answer, and keep the reads that found a frame
+    reads = [(request[0], done[0]) for request, done in zip(bench.requests[marks[0]:], bench.done_sent[marks[1]:])
+             if done[2] > 0]
+    gaps = []
+    for index, follows in enumerate(model.continues()):
+        if not follows or index >= len(reads):
+            continue
+        gap = reads[index][0] - reads[index - 1][1]
+        gaps.append(gap)
+        bench.check(gap == 1, f"{label}: frame {index} requested {gap} cycles after the rd_done before it")
+    return gaps
+
+
+@cocotb.test()
+async def test_dss_drr_lone_queue(dut):
+    """A lone backlogged LLID whose quantum is below its frames sends them back to back, each
+    requested in the cycle after the rd_done of the frame before, at quanta 3, 33 and 0."""
+    bench = await bench_up(dut)
+    for llid, quantum, nbytes in ((3, 3, 1681), (BCAST, 33, 1042), (6, 0, 1518)):
+        await bench.shape(llid, quantum=quantum)
+        model = DrrModel({llid: quantum}, [llid])
+        expected = model.run_finite({llid: [nbytes] * 24})
+        marks = (len(bench.requests), len(bench.done_sent), len(bench.out))
+        bench.log.info(f"LLID {llid:#x}: quantum {quantum}, 24 frames of {nbytes} bytes")
+        for _ in range(24):
+            bench.add(llid, nbytes)
+        await idle(bench, limit=60000)
+
+        # Order and visits against the model
+        window = [s for s in bench.out[marks[2]:] if s.kind == "data"]
+        got = [(s.llid, s.nbytes) for s in window]
+        bench.check(got == expected, f"LLID {llid:#x}: served {len(got)} frames, the model gives {len(expected)}")
+        bench.check(len(model.visits) == 1, f"LLID {llid:#x}: the model took {len(model.visits)} visits")
+        gaps = visit_timing(bench, model, marks, f"LLID {llid:#x}")
+        mac_gaps = [b.start - a.end - 1 for a, b in zip(window, window[1:])]
+        busy = sum((s.nbytes + 3) // 4 for s in window) / (window[-1].end - window[0].start + 1)
+        bench.log.info(f"LLID {llid:#x}: rd_done to next request {min(gaps)} to {max(gaps)} cycles, "
+                       f"idle clocks between frames at the MAC {min(mac_gaps)} to {max(mac_gaps)}, "
+                       f"MAC side {100 * busy:.0f} % busy")
+
+        # The queue emptied, so the LLID left with its deficit cleared
+        deficit, _, _ = await bench.service(llid)
+        links, _, _ = await bench.cfg(llid, table=TBL_LINKS)
+        bench.check(deficit == 0 and (links >> 10) & 1 == 0,
+                    f"LLID {llid:#x}: deficit {deficit}, links {links:#x} after the queue emptied")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_drr_left_alone_in_debt(dut):
+    """An LLID in debt is left alone when the other LLID's queue empties or is flushed. It is taken
+    into service as an LLID without debt would be, in the cycle that visit ends when it waits
+    prefetched, and then sends back to back."""
+    bench = await bench_up(dut)
+    bench.mac_gap = 0
+    first, second = 3, 9
+    frames = [1042] * 6
+    await bench.shape(second, quantum=2000)
+    taken = {}
+    # An empty list of other frames stands for one frame flushed before its read
+    for others in ((500, 500), (300,), (60,), ()):
+        # A quantum equal to the frame leaves no debt and serves as the reference
+        for quantum in (1042, 33):
+            await bench.shape(first, quantum=quantum)
+            model = DrrModel({first: quantum, second: 2000}, [first, second])
+            expected = model.run_finite({first: frames, second: list(others)})
+            marks = (len(bench.requests), len(bench.done_sent), len(bench.out), len(bench.nonempty_sent))
+            label = f"quantum {quantum}, other frames {list(others)}"
+
+            # Queue the other LLID once the first one's first read is taken
+            def join(b, mark=marks[0]):
+                if len(b.requests) > mark:
+                    b.on_cycle.remove(join)
+                    for nbytes in others or (60,):
+                        b.add(second, nbytes)
+                    if not others:
+                        b.on_cycle.append(flush)
+
+            def flush(b, mark=marks[3]):
+                sent = [n for n in b.nonempty_sent[mark:] if n[1] == second]
+                if sent and b.cycle >= sent[0][0] + 4:
+                    b.queues[second].clear()
+                    b.on_cycle.remove(flush)
+
+            bench.on_cycle.append(join)
+            for nbytes in frames:
+                bench.add(first, nbytes)
+            await idle(bench, limit=20000)
+
+            window = [s for s in bench.out[marks[2]:] if s.kind == "data"]
+            got = [(s.llid, s.nbytes) for s in window]
+            bench.check(got == expected, f"{label}: served {got}, the model gives {expected}")
+            bench.check([llid for llid, _ in model.visits] == [first, second, first],
+                        f"{label}: the model took visits {model.visits}")
+            visit_timing(bench, model, marks, label)
+
+            # The first LLID's next request after the other LLID's emptying rd_done
+            emptied = next((d[0] for d in bench.done_sent[marks[1]:] if d[1] == second and d[3]), None)
+            offered = next((cycle for cycle in bench.req_seen if emptied is not None and cycle >= emptied), None)
+            bench.check(offered is not None, f"{label}: no request after the other queue emptied")
+            if offered is None:
+                continue
+            taken[(others, quantum)] = offered - emptied
+            bench.log.info(f"{label}: next request offered {offered - emptied} cycles after the "
+                           f"emptying rd_done")
+
+        # A calendar release can hold a dequeue for one cycle, so allow one cycle either way
+        debt, reference = taken.get((others, 33)), taken.get((others, 1042))
+        bench.check(debt is not None and reference is not None and abs(debt - reference) <= 1,
+                    f"other frames {list(others)}: the LLID in debt was offered its request {debt} cycles "
+                    f"after the emptying rd_done, without debt {reference}")
+
+    # With the other visit long, the first LLID waits prefetched and is taken as that visit ends
+    bench.check(taken.get(((500, 500), 33)) == 0,
+                f"the prefetched LLID in debt was offered its request {taken.get(((500, 500), 33))} "
+                f"cycles after the visit in service ended")
+    bench.finish()
+
+
 @cocotb.test()
 async def test_dss_bypass_after_time_load(dut):
     """Right after local time is loaded forward or back, an idle LLID is still bypassed at once."""
