@@ -171,14 +171,6 @@ failing the run.
        ``now_loaded`` comes from a register. The keystream issue decision of
        ``gep_crypt`` still comes combinationally from the context head in the
        issue clock.
-   * - Strobe leads at their reset values
-     - BURST_LEAD_CYC and BURST_LEAD_1G_CYC reset to 64 clocks, more than five
-       times the reset laser-off time of 8 TQ, so at the reset values the
-       strobe of a window placed right behind another can reset the burst-mode
-       receiver up to 24 clocks before the previous burst's data ends. The
-       timeline page states the rule that software must keep. The 10 Gb/s
-       top-level benches model no receiver reset at the strobe, and no test
-       checks for that loss.
    * - Period timers of the allocator after a load of local time
      - The timeline and the scheduler's calendar follow a load of local time
        in either direction, but the allocator's excess-cycle timer and, while

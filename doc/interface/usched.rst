@@ -199,7 +199,7 @@ Registers
    * - 0x14
      - BURST_LEAD_CYC
      - 15:0
-     - 64
+     - 40
      - Strobe lead in clock cycles
    * - 0x18
      - DISC_LASER
@@ -398,10 +398,10 @@ then forced by the leads. Keep also 5 x ``LEAD_TQ`` at least the strobe
 lead of either rate plus 12 cycles, so that no window is placed inside its
 lead. A strobe that still comes late reaches the receiver before the first
 data as long as it fires before A + laser-on + sync time, which the guard
-times ahead of the window must cover. The reset values of both leads, 64
-clocks, keep the first rule only for laser-off times of 13 TQ or more. With
-the reset laser-off of 8 TQ (LASER of gep_mpcp), raise LASER bits 15:8 to 13
-or lower both leads to 40 clocks before windows are placed back to back.
+times ahead of the window must cover. Both leads reset to 40 clocks, which
+keeps the first rule at the reset laser-off of 8 TQ (LASER of gep_mpcp). If
+you raise a lead above 40 clocks, every window must have a laser-off of at
+least a fifth of that lead, rounded up to whole TQ.
 
 Tables, ports and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -503,6 +503,10 @@ entry is compared exactly with the model.
      - ``next_free`` takes the loaded time after loads 7,974 TQ back, 7,974 TQ
        forward and 2^23 TQ back with the timeline over 20,000 TQ ahead, and
        the next window is placed against the new time
+   * - ``test_usched.test_reset_leads_keep_previous_burst``
+     - Every register at its reset value and a laser-off of 8 TQ, with
+       windows of both rates back to back: each strobe after the last data
+       of the previous window and before its own first data
    * - ``test_usched.test_strobe_chain_bound``
      - A run of 54 strobes forced behind forced ones by a 1 Gb/s lead of
        1,500 clocks against 20, and 1 Gb/s windows placed inside their lead,

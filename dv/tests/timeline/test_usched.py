@@ -7,7 +7,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from timeline_bench import (UNIT_USCHED, cfg_access, load_time, peek, reg_read, reg_write,
                             reset_again, start, val)
-from model.mpcp import BCAST_LLID, CLOCK_MOD, TIME_MOD, TQ_CLOCKS, tq_add, tq_diff
+from model.mpcp import BCAST_LLID, CLOCK_MOD, TIME_MOD, TQ_CLOCKS, clock_diff, tq_add, tq_diff
 from model.rates import RATE_1G, RATE_10G, delay_parts
 from model.timeline import (KIND_DISCOVERY, KIND_NORMAL, PlacementModel, PlacementParams,
                             fiber_faults)
@@ -186,7 +186,7 @@ async def test_reset_values(dut):
     """Registers and the link-timing table come out of reset with working values."""
     dog, bench, params = await setup(dut)
     expect = {REG_LEAD: LEAD_RESET, REG_SYNC: 32, REG_MAX_RTT: RTT_20KM, REG_ONU_PROC: 64, REG_GATE: 5,
-              REG_BURST_LEAD: 64, REG_DISC_LASER: 32 | 32 << 16}
+              REG_BURST_LEAD: 40, REG_DISC_LASER: 32 | 32 << 16}
     for index, value in expect.items():
         got = await reg_read(dut, UNIT_USCHED, index)
         assert got == value, f"register {index} resets to {got}, expected {value}"
@@ -525,7 +525,7 @@ async def place_mix(bench, rng, llids, count, disc_share=0.06, pause_share=0.15)
 async def test_dual_rate_registers(dut):
     """The dual-rate registers and bit 48 of the link timing reset, write and read back."""
     dog, bench, params = await setup(dut)
-    expect = {REG_SYNC_1G: 53, REG_BURST_LEAD_1G: 64, REG_RX_DELAY_10G: 0, REG_RX_DELAY_1G: 653}
+    expect = {REG_SYNC_1G: 53, REG_BURST_LEAD_1G: 40, REG_RX_DELAY_10G: 0, REG_RX_DELAY_1G: 653}
     for index, value in expect.items():
         got = await reg_read(dut, UNIT_USCHED, index)
         assert got == value, f"register {index} resets to {got}, expected {value}"
@@ -879,4 +879,69 @@ async def test_strobe_chain_bound(dut):
     dut._log.info("%d strobes forced behind a forced one, latest %d cycles after the previous "
                   "strobe or the placement", chained, worst)
     assert chained >= 30, f"only {chained} strobes were forced behind a forced one"
+    dog.stop()
+
+
+# Strobes at the reset values
+
+LASER_FLOOR = 8
+
+
+@cocotb.test()
+async def test_reset_leads_keep_previous_burst(dut):
+    """At the reset values no strobe comes before the previous window's last data."""
+    dog, bench, params = await setup(dut)
+
+    # Write link timing as gep_mpcp does with the reset LASER floor
+    links = {40: (RTT_2KM, 8, RATE_10G), 41: (625, 8, RATE_1G), 42: (300, 12, RATE_10G),
+             43: (0, 10, RATE_1G)}
+    for llid, (rtt, laser_on, rate) in links.items():
+        await bench.write_ltim(llid, rtt, laser_on, LASER_FLOOR, rate)
+
+    # Open with the farthest link, so every later window follows the previous one
+    rng = random.Random(85)
+    sequence = [40] + [rng.choice(list(links)) for _ in range(31)]
+    grants = [(llid, rng.randrange(5, 120)) for llid in sequence]
+    for llid, length in grants:
+        await bench.grant(llid, 1, length)
+    await bench.settle()
+    results = bench.check(PlacementModel(params))
+    windows = [expect for _, expect, _ in results]
+    dut._log.info("%d windows placed with every register at its reset value", len(windows))
+
+    # Check that every window after the first is placed back to back
+    pairs = {}
+    for previous, window in zip(windows, windows[1:]):
+        assert tq_diff(window.win_start, previous.end) == window.gap, \
+            f"window at A {window.win_start:#x} is not placed right after the previous one"
+        key = (previous.rate, window.rate)
+        pairs[key] = pairs.get(key, 0) + 1
+    assert len(pairs) == 4 and min(pairs.values()) >= 3, f"rate pairs {pairs}"
+
+    # Find the data span of every window at the receiver, in clocks
+    spans = []
+    for (llid, length), window in zip(grants, windows):
+        _, laser_on, rate = links[llid]
+        first = tq_add(window.win_start, laser_on + params.sync_tq(rate))
+        spans.append((TQ_CLOCKS * first % CLOCK_MOD,
+                      TQ_CLOCKS * tq_add(first, length) % CLOCK_MOD))
+    await wait_for_clock(bench, spans[-1][0])
+
+    # Check each strobe against the previous data and its own first data
+    strobes = [clock_of(rec) for rec in bench.trace if rec["strobe"]]
+    assert len(strobes) == len(windows), f"{len(strobes)} strobes for {len(windows)} windows"
+    margins = []
+    for index, strobe in enumerate(strobes):
+        first_data = spans[index][0]
+        assert clock_diff(first_data, strobe) > 0, \
+            f"window {index}: strobe at clock {strobe}, not before its first data at {first_data}"
+        if index:
+            last_data = spans[index - 1][1]
+            margin = clock_diff(strobe, last_data)
+            assert margin >= 0, \
+                f"window {index}: strobe at clock {strobe}, {-margin} clocks before the last " \
+                f"data of the previous window at {last_data}"
+            margins.append(margin)
+    dut._log.info("%d strobes, none before the previous window's data ended (least margin %d "
+                  "clocks), rate pairs %s", len(strobes), min(margins), pairs)
     dog.stop()
