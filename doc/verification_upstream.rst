@@ -213,7 +213,7 @@ test_register_ack_window   R3, the REGISTER_ACK of an ONU at 2 km reaches the
                            measured on the REGISTER_REQ
 ========================== ====================================================
 
-Two more modules check the same path after a load of local time and after a
+Three more modules check the same path after a load of local time and after a
 REGISTER_ACK that echoes another port.
 
 ============================================ ==================================
@@ -230,6 +230,20 @@ test_register_ack_echoing_other_port         REGISTER_ACK echoing another port
                                              stays registered with ``last``
                                              refreshed, and both links keep
                                              their GATEs
+test_load_budget.                            two saturated links at CYCLE_TQ
+test_budget_without_load                     2,000 and EXCESS_TQ of 300 to 600
+                                             get at least (n - 2) x (EXCESS_TQ
+                                             - MAX_FRAME_TQ) and at most
+                                             (n + 2) x EXCESS_TQ of data in n
+                                             cycles, and discovery GATEs
+                                             follow DISC_PERIOD_TQ
+test_load_budget.                            the same after a load 60,000 to
+test_budget_after_backward_load              120,000 TQ back with CTRL at 0
+test_load_budget.                            the same after a forward load with
+test_budget_and_discovery_across_loads       CTRL at 0, and after a backward
+                                             load with DISC_EN set, where the
+                                             next discovery GATE also follows
+                                             within the period
 ============================================ ==================================
 
 Corner cases (``test_corners``)
