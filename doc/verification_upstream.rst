@@ -129,7 +129,7 @@ MAX_RTT_TQ         2,000 TQ           short discovery windows up to 2 km
 DISC_PERIOD_TQ     8,000 TQ           short cycles
 DISC_LEN_TQ        2,048 TQ           room for eight REGISTER_REQs
 AHEAD_LIMIT_TQ     LEAD_TQ + 2,614 TQ lead, MAX_RTT_TQ, one window
-BURST_LEAD_CYC     40                 reset value
+BURST_LEAD_CYC     36                 reset value
 ================== ================== =====================================
 
 The distance test sets MAX_RTT_TQ to 12,500 TQ (20 km).

@@ -542,7 +542,7 @@ unit  offset  name               access  reset        fields
                                                       parity
 7     0x024   SYNC_1G_TQ         RW      53           [15:0] receiver sync time of a 1 Gb/s
                                                       window
-7     0x028   BURST_LEAD_1G_CYC  RW      40           [15:0] strobe lead of a 1 Gb/s window in
+7     0x028   BURST_LEAD_1G_CYC  RW      36           [15:0] strobe lead of a 1 Gb/s window in
                                                       clock cycles
 7     0x02C   RX_DELAY_10G       RW      0            [13:0] receive delay D of the 10 Gb/s path
                                                       in clocks

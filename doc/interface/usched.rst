@@ -199,7 +199,7 @@ Registers
    * - 0x14
      - BURST_LEAD_CYC
      - 15:0
-     - 40
+     - 36
      - Strobe lead in clock cycles
    * - 0x18
      - DISC_LASER
@@ -390,18 +390,20 @@ The strobe is not held back by the previous burst. A strobe whose lead reaches
 back past the last data of the previous window resets the receiver and
 switches ``burst_rate`` while that burst is still arriving, so the receiver
 loses the rest of it. A forced strobe can even fire before the previous
-window begins. To avoid both, keep every rate's strobe lead at most five
-times the laser-off time of every window, in clocks (BURST_LEAD_CYC and
-BURST_LEAD_1G_CYC no more than 5 x laser-off, and 5 x DISC_OFF for discovery
-windows). Because every window is longer than its laser-off, no strobe is
+window begins. To avoid both, keep every rate's strobe lead at most
+``5 x OFF - 4`` clocks for the laser-off time OFF of every window
+(``5 x DISC_OFF - 4`` for discovery windows). The last word of a window can
+reach the receiver up to 4 clocks after its laser-off begins, as the table
+above counts, because the RTT is rounded to the nearest TQ and the 1 Gb/s
+path varies. Because every window is longer than its laser-off, no strobe is
 then forced by the leads. Keep also 5 x ``LEAD_TQ`` at least the strobe
 lead of either rate plus 12 cycles, so that no window is placed inside its
 lead. A strobe that still comes late reaches the receiver before the first
 data as long as it fires before A + laser-on + sync time, which the guard
-times ahead of the window must cover. Both leads reset to 40 clocks, which
+times ahead of the window must cover. Both leads reset to 36 clocks, which
 keeps the first rule at the reset laser-off of 8 TQ (LASER of gep_mpcp). If
-you raise a lead above 40 clocks, every window must have a laser-off of at
-least a fifth of that lead, rounded up to whole TQ.
+you raise a lead above 36 clocks, raise the laser-off of every window to at
+least ``(lead + 4) / 5`` TQ, rounded up.
 
 Tables, ports and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

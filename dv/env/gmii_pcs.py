@@ -217,7 +217,7 @@ class DualRateReceiver:
     neither path. Before the first strobe the 10 Gb/s PCS gets the light.
     """
 
-    def __init__(self, leads=(40, 40), phase=Fraction(1, 16), lock_clocks=(140, 245),
+    def __init__(self, leads=(36, 36), phase=Fraction(1, 16), lock_clocks=(140, 245),
                  noise=0.002, gmii_noise=0.01, rng=None, latency=PCS_1G_LATENCY):
         self.leads = leads
         self.switches = [(-10**9, RATE_10G)]

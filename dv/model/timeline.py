@@ -123,11 +123,11 @@ class PlacementParams:
     max_rtt: int = 12500
     onu_proc: int = 64
     gate: int = 5
-    burst_lead: int = 40
+    burst_lead: int = 36
     disc_on: int = 32
     disc_off: int = 32
     sync_1g: int = 53
-    burst_lead_1g: int = 40
+    burst_lead_1g: int = 36
     rx_delay_10g: int = 0
     rx_delay_1g: int = 653
 

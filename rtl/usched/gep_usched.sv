@@ -77,10 +77,10 @@ module gep_usched
   localparam gep_len_t MAX_RTT_RESET = 16'd12500;
   localparam gep_len_t ONU_PROC_RESET = 16'd64;
   localparam gep_len_t GATE_RESET = 16'd5;
-  localparam gep_len_t BURST_LEAD_RESET = 16'd40;
+  localparam gep_len_t BURST_LEAD_RESET = 16'd36;
   localparam gep_len_t LASER_RESET = 16'd32;
   localparam gep_len_t SYNC_1G_RESET = 16'd53;
-  localparam gep_len_t BURST_LEAD_1G_RESET = 16'd40;
+  localparam gep_len_t BURST_LEAD_1G_RESET = 16'd36;
   localparam logic [RX_DELAY_W-1:0] RX_DELAY_10G_RESET = 14'd0;
   localparam logic [RX_DELAY_W-1:0] RX_DELAY_1G_RESET = 14'd653;
 

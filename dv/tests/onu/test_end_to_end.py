@@ -135,7 +135,7 @@ class Network:
         self.upstream_kinds = [[], []]
 
         # Discovery GATEs, strobes and upstream bursts of the dual-rate case
-        self.leads = (40, 40)
+        self.leads = (36, 36)
         self.max_rtt = 0
         self.switches = [(-10**9, RATE_10G)]
         self.strobes = []

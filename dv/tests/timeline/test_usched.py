@@ -186,7 +186,7 @@ async def test_reset_values(dut):
     """Registers and the link-timing table come out of reset with working values."""
     dog, bench, params = await setup(dut)
     expect = {REG_LEAD: LEAD_RESET, REG_SYNC: 32, REG_MAX_RTT: RTT_20KM, REG_ONU_PROC: 64, REG_GATE: 5,
-              REG_BURST_LEAD: 40, REG_DISC_LASER: 32 | 32 << 16}
+              REG_BURST_LEAD: 36, REG_DISC_LASER: 32 | 32 << 16}
     for index, value in expect.items():
         got = await reg_read(dut, UNIT_USCHED, index)
         assert got == value, f"register {index} resets to {got}, expected {value}"
@@ -525,7 +525,7 @@ async def place_mix(bench, rng, llids, count, disc_share=0.06, pause_share=0.15)
 async def test_dual_rate_registers(dut):
     """The dual-rate registers and bit 48 of the link timing reset, write and read back."""
     dog, bench, params = await setup(dut)
-    expect = {REG_SYNC_1G: 53, REG_BURST_LEAD_1G: 40, REG_RX_DELAY_10G: 0, REG_RX_DELAY_1G: 653}
+    expect = {REG_SYNC_1G: 53, REG_BURST_LEAD_1G: 36, REG_RX_DELAY_10G: 0, REG_RX_DELAY_1G: 653}
     for index, value in expect.items():
         got = await reg_read(dut, UNIT_USCHED, index)
         assert got == value, f"register {index} resets to {got}, expected {value}"

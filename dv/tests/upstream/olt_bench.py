@@ -99,7 +99,7 @@ class Config:
         self.max_frame = 88
         self.cycle = 15625
         self.excess = 15625
-        self.burst_lead = 40
+        self.burst_lead = 36
         self.tol = 8
         self.close_margin = 16
         self.miss_limit = 8
@@ -114,7 +114,7 @@ class Config:
         self.max_frame_1g = 825
         self.disc_len_1g = None
         self.disc_rates = 0x1
-        self.burst_lead_1g = 40
+        self.burst_lead_1g = 36
         self.rx_delay_10g = 0
         self.rx_delay_1g = 653
         self.gmii_phase = Fraction(1, 16)

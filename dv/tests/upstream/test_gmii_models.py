@@ -314,7 +314,7 @@ def test_wrong_rate_burst_reaches_nothing():
     onu.offset = 0
     onu.add_frame(64)
     onu.wrong_rate_bursts = 1
-    receiver.strobe(5000 - 40, RATE_1G)
+    receiver.strobe(5000 - 36, RATE_1G)
     onu.send_data(GrantSeen(1, 7, 1000, 200, False, 0, 0, 5000 - 3125))
     burst = onu.last_burst
     assert getattr(burst, "rate", RATE_10G) == RATE_10G

@@ -69,13 +69,13 @@ def test_mixed_rate_placement():
     first = model.place(1000, 1, 1, 100, KIND_NORMAL, 200, 8, 8, RATE_10G)
     assert (first.win_start, first.arrival, first.end) == (1385, 1425, 1533)
     assert (first.start, first.gate_length, first.deadline) == (1185, 148, 1116)
-    assert (first.gap, first.rx_select, first.strobe) == (0, 6925, 6885)
+    assert (first.gap, first.rx_select, first.strobe) == (0, 6925, 6889)
 
     # 1 Gb/s behind it: no gap, sync 53, A = 1533, end = 1533 + 8 + 53 + 300 + 8
     second = model.place(1000, 2, 1, 300, KIND_NORMAL, 100, 8, 8, RATE_1G)
     assert (second.win_start, second.arrival, second.end) == (1533, 1594, 1902)
     assert (second.start, second.gate_length, second.rate) == (1433, 369, RATE_1G)
-    assert (second.gap, second.rx_select, second.strobe) == (0, 5 * 1533 + 653, 5 * 1533 - 40)
+    assert (second.gap, second.rx_select, second.strobe) == (0, 5 * 1533 + 653, 5 * 1533 - 36)
 
     # 10 Gb/s after 1 Gb/s: A = 1902 + 131, its select 10,165 is 2 clocks after 5 x 1902 + 653
     third = model.place(1000, 3, 1, 50, KIND_NORMAL, 0, 8, 8, RATE_10G)
@@ -122,10 +122,10 @@ def test_strobe_order_with_unequal_leads():
     second = model.place(1000, 2, 1, 300, KIND_NORMAL, 100, 8, 8, RATE_1G)
     third = model.place(1000, 3, 1, 50, KIND_NORMAL, 0, 8, 8, RATE_10G)
 
-    # 5 x 1533 - 2000 = 5665 falls before 6885, so it fires one cycle after
-    assert first.strobe == 5 * 1385 - 40 == 6885
-    assert second.strobe == 6886
-    assert third.strobe == 5 * 2033 - 40
+    # 5 x 1533 - 2000 = 5665 falls before 6889, so it fires one cycle after
+    assert first.strobe == 5 * 1385 - 36 == 6889
+    assert second.strobe == 6890
+    assert third.strobe == 5 * 2033 - 36
 
 
 def test_mixed_rate_sequence_never_overlaps():
