@@ -176,9 +176,13 @@ failing the run.
        times the reset laser-off time of 8 TQ, so at the reset values the
        strobe of a window placed right behind another can reset the burst-mode
        receiver up to 24 clocks before the previous burst's data ends. The
-       timeline page states the rule that software must keep. The 10 Gb/s
-       top-level benches model no receiver reset at the strobe, and no test
-       checks for that loss.
+       timeline page states the rule that software must keep. The top-level
+       benches model no receiver reset at the strobe.
+       ``test_strobe_reset_leads.test_strobe_after_previous_burst`` and
+       ``test_strobe_reset_leads.test_strobe_after_previous_burst_both_rates``
+       check every strobe against the last data of the previous burst at the
+       reset leads, and they fail until both reset values are at most 40
+       clocks.
    * - Period timers of the allocator after a load of local time
      - The timeline and the scheduler's calendar follow a load of local time
        in either direction, but the allocator's excess-cycle timer and, while
