@@ -65,7 +65,7 @@ async def test_register_ack_echoing_other_port(dut):
 
     # Check that both links stay registered and polled
     mark = bench.cycle
-    await bench.run_clocks(15000, "polling after the REGISTER_ACK")
+    await bench.run_clocks(30000, "polling after the REGISTER_ACK")
     bench.log.info("GATEs (clock, LLID): "
                    f"{[(g.cycle, g.llid) for g in bench.gates if not g.discovery]}")
     status = await bench.apb_read(IRQ_STATUS)
