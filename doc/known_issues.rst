@@ -68,6 +68,24 @@ failing the run.
        ``gep_dba`` spends 14 cycles on a granting visit. Both pages show that
        this is faster than the shortest window, but neither engine is
        pipelined.
+   * - Several backlogged LLIDs at quanta below the frame size
+     - With two or more LLIDs listed, a visit in debt sends nothing and takes
+       about 12 cycles, so the line is idle while every listed LLID repays its
+       debt one quantum a visit. Two backlogged LLIDs at a quantum of 33 with
+       1,042-byte frames leave about 780 idle words after every second frame
+       (``test_olt_lone_queue.test_lone_queue_after_other_empties`` logs the
+       gaps and checks only the lone part). The gep_dss page asks for quanta
+       of at least the longest frame where line rate matters. Adding several
+       quanta at once when every listed LLID is in debt would keep the shares
+       but needs the whole list's state, so it was not done.
+   * - Encryption delay with a large gap stretch
+     - The encryption page bounds the delay from a frame's announcement to
+       its departure without the gap stretch of gep_mac. A stretch ratio
+       (MAC_IPG_NUM / MAC_IPG_DEN) of 45 held an announced frame about 11,000
+       clocks in a probe and fired ``a_departure_bound`` (2,048 TQ). By the
+       same arithmetic a ratio above about 150 would leave the ONU's IV time
+       rebuild wrong. The FEC ratio of 32/223 is far inside both, and no test
+       runs encryption with a stretch above it.
    * - REPORT at a grant released while the previous one is under way
      - The gep_mpcp page says that a grant released while gep_orpt is still
        taking the previous REPORT has its values sampled once that REPORT's

@@ -185,6 +185,15 @@ full_load                        the reset lead: every GATE leaves by its
 test_olt_host_queue.             the line held by a stretched gap, 17 host frames ``TXQ_SEND`` refused
 test_txq_full_while_line_held    of 14 to 120 bytes: the 17th TXQ_SEND ends with
                                  PSLVERR, the 16 others leave in order
+test_olt_lone_queue.             24 frames to one registered LLID at quanta of 3  lone LLID below its frame size
+test_lone_queue_small_quanta     to 36 with 1,042 to 1,681-byte frames, and two
+                                 random pairs, the stretch at 0: every frame
+                                 exact, every gap 3 idle words
+test_olt_lone_queue.             two LLIDs at small quanta until one queue runs   LLID left alone in debt
+test_lone_queue_after_other_     empty: the other's gaps 3 idle words from its
+empties                          second frame alone on
+test_olt_lone_queue.             quanta of at least the frame size, as a control  quantum at or above the frame
+test_lone_queue_control          of the bench: every gap 3 idle words
 test_olt_read_meets_reset.       reads of three unit registers met by a core      core reset at every clock of the
 test_read_meets_core_reset       reset of 1 to 8 clocks in their last two pclk    answer window
                                  cycles, pclk 1 to 3.8 times the clk period: each

@@ -213,8 +213,9 @@ test_register_ack_window   R3, the REGISTER_ACK of an ONU at 2 km reaches the
                            measured on the REGISTER_REQ
 ========================== ====================================================
 
-Three more modules check the same path after a load of local time and after a
-REGISTER_ACK that echoes another port.
+Four more modules check the same path after a load of local time, after a
+REGISTER_ACK that echoes another port, and at the reset strobe leads behind
+back-to-back bursts.
 
 ============================================ ==================================
 Test                                         What it shows
@@ -244,6 +245,19 @@ test_budget_and_discovery_across_loads       CTRL at 0, and after a backward
                                              load with DISC_EN set, where the
                                              next discovery GATE also follows
                                              within the period
+test_strobe_reset_leads.                     two to four 10 Gb/s links with
+test_strobe_after_previous_burst             laser-off 0 to 8 TQ, every
+                                             gep_usched and gep_mpcp register
+                                             that sets a lead or laser time at
+                                             its reset value, windows back to
+                                             back: every strobe after the last
+                                             data word of the previous burst
+                                             on ``xgmii_rx`` and before its own
+                                             first one
+test_strobe_reset_leads.                     the same with one or two 1 Gb/s
+test_strobe_after_previous_burst_both_rates  links beside two 10 Gb/s ones,
+                                             the 1 Gb/s data taken at the GMII
+                                             less the receive path's latency
 ============================================ ==================================
 
 Corner cases (``test_corners``)

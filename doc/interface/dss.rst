@@ -126,6 +126,14 @@ a visit that sends nothing, its deficit is set to the quantum in one step
 and the visit goes on. No other LLID waits, so dropping the debt changes
 no share, and the deficit keeps its bounds.
 
+With two or more LLIDs listed, a visit in debt still sends nothing, and it
+takes about 12 cycles. While every listed LLID is in debt the line is
+therefore idle, one visit of about 12 cycles for every quantum that each
+LLID repays. Two backlogged LLIDs at a quantum of 33 with 1,042-byte frames
+leave about 780 idle words after every second frame. Program every quantum
+at least the longest frame where several backlogged LLIDs must share the
+line rate. The reset quantum of 2,000 bytes is.
+
 The frame is charged in the cycle its ``rd_done`` arrives, and a visit
 that goes on sends its next ``rd_req`` in the following cycle, whatever the
 quantum. Together with the kept position of gep_dsq, the next frame of the
