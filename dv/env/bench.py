@@ -243,6 +243,22 @@ class Bench:
                             "the ingress to take the closing beat")
         self.say("closing beat taken by the ingress")
 
+    def ingress_spans(self, mark):
+        """Clocks of the first and last ingress beat of every frame since mark."""
+        spans = []
+        previous_last = True
+        for cycle, last in self.ingress_handshakes[mark:]:
+            if previous_last:
+                spans.append([cycle, None])
+            if last:
+                spans[-1][1] = cycle
+            previous_last = last
+        return spans
+
+    def ingress_starts(self, mark):
+        """Clocks of the first ingress beat of every frame since mark."""
+        return [first for first, _ in self.ingress_spans(mark)]
+
     async def clocks(self, count):
         await rising_edges(self.dut.clk, count, CLOCK_PS)
 

@@ -147,13 +147,7 @@ async def test_line_rate(dut):
         await drain(bench, limit=300000)
 
         # Find the first ingress beat of every frame
-        starts = []
-        previous_last = True
-        for cycle, last in bench.ingress_handshakes[mark:]:
-            if previous_last:
-                starts.append(cycle)
-            previous_last = last
-        queued = dict(zip(scoreboard.sent, starts))
+        queued = dict(zip(scoreboard.sent, bench.ingress_starts(mark)))
 
         lines = bench.xgmii_tx.frames
         complete, cut, missing = scoreboard.check(lines, exact_gaps=queued)

@@ -60,16 +60,6 @@ def frames_in(bench, mark):
     return sum(last for _, last in bench.ingress_handshakes[mark:])
 
 
-def first_beats(bench, mark):
-    beats = []
-    previous_last = True
-    for cycle, last in bench.ingress_handshakes[mark:]:
-        if previous_last:
-            beats.append(cycle)
-        previous_last = last
-    return beats
-
-
 def spread(gaps):
     if not gaps:
         return "none"
@@ -125,7 +115,7 @@ async def backlog_run(bench, name, plan):
                 f"the {len(plan)} sent")
     bench.say(f"{name}: {len(complete)} frames intact and in order, released at clock "
               f"{released}")
-    queued = dict(zip(scoreboard.sent, first_beats(bench, mark)))
+    queued = dict(zip(scoreboard.sent, bench.ingress_starts(mark)))
     return list(zip(tags, lines)), queued
 
 

@@ -139,23 +139,6 @@ async def play(bench, scoreboard, plan, stretch):
     await drain(bench, limit=400000)
 
 
-def first_beats(bench, mark):
-    return [first for first, _ in ingress_spans(bench, mark)]
-
-
-def ingress_spans(bench, mark):
-    """Clocks of the first and last ingress beat of every frame since mark."""
-    spans = []
-    previous_last = True
-    for cycle, last in bench.ingress_handshakes[mark:]:
-        if previous_last:
-            spans.append([cycle, None])
-        if last:
-            spans[-1][1] = cycle
-        previous_last = last
-    return spans
-
-
 def describe(bench, name, scoreboard, spans, wanted):
     """Say where each wanted line frame came from, for the failure report."""
     entries = dict(zip(scoreboard.sent, spans))
@@ -211,7 +194,7 @@ async def refill_phase(bench, name, llids, stretch, plans):
     await play(bench, scoreboard, plan, stretch)
 
     # Check bytes, order, the least gap and the exact gap of early frames
-    spans = ingress_spans(bench, mark)
+    spans = bench.ingress_spans(mark)
     queued = dict(zip(scoreboard.sent, [first for first, _ in spans]))
     complete, cut, missing = scoreboard.check(exact_gaps=queued, allow_underrun=True)
     describe(bench, name, scoreboard, spans, lambda line: line.error)
@@ -350,7 +333,7 @@ async def test_back_to_back_no_stretch(dut):
                 body = scoreboard.next_frame(llid, length)
                 bench.need_ingress().send_nowait(AxiStreamFrame(body, tuser=llid))
             await drain(bench, limit=300000)
-            queued = dict(zip(scoreboard.sent, first_beats(bench, mark)))
+            queued = dict(zip(scoreboard.sent, bench.ingress_starts(mark)))
             complete, cut, missing = scoreboard.check(exact_gaps=queued)
             bench.say(f"{name}: {len(complete)} frames matched the model, "
                       f"{len(missing)} missing")
