@@ -79,13 +79,14 @@ failing the run.
        quanta at once when every listed LLID is in debt would keep the shares
        but needs the whole list's state, so it was not done.
    * - Encryption delay with a large gap stretch
-     - The encryption page bounds the delay from a frame's announcement to
-       its departure without the gap stretch of gep_mac. A stretch ratio
-       (MAC_IPG_NUM / MAC_IPG_DEN) of 45 held an announced frame about 11,000
-       clocks in a probe and fired ``a_departure_bound`` (2,048 TQ). By the
-       same arithmetic a ratio above about 150 would leave the ONU's IV time
-       rebuild wrong. The FEC ratio of 32/223 is far inside both, and no test
-       runs encryption with a stretch above it.
+     - A stretched gap of gep_mac delays frames that gep_crypt has already
+       announced. A probe with MAC_IPG_NUM / MAC_IPG_DEN at 45 held an
+       announced frame about 11,000 clocks and fired ``a_departure_bound``
+       (2,048 TQ), and above about 150 the ONU's IV time rebuild would be
+       wrong. The gep_mac and gep_crypt pages now limit the ratio to 16 while
+       encryption is on, which the FEC ratio of 32/223 keeps by far, but no
+       hardware check enforces the limit and no test runs encryption with a
+       stretch above the FEC ratio.
    * - REPORT at a grant released while the previous one is under way
      - The gep_mpcp page says that a grant released while gep_orpt is still
        taking the previous REPORT has its values sampled once that REPORT's

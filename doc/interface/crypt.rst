@@ -138,8 +138,10 @@ The ONU rebuilds the IV time from the 14 carried bits, which is exact while
 the OLT's delay from the announcement to the frame's DA leaving the pins is
 below 2^14 - 1,024 TQ (15,360 TQ). The longest delay in the OLT is a maximum
 data frame behind a maximum host frame and a full MPCP FIFO, about 1,300
-clocks (260 TQ). gep_crypt asserts that every announcement leaves within
-2,048 TQ.
+clocks (260 TQ), with the gap stretch of gep_mac at 0. A stretched gap adds
+up to 500 clocks behind a 2,000-byte frame for every unit of MAC_IPG_NUM /
+MAC_IPG_DEN, so keep that ratio at most 16 while encryption is on. gep_crypt
+asserts that every announcement leaves within 2,048 TQ.
 
 Datapath and latency
 ~~~~~~~~~~~~~~~~~~~~

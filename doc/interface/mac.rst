@@ -223,7 +223,9 @@ MAC_MAX_FRAME applies from the next word received, so change it only while
 no frame arrives. Change MAC_IPG_NUM and MAC_IPG_DEN only between frames.
 Writing 0 to either clears the accumulator. A write of 0 to either during a
 stretched gap ends the gap. For the FEC of 10G-EPON,
-RS(255,223), program IPG_NUM = 32 and IPG_DEN = 223.
+RS(255,223), program IPG_NUM = 32 and IPG_DEN = 223. In an OLT that
+encrypts, keep IPG_NUM at most 16 times IPG_DEN, because the stretched gap
+delays frames that gep_crypt has already announced (gep_crypt page).
 
 Unit tests
 ----------
