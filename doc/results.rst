@@ -24,15 +24,15 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    146.9                  19,698               86     150,160           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   163.3                  20,345               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+OLT build      64    155.8                  19,686               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   56.8                   20,352               144    218,516           ``make synth VARIANT=olt LLIDS=512``
 ONU build      64    321.3                  13,317               25     37,896            ``make synth VARIANT=onu``
 ``gep_rs``     512   153.0                  523                  0      0                 ``make synth UNIT=rs``
 ``gep_mac``    512   297.0                  933                  0      0                 ``make synth UNIT=mac``
 ``gep_dsq``    512   110.8                  2,312                46     111,176           ``make synth UNIT=dsq``
-``gep_dss``    512   -222.0                 2,058                15     4,103             ``make synth UNIT=dss``
+``gep_dss``    512   -166.2                 2,051                15     4,103             ``make synth UNIT=dss``
 ``gep_mpcp``   512   17.0                   3,307                9      2,477             ``make synth UNIT=mpcp``
-``gep_dba``    512   435.3                  1,155                22     6,467             ``make synth UNIT=dba``
+``gep_dba``    512   527.1                  1,154                22     6,467             ``make synth UNIT=dba``
 ``gep_usched`` 512   74.8                   1,342                9      2,477             ``make synth UNIT=usched``
 ``gep_usmon``  512   52.8                   760                  2      688               ``make synth UNIT=usmon``
 ``gep_usq``    512   799.6                  927                  8      26,831            ``make synth UNIT=usq``
@@ -42,18 +42,24 @@ ONU build      64    321.3                  13,317               25     37,896  
 ``gep_crypt``  512   236.0                  4,837                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
-Every row was measured on the RTL of release 1.2.1. The worst path of the OLT
-build runs at both sizes inside ``gep_rs``, from its receive input register
-into the burst-gap count of the 1 Gb/s path (+146.9 ps at 64 LLIDs and
-+163.3 ps at 512), and that of the ONU build inside ``gep_orpt``, from the
-room of its transmit decision into its frame ring (+321.3 ps).
+The rows of the OLT build and of ``gep_dss``, ``gep_dba`` and ``gep_usched``
+were measured on the RTL of release 1.2.2, and the other rows on that of
+release 1.2.1, which release 1.2.2 leaves unchanged in those units and in the
+ONU build. The worst path of the OLT build at 64 LLIDs runs from local time in
+``gep_mpcp`` into the late-GATE register of the transmit stage of ``gep_dss``
+(+155.8 ps). At 512 LLIDs it runs inside ``gep_host``, from the register
+bridge into the fill count of the receive queue (+56.8 ps). That unit's RTL
+did not change, and the same build of release 1.2.1 had its worst path in
+``gep_rs`` (+163.3 ps). The worst path of the ONU build runs inside
+``gep_orpt``, from the room of its transmit decision into its frame ring
+(+321.3 ps).
 
 A unit alone meets the 40 % port budgets of ``syn/unit.sdc`` except
 ``gep_dss``, whose path from its ``now_loaded`` port through the calendar's
-restart into the next slot end misses it by 222.0 ps. Its worst path between
-registers has 427.0 ps. In both builds ``now_loaded`` comes from a register
+restart into the next slot end misses it by 166.2 ps. Its worst path between
+registers has 562.8 ps. In both builds ``now_loaded`` comes from a register
 of ``gep_mpcp``, and the layout of ``gep_dss`` against the same budgets meets
-setup by 68.8 ps (below). ``gep_mpcp`` alone has 17.0 ps, on a path from an
+setup by 29.0 ps (below). ``gep_mpcp`` alone has 17.0 ps, on a path from an
 input port, and 875.5 ps between registers.
 
 Synthesis times the release of the resets after layout only. Before
@@ -115,7 +121,7 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build grows from
-19,698 µm² to 20,345 µm², which is 3.3 %, so the target of growth under 5 %
+19,686 µm² to 20,352 µm², which is 3.4 %, so the target of growth under 5 %
 is met. Runs of the same RTL have moved single instances by up to 15 µm². The
 table gives the area of every unit instance in both builds, from
 ``hierarchy.txt`` of ``make synth VARIANT=olt LLIDS=64`` and ``LLIDS=512``.
@@ -124,18 +130,18 @@ The top level holds the few cells that the instances leave out.
 ============ ================= ================== ============ ============ ============= ====================== =======================
 Instance     Cells at 64 (µm²) Cells at 512 (µm²) Growth (µm²) Macros at 64 Macros at 512 Macro area at 64 (µm²) Macro area at 512 (µm²)
 ============ ================= ================== ============ ============ ============= ====================== =======================
-``u_rs``     492               492                0.0          0            0             0                      0
-``u_mac``    976               977                1.0          0            0             0                      0
-``u_dsq``    2,126             2,178              51.7         37           46            108,562                111,176
-``u_dss``    1,853             2,005              152.4        8            15            907                    4,103
-``u_mpcp``   3,127             3,220              93.9         3            9             541                    2,477
-``u_dba``    1,037             1,138              101.3        7            22            1,143                  6,467
-``u_usched`` 1,272             1,293              20.8         6            9             1,605                  2,477
-``u_usmon``  698               710                11.9         1            2             56                     688
-``u_usq``    924               924                -0.1         8            8             26,831                 26,831
-``u_host``   2,233             2,360              127.1        11           25            9,139                  56,093
-``u_crypt``  4,799             4,878              79.3         5            8             1,376                  8,204
-Whole build  19,698            20,345             646.9        86           144           150,160                218,516
+``u_rs``     492               492                0.2          0            0             0                      0
+``u_mac``    976               978                1.6          0            0             0                      0
+``u_dsq``    2,132             2,191              59.2         37           46            108,562                111,176
+``u_dss``    1,847             2,000              152.5        8            15            907                    4,103
+``u_mpcp``   3,129             3,216              87.1         3            9             541                    2,477
+``u_dba``    1,037             1,137              100.4        7            22            1,143                  6,467
+``u_usched`` 1,272             1,292              20.1         6            9             1,605                  2,477
+``u_usmon``  695               713                17.8         1            2             56                     688
+``u_usq``    924               926                2.5          8            8             26,831                 26,831
+``u_host``   2,229             2,361              132.3        11           25            9,139                  56,093
+``u_crypt``  4,797             4,885              88.5         5            8             1,376                  8,204
+Whole build  19,686            20,352             666.0        86           144           150,160                218,516
 ============ ================= ================== ============ ============ ============= ====================== =======================
 
 What still grows is the LLID index itself, which widens from 6 to 9 bits in
@@ -158,19 +164,19 @@ buffer is the instance ``u_egress``.
 ============== ============= ============= ============== ============= ========================
 Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured by
 ============== ============= ============= ============== ============= ========================
-``gep_rs``     153.0         195.6         163.3          983.7         ``make synth UNIT=rs``
-``gep_mac``    297.0         501.1         585.0          530.9         ``make synth UNIT=mac``
-``gep_dsq``    110.8         759.0         840.6                        ``make synth UNIT=dsq``
-``gep_dss``    -222.0        470.5         372.8                        ``make synth UNIT=dss``
-``gep_mpcp``   17.0          757.4         169.1          672.0         ``make synth UNIT=mpcp``
-``gep_dba``    435.3         361.0         421.7                        ``make synth UNIT=dba``
-``gep_usched`` 74.8          632.8         679.1                        ``make synth UNIT=usched``
-``gep_usmon``  52.8          484.8         564.5                        ``make synth UNIT=usmon``
-``gep_usq``    799.6         683.0         772.9          1,268.7       ``make synth UNIT=usq``
-``gep_host``   212.4         461.4         412.0          661.0         ``make synth UNIT=host``
+``gep_rs``     153.0         539.4         370.0          983.7         ``make synth UNIT=rs``
+``gep_mac``    297.0         534.2         573.1          530.9         ``make synth UNIT=mac``
+``gep_dsq``    110.8         499.7         362.8                        ``make synth UNIT=dsq``
+``gep_dss``    -166.2        472.9         448.8                        ``make synth UNIT=dss``
+``gep_mpcp``   17.0          735.5         283.5          672.0         ``make synth UNIT=mpcp``
+``gep_dba``    527.1         281.4         418.1                        ``make synth UNIT=dba``
+``gep_usched`` 74.8          664.1         666.3                        ``make synth UNIT=usched``
+``gep_usmon``  52.8          536.8         454.5                        ``make synth UNIT=usmon``
+``gep_usq``    799.6         690.2         601.2          1,268.7       ``make synth UNIT=usq``
+``gep_host``   212.4         281.3         239.1          661.0         ``make synth UNIT=host``
 ``gep_ogate``  105.7                                      330.7         ``make synth UNIT=ogate``
 ``gep_orpt``   75.1                                       321.3         ``make synth UNIT=orpt``
-``gep_crypt``  236.0         406.8         348.6          627.4         ``make synth UNIT=crypt``
+``gep_crypt``  236.0         375.3         342.8          627.4         ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,
@@ -189,8 +195,8 @@ each direction is written to ``crossing.txt``.
 Build          pclk to clk clk to pclk gmii_rx_clk to    clk to            Measured by
                (ps)        (ps)        clk (ps)          gmii_rx_clk (ps)
 ============== =========== =========== ================= ================= ====================================
-OLT, 64 LLIDs  3,001.9     2,870.5     1,027.2           2,929.1           ``make synth VARIANT=olt LLIDS=64``
-OLT, 512 LLIDs 3,001.9     2,784.2     1,091.2           2,942.9           ``make synth VARIANT=olt LLIDS=512``
+OLT, 64 LLIDs  3,001.9     2,856.9     1,315.8           2,945.9           ``make synth VARIANT=olt LLIDS=64``
+OLT, 512 LLIDs 3,001.8     2,790.4     1,099.0           2,945.6           ``make synth VARIANT=olt LLIDS=512``
 ONU, 64 LLIDs  3,005.1     2,811.0                                         ``make synth VARIANT=onu``
 ============== =========== =========== ================= ================= ====================================
 
@@ -225,8 +231,9 @@ on negative slack in any path group. ``make pnr`` fails when the check fails.
 OLT units
 ~~~~~~~~~
 
-All eleven units are laid out on the RTL of release 1.2.1, and every one
-passes the check. Cells are the standard cells of the routed netlist, with the
+``gep_dss``, ``gep_dba`` and ``gep_usched`` are laid out on the RTL of
+release 1.2.2, and the other eight units on that of release 1.2.1, which
+release 1.2.2 leaves unchanged in them. Every one passes the check. Cells are the standard cells of the routed netlist, with the
 tie cells and buffers that the layout adds and without fill and tap cells. The
 setup and hold columns give the ``clk`` path group. A net counts as routed
 when it has wire and the wiring check finds no open, dead end or ring on it.
@@ -237,10 +244,10 @@ Unit           Cells  Macros Router DRC Setup, slow (ps) Hold, fast (ps) Nets ro
 ``gep_rs``     3,855  0      0          1,487.6          24.1            4,020 of 4,020   ``make pnr VARIANT=olt UNIT=rs``
 ``gep_mac``    6,900  0      0          359.4            26.3            7,314 of 7,314   ``make pnr VARIANT=olt UNIT=mac``
 ``gep_dsq``    28,623 46     0          38.7             21.8            30,490 of 30,490 ``make pnr VARIANT=olt UNIT=dsq``
-``gep_dss``    19,088 15     0          68.8             19.8            20,774 of 20,774 ``make pnr VARIANT=olt UNIT=dss``
+``gep_dss``    18,592 15     0          29.0             17.4            20,248 of 20,248 ``make pnr VARIANT=olt UNIT=dss``
 ``gep_mpcp``   29,026 9      0          425.1            22.0            30,346 of 30,346 ``make pnr VARIANT=olt UNIT=mpcp``
-``gep_dba``    15,126 22     0          283.6            18.6            16,872 of 16,872 ``make pnr VARIANT=olt UNIT=dba``
-``gep_usched`` 13,681 9      0          176.2            26.1            14,998 of 14,998 ``make pnr VARIANT=olt UNIT=usched``
+``gep_dba``    13,721 22     0          275.2            20.0            15,468 of 15,468 ``make pnr VARIANT=olt UNIT=dba``
+``gep_usched`` 13,456 9      0          60.5             22.4            14,773 of 14,773 ``make pnr VARIANT=olt UNIT=usched``
 ``gep_usmon``  6,956  2      0          120.9            29.5            7,454 of 7,454   ``make pnr VARIANT=olt UNIT=usmon``
 ``gep_usq``    8,007  8      0          1,395.7          26.3            8,427 of 8,427   ``make pnr VARIANT=olt UNIT=usq``
 ``gep_host``   35,204 25     0          11.5             16.3            38,742 of 38,742 ``make pnr VARIANT=olt UNIT=host``
@@ -261,10 +268,10 @@ Unit           Recovery, slow (ps)        Removal, fast (ps)
 ``gep_rs``     1,697.3                    34.9
 ``gep_mac``    1,596.2                    40.4
 ``gep_dsq``    1,168.5                    170.3
-``gep_dss``    894.4                      88.9
+``gep_dss``    1,332.2                    94.4
 ``gep_mpcp``   1,406.9                    73.3
-``gep_dba``    1,589.5                    109.7
-``gep_usched`` 1,192.3                    68.9
+``gep_dba``    1,557.2                    87.4
+``gep_usched`` 1,511.0                    57.1
 ``gep_usmon``  1,562.0                    45.2
 ``gep_usq``    1,451.2                    97.2
 ``gep_host``   1,110.2                    37.7
