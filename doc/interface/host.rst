@@ -650,19 +650,19 @@ test_host_mdio         Clause 45 frames decoded by a Python MMD model, read and
 
 The dual-rate upstream adds these test cases to the modules above:
 
-===============================================  ===============================================
-test case                                        what it checks
-===============================================  ===============================================
-test_host_counters.test_counters_global_ids      ids 32 to 34 from LLID rows and global LLIDs
-                                                 land in the global row, spare ids 35 to 63
-                                                 read as written and are never counted, every
-                                                 global id 32 to 63 reads back through
-                                                 ``LLIDS * 32 + id``, indexes past 63 fail
-test_host_counters.test_counters_global_id_wraps wraps of ids 32 to 34 post their 6-bit id with
-                                                 LLID 0x7FFF to CNT_OVF
-test_host_counters.test_counters_global_row_init a core reset clears all 64 preloaded words of
-                                                 the global row
-test_host_regs.test_dual_rate_offsets            every dual-rate register offset reaches its unit
-                                                 at its word index, and units 6 and 7 end with
-                                                 PSLVERR in the ONU build
-===============================================  ===============================================
+================================================  ===============================================
+test case                                         what it checks
+================================================  ===============================================
+test_host_counters.test_counters_global_ids       ids 32 to 34 from LLID rows and global LLIDs
+                                                  land in the global row, spare ids 35 to 63
+                                                  read as written and are never counted, every
+                                                  global id 32 to 63 reads back through
+                                                  ``LLIDS * 32 + id``, indexes past 63 fail
+test_host_counters.test_counters_global_id_wraps  wraps of ids 32 to 34 post their 6-bit id with
+                                                  LLID 0x7FFF to CNT_OVF
+test_host_counters.test_counters_global_row_init  a core reset clears all 64 preloaded words of
+                                                  the global row
+test_host_regs.test_dual_rate_offsets             every dual-rate register offset reaches its unit
+                                                  at its word index, and units 6 and 7 end with
+                                                  PSLVERR in the ONU build
+================================================  ===============================================
