@@ -182,8 +182,8 @@ failing the run.
        events at the unit's input would remove that path. The layout of
        ``gep_dsq`` meets setup by 38.7 ps, on a path from the ``core_ready``
        port whose delay is mostly hold buffers on the input net as well, and
-       that of ``gep_dss`` by 68.8 ps. Synthesized alone against the 40 %
-       port budgets, ``gep_dss`` misses by 222.0 ps on the path from its
+       that of ``gep_dss`` by 29.0 ps. Synthesized alone against the 40 %
+       port budgets, ``gep_dss`` misses by 166.2 ps on the path from its
        ``now_loaded`` port through the calendar's restart into the next slot
        end, and ``gep_mpcp`` meets them by 17.0 ps (``make synth UNIT=dss``
        and ``UNIT=mpcp``). Both builds meet the clock, because in them

@@ -48,9 +48,8 @@ release 1.2.1, which release 1.2.2 leaves unchanged in those units and in the
 ONU build. The worst path of the OLT build at 64 LLIDs runs from local time in
 ``gep_mpcp`` into the late-GATE register of the transmit stage of ``gep_dss``
 (+155.8 ps). At 512 LLIDs it runs inside ``gep_host``, from the register
-bridge into the fill count of the receive queue (+56.8 ps). That unit's RTL
-did not change, and the same build of release 1.2.1 had its worst path in
-``gep_rs`` (+163.3 ps). The worst path of the ONU build runs inside
+bridge into the fill count of the receive queue (+56.8 ps). The worst path
+of the ONU build runs inside
 ``gep_orpt``, from the room of its transmit decision into its frame ring
 (+321.3 ps).
 
