@@ -34,10 +34,8 @@ module tb_crypt
     // OLT transmit
     input  logic        ann_valid,
     input  logic [14:0] ann_llid,
-    input  logic        rd_done_valid,
-    input  logic [14:0] rd_done_llid,
-    input  logic [15:0] rd_done_bytes,
-    input  logic        rd_done_empty,
+    input  logic        cancel_valid,
+    input  logic [14:0] cancel_llid,
     input  logic [31:0] tx_in_data,
     input  logic [ 3:0] tx_in_ctrl,
     input  logic [14:0] tx_in_llid,
@@ -82,7 +80,7 @@ module tb_crypt
   gep_cnt_evt_t     cnt_evt;
   gep_now_t         now;
   gep_llid_msg_t    ann;
-  gep_dsq_rd_done_t rd_done;
+  gep_llid_msg_t    ann_cancel;
   gep_llid_msg_t    retire;
   gep_llid_msg_t    retire_ack;
   gep_xgmii_t       tx_in;
@@ -125,10 +123,8 @@ module tb_crypt
   // Transmit side
   assign ann.valid          = ann_valid;
   assign ann.llid           = ann_llid;
-  assign rd_done.valid      = rd_done_valid;
-  assign rd_done.llid       = rd_done_llid;
-  assign rd_done.bytes      = rd_done_bytes;
-  assign rd_done.empty      = rd_done_empty;
+  assign ann_cancel.valid   = cancel_valid;
+  assign ann_cancel.llid    = cancel_llid;
   assign retire.valid       = retire_valid;
   assign retire.llid        = retire_llid;
   assign retire_ack_valid   = retire_ack.valid;
@@ -174,7 +170,7 @@ module tb_crypt
       .cnt_evt    (cnt_evt),
       .irq_crypt  (irq_crypt),
       .ann        (ann),
-      .rd_done    (rd_done),
+      .ann_cancel (ann_cancel),
       .tx_in      (tx_in),
       .tx_in_meta (tx_in_meta),
       .tx_out     (tx_out),

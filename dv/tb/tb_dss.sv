@@ -83,7 +83,9 @@ module tb_dss
 
     // Announcements to the encryption unit
     output logic        crypt_ann_valid,
-    output logic [14:0] crypt_ann_llid
+    output logic [14:0] crypt_ann_llid,
+    output logic        crypt_cancel_valid,
+    output logic [14:0] crypt_cancel_llid
 );
 
   localparam gep_cfg_t CFG = gep_cfg_make(GEP_OLT, LLIDS);
@@ -102,6 +104,7 @@ module tb_dss
   gep_tx_beat_t     mac_beat;
   gep_gate_late_t   gate_late;
   gep_llid_msg_t    crypt_ann;
+  gep_llid_msg_t    crypt_cancel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) core_ready <= 1'b0;
@@ -178,6 +181,8 @@ module tb_dss
   assign gate_late_llid  = gate_late.llid;
   assign crypt_ann_valid = crypt_ann.valid;
   assign crypt_ann_llid  = crypt_ann.llid;
+  assign crypt_cancel_valid = crypt_cancel.valid;
+  assign crypt_cancel_llid  = crypt_cancel.llid;
 
   gep_dss #(
       .CFG(CFG)
@@ -210,7 +215,8 @@ module tb_dss
       .mac_valid   (mac_valid),
       .mac_ready   (mac_ready),
       .gate_late   (gate_late),
-      .crypt_ann   (crypt_ann)
+      .crypt_ann   (crypt_ann),
+      .crypt_cancel(crypt_cancel)
   );
 
 endmodule

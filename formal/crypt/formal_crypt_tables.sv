@@ -65,7 +65,7 @@ module formal_crypt_tables
       .cfg_rsp     (cfg_rsp),
       .irq_crypt   (irq_crypt),
       .ann         ('{valid: ann_valid, llid: ann_llid}),
-      .rd_done     ('{valid: cancel_valid, llid: youngest_llid, bytes: '0, empty: 1'b1}),
+      .ann_cancel  ('{valid: cancel_valid, llid: youngest_llid}),
       .retire      ('0),
       .retire_ack  (retire_ack),
       .any_enabled (any_enabled),

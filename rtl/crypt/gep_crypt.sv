@@ -20,9 +20,9 @@ module gep_crypt
     output gep_cnt_evt_t cnt_evt,
     output logic         irq_crypt,
 
-    // OLT transmit. A testbench that leaves rd_done open gets no cancellation.
+    // OLT transmit. A testbench that leaves ann_cancel open gets no cancellation.
     input  gep_llid_msg_t    ann,
-    input  gep_dsq_rd_done_t rd_done = '0,
+    input  gep_llid_msg_t    ann_cancel = '0,
     input  gep_xgmii_t       tx_in,
     input  tx_meta_t         tx_in_meta,
     output gep_xgmii_t       tx_out,
@@ -178,26 +178,26 @@ module gep_crypt
     assign start         = 1'b0;
 
     logic unused_onu;
-    assign unused_onu = ^{ann, rd_done, tx_in, tx_in_meta, retire, alloc_ready, next_valid,
+    assign unused_onu = ^{ann, ann_cancel, tx_in, tx_in_meta, retire, alloc_ready, next_valid,
                           next_encrypt, next_blank, next_iv, next_index, next_llid, ks_idle,
                           alloc_started, fill_encrypt, fill_blank, cancel, drop, start};
   end else begin : g_olt
-    // Register the announcement with its time and the read ends, because
+    // Register the announcement with its time and the cancels, because
     // gep_dss makes the announcement late in its cycle. The tables then see
     // exactly what they would have seen a clock earlier.
-    gep_llid_msg_t    ann_q;
-    gep_dsq_rd_done_t rd_done_q;
-    gep_now_t         now_q;
+    gep_llid_msg_t ann_q;
+    gep_llid_msg_t ann_cancel_q;
+    gep_now_t      now_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ann_q     <= '0;
-        rd_done_q <= '0;
-        now_q     <= '0;
+        ann_q        <= '0;
+        ann_cancel_q <= '0;
+        now_q        <= '0;
       end else begin
-        ann_q     <= ann;
-        rd_done_q <= rd_done;
-        now_q     <= now;
+        ann_q        <= ann;
+        ann_cancel_q <= ann_cancel;
+        now_q        <= now;
       end
     end
 
@@ -214,7 +214,7 @@ module gep_crypt
         .cfg_rsp     (cfg_rsp),
         .irq_crypt   (irq_crypt),
         .ann         (ann_q),
-        .rd_done     (rd_done_q),
+        .ann_cancel  (ann_cancel_q),
         .retire      (retire),
         .retire_ack  (retire_ack),
         .any_enabled (any_enabled),
@@ -371,7 +371,7 @@ module gep_crypt
     int unsigned start_lead;
 
     assign data_start = tx_path.ctrl[0] && (tx_path.data[7:0] == XGMII_START) && tx_path_meta.data;
-    assign rd_cancel  = rd_done.valid && (rd_done.bytes == '0);
+    assign rd_cancel  = ann_cancel.valid;
     assign start_lead = clock_count - ann_stamp[stamp_head];
 
     always_ff @(posedge clk or negedge rst_n) begin

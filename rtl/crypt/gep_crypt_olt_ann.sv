@@ -9,8 +9,8 @@ module gep_crypt_olt_ann
     input logic     init_done,
     input logic     alloc_ready,
 
-    input gep_llid_msg_t    ann,
-    input gep_dsq_rd_done_t rd_done,
+    input gep_llid_msg_t ann,
+    input gep_llid_msg_t ann_cancel,
 
     output logic      take,
     output gep_llid_t take_llid,
@@ -29,10 +29,10 @@ module gep_crypt_olt_ann
   ptr_t      head;
   count_t    count;
 
-  // Cancel the youngest announcement taken before the cancelling rd_done, one
-  // clock later, which keeps rd_done off the keystream paths. An
-  // announcement in the cycle of the rd_done is queued rather than taken, so
-  // the cancelled one is still the youngest queued or the youngest taken.
+  // Cancel the youngest announcement taken before the cancel, one clock
+  // later, which keeps the cancel off the keystream paths. An announcement in
+  // the cycle of the cancel is queued rather than taken, so the cancelled one
+  // is still the youngest queued or the youngest taken.
   logic      cancel_now;
   logic      cancel_q;
   logic      newer_q;
@@ -40,7 +40,7 @@ module gep_crypt_olt_ann
   ptr_t      drop_slot;
   logic      drop_at_head;
 
-  assign cancel_now   = rd_done.valid && (rd_done.bytes == '0);
+  assign cancel_now   = ann_cancel.valid;
   assign drop_queued  = cancel_q && (count > COUNT_W'(newer_q));
   assign drop_taken   = cancel_q && !drop_queued;
   assign drop_slot    = head + PTR_W'(count) - PTR_W'(1) - PTR_W'(newer_q);
@@ -99,7 +99,7 @@ module gep_crypt_olt_ann
   // Mark unused signals
   logic unused_ann;
 
-  assign unused_ann = ^{now.phase, rd_done.empty};
+  assign unused_ann = ^now.phase;
 
 `ifndef SYNTHESIS
   // Check from the first reset on
@@ -136,7 +136,7 @@ module gep_crypt_olt_ann
 
   a_cancel_matches_youngest :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-    cancel_now |-> rd_done.llid == youngest_llid);
+    cancel_now |-> ann_cancel.llid == youngest_llid);
 
   a_drop_slot_live :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)

@@ -18,7 +18,7 @@ module gep_crypt_olt_tables
     output logic     irq_crypt,
 
     input  gep_llid_msg_t    ann,
-    input  gep_dsq_rd_done_t rd_done,
+    input  gep_llid_msg_t    ann_cancel,
     input  gep_llid_msg_t    retire,
     output gep_llid_msg_t    retire_ack,
     output logic             any_enabled,
@@ -100,7 +100,7 @@ module gep_crypt_olt_tables
       .init_done  (init_done),
       .alloc_ready(alloc_ready),
       .ann        (ann),
-      .rd_done    (rd_done),
+      .ann_cancel (ann_cancel),
       .take       (take),
       .take_llid  (take_llid),
       .drop_taken (drop_taken)

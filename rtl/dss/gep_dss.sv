@@ -46,7 +46,8 @@ module gep_dss
     input  logic     mac_ready,
 
     output gep_gate_late_t gate_late,
-    output gep_llid_msg_t  crypt_ann
+    output gep_llid_msg_t  crypt_ann,
+    output gep_llid_msg_t  crypt_cancel
 );
 
   localparam int unsigned LLIDS = CFG.llids;
@@ -264,6 +265,10 @@ module gep_dss
   // Visits
 
   logic in_service;
+
+  // Cancel the announcement of a read that found its queue empty
+  assign crypt_cancel.valid = rd_done.valid && (rd_done.bytes == '0);
+  assign crypt_cancel.llid  = rd_done.llid;
 
   gep_dss_visit #(
       .LLIDS(LLIDS),

@@ -276,6 +276,7 @@ module gep_olt
 
   logic          crypt_irq;
   gep_llid_msg_t crypt_ann;
+  gep_llid_msg_t crypt_cancel;
 
   gep_crypt #(
     .CFG      (CFG),
@@ -293,7 +294,7 @@ module gep_olt
     .cnt_evt    (cnt_evt[GEP_U_CRYPT]),
     .irq_crypt  (crypt_irq),
     .ann        (crypt_ann),
-    .rd_done    (dsq_rd_done),
+    .ann_cancel (crypt_cancel),
     .tx_in      (mac_tx_word),
     .tx_in_meta (mac_tx_meta),
     .tx_out     (rs_tx_word),
@@ -383,7 +384,8 @@ module gep_olt
     .mac_valid       (mac_tx_valid),
     .mac_ready       (mac_tx_ready),
     .gate_late       (gate_late),
-    .crypt_ann       (crypt_ann)
+    .crypt_ann       (crypt_ann),
+    .crypt_cancel    (crypt_cancel)
   );
 
   // MPCP engine

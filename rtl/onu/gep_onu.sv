@@ -207,7 +207,7 @@ module gep_onu
     .cnt_evt    (cnt_evt[GEP_U_CRYPT]),
     .irq_crypt  (crypt_irq),
     .ann        ('0),
-    .rd_done    ('0),
+    .ann_cancel ('0),
     .tx_in      (XGMII_IDLE_WORD),
     .tx_in_meta ('0),
     .tx_out     (),

@@ -23,8 +23,7 @@ CONTEXTS = 4
 CONTEXT_SLACK = 2
 
 OLT_INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write", "cfg_wdata",
-              "ann_valid", "ann_llid", "rd_done_valid", "rd_done_llid", "rd_done_bytes",
-              "rd_done_empty", "tx_in_llid", "tx_in_is_data", "retire_valid",
+              "ann_valid", "ann_llid", "cancel_valid", "cancel_llid", "tx_in_llid", "tx_in_is_data", "retire_valid",
               "retire_llid", "rx_in_llid", "rx_in_mode", "rx_in_burst_first", "rx_in_rejected",
               "rx_in_realigned", "rx_in_pre45", "registered")
 
@@ -425,9 +424,9 @@ class OltBench(CryptBench):
 
         # End of a read
         rd_done = self.rd_dones.pop(self.cycle, None)
-        dut.rd_done_valid.value = int(rd_done is not None)
+        dut.cancel_valid.value = int(rd_done is not None and rd_done[1] == 0)
         if rd_done is not None:
-            dut.rd_done_llid.value, dut.rd_done_bytes.value, dut.rd_done_empty.value = rd_done
+            dut.cancel_llid.value = rd_done[0]
         self.rd_now = rd_done
 
         # Retirement request
