@@ -196,7 +196,7 @@ class OltCrypt:
         """Take an announcement made at TQ tq and phase; decide its frame now or through decide()."""
         offered = tq
         if phase is not None and self.cancel_clock == (tq, phase):
-            # An announcement in the clock of a cancelling rd_done is taken a clock later at the earliest
+            # An announcement in the clock of a cancel is taken a clock later at the earliest
             offered = (tq + 1) % TIME_MOD if phase == 4 else tq
         prior = self.last_taken
         iv_time = self.take_time(offered)
@@ -220,10 +220,8 @@ class OltCrypt:
         decision.action = "blank" if state.expired else "encrypt"
         return decision
 
-    def rd_done(self, length, tq, phase):
-        """End of a read in the clock at TQ tq and phase. Returns the announcement it cancels."""
-        if length:
-            return None
+    def cancel(self, tq, phase):
+        """Cancel in the clock at TQ tq and phase. Returns the announcement it cancels."""
         self.cancel_clock = (tq, phase)
         target, self.youngest = self.youngest, None
         if target is None:

@@ -23,8 +23,8 @@ CONTEXTS = 4
 CONTEXT_SLACK = 2
 
 OLT_INPUTS = ("cfg_valid", "cfg_is_table", "cfg_table_id", "cfg_index", "cfg_write", "cfg_wdata",
-              "ann_valid", "ann_llid", "cancel_valid", "cancel_llid", "tx_in_llid", "tx_in_is_data", "retire_valid",
-              "retire_llid", "rx_in_llid", "rx_in_mode", "rx_in_burst_first", "rx_in_rejected",
+              "ann_valid", "ann_llid", "cancel_valid", "cancel_llid", "tx_in_llid", "tx_in_is_data",
+              "retire_valid", "retire_llid", "rx_in_llid", "rx_in_mode", "rx_in_burst_first", "rx_in_rejected",
               "rx_in_realigned", "rx_in_pre45", "registered")
 
 FIPS_KEY = bytes.fromhex("000102030405060708090a0b0c0d0e0f")
@@ -295,8 +295,8 @@ class OltBench(CryptBench):
         self.ann_now = None
         self.last_ann = -1
         self.ann_floor = 0
-        self.rd_dones = {}
-        self.rd_now = None
+        self.cancels = {}
+        self.cancel_now = None
         self.cancelled = []
         self.deferred = None
         self.held = {}
@@ -322,7 +322,7 @@ class OltBench(CryptBench):
             self.check(self.open_contexts(ann_at) < CONTEXTS,
                        f"test plan: announcement at cycle {ann_at} finds every context in use")
         elif is_data:
-            # Announce in frame order, not before the last rd_done, and off phase 4 unless a test asks
+            # Announce in frame order, not before the last cancel, and off phase 4 unless a test asks
             first = max(first, self.ann_floor + lead)
             lead = max(self.lead, min(lead, first - self.last_ann - 1))
             if not exact and self.phase_at(first - lead) == 4:
@@ -351,43 +351,47 @@ class OltBench(CryptBench):
         self.frames.append(item)
         return item
 
-    def cancel(self, llid, delay, gap=1):
-        """Announce an empty read of llid and end it with 0 bytes delay clocks later."""
-        at = max(self.last_ann + gap, self.cycle + 3, self.ann_floor)
+    def announce_cancelled(self, llid, age, gap=1, at=None):
+        """Announce llid with no frame behind it and cancel the announcement age clocks later."""
+        if at is None:
+            at = max(self.last_ann + gap, self.cycle + 3, self.ann_floor)
 
-        # Leave a context for an announcement in the clock of the cancel as well
-        while self.open_contexts(at) >= CONTEXTS - 1:
-            at += 1
+            # Leave a context for an announcement in the clock of the cancel as well
+            while self.open_contexts(at) >= CONTEXTS - 1:
+                at += 1
+        self.check(at > self.last_ann and at >= self.ann_floor,
+                   f"test plan: announcement at cycle {at} out of order")
         item = TxFrame(b"", llid, True, [])
         item.end = (TERM,)
         item.ann_cycle = at
-        item.rd_cycle = at + delay
         self.anns[at] = item
         self.last_ann = at
-        self.rd_dones[item.rd_cycle] = (llid, 0, self.rng.randrange(2))
-        self.ann_floor = item.rd_cycle
         self.cancelled.append(item)
-        self.contexts.append((at, item.rd_cycle + CONTEXT_SLACK))
+        self.plan_cancel(llid, at + age)
+        item.cancel_cycle = at + age
+        self.contexts.append((at, item.cancel_cycle + CONTEXT_SLACK))
         return item
+
+    def plan_cancel(self, llid, cycle):
+        """Cancel the youngest announcement, which must be one of llid, in the given cycle."""
+        self.check(cycle not in self.cancels and cycle > self.cycle + 1,
+                   f"test plan: cancel at cycle {cycle} not placeable")
+        self.cancels[cycle] = llid
+        self.ann_floor = max(self.ann_floor, cycle)
 
     def open_contexts(self, cycle):
         """Announcements before cycle whose contexts may still be open in it."""
         self.contexts = [entry for entry in self.contexts if entry[1] > self.cycle]
         return sum(1 for announced, release in self.contexts if announced < cycle < release)
 
-    def read_done(self, cycle, llid, length):
-        """End a read with its byte count, which must leave every announcement standing."""
-        if cycle not in self.rd_dones and cycle > self.cycle + 2:
-            self.rd_dones[cycle] = (llid, length, self.rng.randrange(2))
-
     async def drain(self, extra=12):
         def drained():
-            pending = self.plan or self.anns or self.rd_dones
+            pending = self.plan or self.anns or self.cancels
             held = self.deferred is not None and self.deferred[:2] != (None, None)
             planned = max(self.next_free, self.last_ann, self.ann_floor)
             return not pending and not held and self.cycle > planned + extra
 
-        # Wait for planned announcements and read ends as well as words, because a cancel may come last
+        # Wait for planned announcements and cancels as well as words, because a cancel may come last
         await self.wait_for(drained, 400000, "the transmit plan to drain")
 
     async def retire(self, llid):
@@ -422,12 +426,12 @@ class OltBench(CryptBench):
             dut.ann_llid.value = ann.llid
         self.ann_now = ann
 
-        # End of a read
-        rd_done = self.rd_dones.pop(self.cycle, None)
-        dut.cancel_valid.value = int(rd_done is not None and rd_done[1] == 0)
-        if rd_done is not None:
-            dut.cancel_llid.value = rd_done[0]
-        self.rd_now = rd_done
+        # Cancel
+        cancel = self.cancels.pop(self.cycle, None)
+        dut.cancel_valid.value = int(cancel is not None)
+        if cancel is not None:
+            dut.cancel_llid.value = cancel
+        self.cancel_now = cancel
 
         # Retirement request
         dut.retire_valid.value = 0
@@ -457,13 +461,13 @@ class OltBench(CryptBench):
         if answered is not None:
             self._apply(answered, self.model)
 
-        # Take announcements and read ends a clock after they are made, with their own time
+        # Take announcements and cancels a clock after they are made, with their own time
         deferred = self.deferred
-        self.deferred = (self.rd_now, self.ann_now, self.tq, self.phase_at(self.cycle))
+        self.deferred = (self.cancel_now, self.ann_now, self.tq, self.phase_at(self.cycle))
         if deferred is not None:
-            rd_now, ann, tq, phase = deferred
-            if rd_now is not None:
-                self._rd_done(*rd_now[:2], tq=tq, phase=phase)
+            cancel, ann, tq, phase = deferred
+            if cancel is not None:
+                self._cancel(cancel, tq=tq, phase=phase)
             if ann is not None:
                 self._announce(ann, tq=tq, phase=phase)
 
@@ -478,7 +482,7 @@ class OltBench(CryptBench):
     def _after_reset(self):
         self.model.reset()
         self.anns.clear()
-        self.rd_dones.clear()
+        self.cancels.clear()
         self.last_ann = self.cycle
         self.retires.clear()
         self.retire_current = None
@@ -492,12 +496,10 @@ class OltBench(CryptBench):
 
     # Model side
 
-    def _rd_done(self, llid, length, tq, phase):
-        target = self.model.rd_done(length, tq, phase)
-        if length:
-            return
+    def _cancel(self, llid, tq, phase):
+        target = self.model.cancel(tq, phase)
         self.check(target is not None and target.llid == llid,
-                   f"cycle {self.cycle}: 0-byte rd_done for LLID {llid:#x} finds no announcement of it")
+                   f"cycle {self.cycle}: cancel for LLID {llid:#x} finds no announcement of it")
         if target is None:
             return
         for item in self.cancelled:

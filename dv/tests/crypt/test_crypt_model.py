@@ -154,28 +154,27 @@ def test_olt_cancel():
 
     # Cancel a taken announcement, its TQ stays used
     model.announce(1, 20, 0)
-    assert model.rd_done(64, 20, 3) is None
-    taken = model.rd_done(0, 20, 3)
+    taken = model.cancel(20, 3)
     assert taken.llid == 1 and taken.taken and taken.action == "cancelled"
     assert model.announce(2, 20, 4).iv_time == 21
 
     # Cancel one held for its TQ, which frees the TQ
     model.announce(3, 21, 2)
-    held = model.rd_done(0, 21, 2)
+    held = model.cancel(21, 2)
     assert held.iv_time == 22 and held.taken is False
     assert model.announce(4, 22, 0).iv_time == 22
 
     # A cancel acting in the clock that takes the held one wins and frees the TQ
     model.announce(5, 22, 1)
-    met = model.rd_done(0, 22, 4)
+    met = model.cancel(22, 4)
     assert met.taken is False and met.met_take
     assert model.announce(8, 23, 1).iv_time == 23
 
-    # An announcement in the clock of the rd_done waits a clock
+    # An announcement in the clock of the cancel waits a clock
     model.announce(6, 30, 0)
-    model.rd_done(0, 31, 4)
+    model.cancel(31, 4)
     assert model.announce(7, 31, 4).iv_time == 32
-    assert model.rd_done(0, 33, 0).llid == 7
+    assert model.cancel(33, 0).llid == 7
 
 
 def test_olt_retire():

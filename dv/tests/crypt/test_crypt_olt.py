@@ -553,7 +553,7 @@ async def test_crypt_olt_sweep_race(dut):
 
 @cocotb.test()
 async def test_cancel_announcement(dut):
-    """Announcements of empty reads cancelled by a 0-byte rd_done among encrypted frames."""
+    """Cancelled announcements of empty reads among encrypted frames."""
     bench = await bench_up(dut)
     rng = bench.rng
     for queue in (1, 2, 5, bench.llids):
@@ -562,11 +562,9 @@ async def test_cancel_announcement(dut):
 
     def frame_after(cancel=None, same_clock=False):
         frame = make_frame(rng, rng.choice([64, 64, rng.randint(65, 400)]))
-        ann_at = cancel.rd_cycle if same_clock else None
-        item = bench.send(frame, rng.choice(llids), lead=rng.randint(10, 16), exact=True,
+        ann_at = cancel.cancel_cycle if same_clock else None
+        return bench.send(frame, rng.choice(llids), lead=rng.randint(10, 16), exact=True,
                           ann_at=ann_at)
-        bench.read_done(item.ann_cycle + rng.randint(4, 9), item.llid, len(frame))
-        return item
 
     async def pace():
         while len(bench.plan) > 120:
@@ -577,7 +575,7 @@ async def test_cancel_announcement(dut):
     for delay in range(1, 15):
         for same_clock in (True, False):
             frame_after()
-            cancel = bench.cancel(rng.choice(llids), delay, gap=rng.randint(1, 12))
+            cancel = bench.announce_cancelled(rng.choice(llids), delay, gap=rng.randint(1, 12))
             frame_after(cancel, same_clock)
             await pace()
 
@@ -585,7 +583,7 @@ async def test_cancel_announcement(dut):
     bench.log.info("cancel an announcement held for the next TQ")
     for _ in range(30):
         frame_after()
-        cancel = bench.cancel(rng.choice(llids), rng.randint(1, 2), gap=1)
+        cancel = bench.announce_cancelled(rng.choice(llids), rng.randint(1, 2), gap=1)
         frame_after(cancel, rng.random() < 0.5)
         await pace()
 
@@ -598,7 +596,7 @@ async def test_cancel_announcement(dut):
             at += 1
         delay = rng.randint(1, 10)
         delay += (4 - bench.phase_at(at + delay)) % 5
-        cancel = bench.cancel(rng.choice(llids), delay, gap=at - bench.last_ann)
+        cancel = bench.announce_cancelled(rng.choice(llids), delay, gap=at - bench.last_ann)
         frame_after(cancel, same_clock=True)
         await pace()
 
@@ -609,10 +607,9 @@ async def test_cancel_announcement(dut):
         while bench.phase_at(at) != 0 or bench.open_contexts(at) > CONTEXTS - 3:
             at += 1
         frame = make_frame(rng, rng.choice([64, rng.randint(65, 200)]))
-        item = bench.send(frame, rng.choice(llids), lead=rng.randint(10, 16), exact=True, ann_at=at)
-        bench.read_done(at + rng.randint(5, 9), item.llid, len(frame))
+        bench.send(frame, rng.choice(llids), lead=rng.randint(10, 16), exact=True, ann_at=at)
         phase = rng.randint(1, 3)
-        cancel = bench.cancel(rng.choice(llids), 4 - phase, gap=phase)
+        cancel = bench.announce_cancelled(rng.choice(llids), 4 - phase, gap=phase)
         frame_after(cancel, same_clock=rng.random() < 0.5)
         await pace()
 
@@ -621,7 +618,7 @@ async def test_cancel_announcement(dut):
     for _ in range(160):
         if rng.random() < 0.35:
             delay = rng.randint(1, 3) if rng.random() < 0.4 else rng.randint(1, 14)
-            cancel = bench.cancel(rng.choice(llids), delay, gap=rng.choice([1, 2, 3, rng.randint(4, 30)]))
+            cancel = bench.announce_cancelled(rng.choice(llids), delay, gap=rng.choice([1, 2, 3, rng.randint(4, 30)]))
             if rng.random() < 0.4:
                 frame_after(cancel, same_clock=True)
         else:
@@ -669,7 +666,7 @@ async def test_crypt_olt_sweep_under_load(dut):
         while loaded():
             bench.send(make_frame(rng, 64), rng.choice(clear))
             for _ in range(3):
-                bench.cancel(rng.choice(clear), rng.randint(1, 3), gap=5)
+                bench.announce_cancelled(rng.choice(clear), rng.randint(1, 3), gap=5)
             while len(bench.plan) > 60:
                 await bench.clocks(4)
 
@@ -734,3 +731,4 @@ async def test_crypt_olt_sweep_under_load(dut):
     bench.check(len(bench.irqs) == len(queues), f"{len(bench.irqs)} CRYPT interrupts for "
                                                 f"{len(queues)} expiries")
     bench.finish()
+
