@@ -424,6 +424,16 @@ module gep_crypt_ks
     for (int cand = 0; cand < 2; cand++) cand_ok[cand] = ctx_ready[cand_ctx[cand]];
   end
 
+  // Serve a frame in progress ahead of the frame behind it while it has room.
+  // The frame behind cannot start before this one ends, and the end stops the
+  // blocks beyond it and frees their engines a clock later. Comparing
+  // deadlines here would let a context opened behind a frame in progress, as
+  // after a late cancel, take the engines while the bank of the frame in
+  // progress runs low.
+  logic head_running;
+
+  assign head_running = ctx_valid[ctx_head] && ctx_started[ctx_head] && !ctx_finished[ctx_head];
+
   // Bound the starts in one clock and compare the deadlines in the next, a
   // clock ahead of their use, which keeps both off the issue path. For two
   // clocks after a release or a drop the head is preferred, because the
@@ -443,9 +453,12 @@ module gep_crypt_ks
       issued_head          <= 1'b0;
     end else begin
       release_q            <= release_ctx || drop;
-      prefer_plain         <= deadline_gap[STAMP_W-1] && !release_ctx && !drop && !release_q;
-      prefer_second_issued <= gap_second_issued[STAMP_W-1] && !release_ctx && !drop && !release_q;
-      prefer_head_issued   <= gap_head_issued[STAMP_W-1] && !release_ctx && !drop && !release_q;
+      prefer_plain         <= deadline_gap[STAMP_W-1] && !release_ctx && !drop && !release_q &&
+          !head_running;
+      prefer_second_issued <= gap_second_issued[STAMP_W-1] && !release_ctx && !drop && !release_q &&
+          !head_running;
+      prefer_head_issued   <= gap_head_issued[STAMP_W-1] && !release_ctx && !drop && !release_q &&
+          !head_running;
       issued_second        <= issue_go && pick_second;
       issued_head          <= issue_go && !pick_second;
     end
@@ -695,6 +708,50 @@ module gep_crypt_ks
     fill |-> {fill_iv, fill_llid, fill_index} == $past(
       {early_iv, early_llid, early_index}
   ));
+
+  // Free the engines and the bank of a dropped context in the clock of the drop.
+  // Only the two oldest contexts issue, so a younger one has nothing to free.
+  logic               dropped;
+  logic               dropped_near;
+  ctx_t               dropped_ctx;
+  logic [ENGINES-1:0] dropped_in_engine;
+  logic               far_issued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped      <= 1'b0;
+      dropped_near <= 1'b0;
+      dropped_ctx  <= '0;
+    end else begin
+      dropped      <= drop;
+      dropped_near <= drop_near;
+      dropped_ctx  <= ctx_drop;
+    end
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      dropped_in_engine[engine] = engine_tag[engine].valid && (engine_tag[engine].ctx == dropped_ctx);
+    end
+    far_issued = 1'b0;
+    for (int ctx = 0; ctx < CTXS; ctx++) begin
+      if (ctx_valid[ctx] && ((CTX_W'(ctx) - ctx_head) >= CTX_W'(2)) && (ctx_issued[ctx] != '0)) begin
+        far_issued = 1'b1;
+      end
+    end
+  end
+
+  a_drop_frees_engines :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    dropped |-> dropped_in_engine == '0);
+
+  a_drop_frees_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    dropped && dropped_near |-> bank_count[dropped_ctx[0]] == '0 &&
+      !(done_valid_q && (done_bank_q == dropped_ctx[0])));
+
+  a_far_context_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !far_issued);
 
   a_one_block_done :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) $onehot0(

@@ -361,6 +361,8 @@ class OltBench(CryptBench):
                 at += 1
         self.check(at > self.last_ann and at >= self.ann_floor,
                    f"test plan: announcement at cycle {at} out of order")
+        self.check(self.open_contexts(at) < CONTEXTS,
+                   f"test plan: announcement at cycle {at} finds every context in use")
         item = TxFrame(b"", llid, True, [])
         item.end = (TERM,)
         item.ann_cycle = at

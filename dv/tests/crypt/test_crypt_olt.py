@@ -732,3 +732,159 @@ async def test_crypt_olt_sweep_under_load(dut):
                                                 f"{len(queues)} expiries")
     bench.finish()
 
+
+
+async def cancelled_then_again(bench, llid, age, frame, gap=2, lead=5, after=0):
+    """Announce llid, cancel it age clocks later, and announce it again with its frame."""
+    cancelled = bench.announce_cancelled(llid, age, gap=gap)
+    again = cancelled.cancel_cycle + after
+    bench.next_free = max(bench.next_free, again + lead)
+    item = bench.send(frame, llid, lead=lead, ann_at=again)
+    return cancelled, item
+
+
+@cocotb.test()
+async def test_late_cancel_shortest_lead(dut):
+    """A cancel after six written blocks, then the same LLID announced again at the shortest lead."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    queue = 4
+    await enable(bench, queue, random_key(rng), slot=1)
+    await enable(bench, 6, random_key(rng))
+
+    # Six blocks are written 25 clocks after the announcement at the latest, with every engine free
+    for round_index in range(16):
+        await bench.drain(extra=4)
+        ahead = round_index % 2 == 1
+        if ahead:
+            # An encrypted frame of another queue still leaves while the cancelled context works
+            bench.send(make_frame(rng, rng.randint(200, 400)), 6)
+        frame = make_frame(rng, rng.choice([64, 300, 1518]))
+        cancelled, item = await cancelled_then_again(bench, queue, rng.randint(40, 60), frame,
+                                                     gap=rng.randint(2, 6), after=round_index % 4)
+        bench.log.info(f"round {round_index}: announced at {cancelled.ann_cycle}, cancelled at "
+                       f"{cancelled.cancel_cycle}, announced again at {item.ann_cycle} with its "
+                       f"Start at {item.start}{', behind a frame' if ahead else ''}")
+    await bench.drain()
+    again = [f for f in bench.frames if f.llid == queue]
+    bench.check(all(f.decision.action == "encrypt" for f in again),
+                "a frame announced again after its cancel left unencrypted")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_late_cancel_random_ages(dut):
+    """Cancels from 1 to several thousand clocks after their announcement among encrypted frames."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    for queue in (1, 2, 5, bench.llids):
+        await enable(bench, queue, random_key(rng), slot=rng.randrange(2))
+    llids = [1, 2, 5, crypt.BCAST_LLID, 3]
+    ages = []
+
+    for step in range(36):
+        # A frame in progress and an announcement behind it
+        ahead = bench.send(make_frame(rng, rng.randint(64, 1518)), rng.choice(llids))
+        band = step % 3
+        age = rng.randint(1, 30) if band == 0 else rng.randint(31, 600) if band == 1 else \
+            rng.randint(601, 6000)
+        cancelled = bench.announce_cancelled(rng.choice(llids), age,
+                                             at=ahead.ann_cycle + rng.randint(1, 4))
+        ages.append(age)
+        if cancelled.cancel_cycle < ahead.start + len(ahead.words) and rng.random() < 0.7:
+            # Announce the frame again at once, while the frame ahead still leaves
+            again = cancelled.cancel_cycle + rng.randint(0, 3)
+            lead = max(5, bench.next_free - again)
+        else:
+            # Stretch the gap of the frame ahead up to the cancel, and let a control frame pass
+            bench.next_free = max(bench.next_free, cancelled.cancel_cycle - rng.randint(0, 3))
+            if rng.random() < 0.7:
+                bench.send(make_frame(rng, rng.randint(64, 300), ethertype=0x8808),
+                           rng.choice(llids), is_data=False)
+            lead = rng.choice([5, 5, 6, rng.randint(7, 30)])
+            again = max(cancelled.cancel_cycle + rng.randint(0, 2), bench.next_free - lead)
+        bench.next_free = max(bench.next_free, again + lead)
+        bench.send(make_frame(rng, rng.randint(64, 1518)), cancelled.llid, lead=lead, ann_at=again)
+        while len(bench.plan) > 400:
+            await bench.clocks(16)
+    await bench.drain()
+    seen = [item for item in bench.cancelled if getattr(item, "cancel_seen", None) is not None]
+    bench.check(len(seen) == len(bench.cancelled),
+                f"{len(bench.cancelled) - len(seen)} of {len(bench.cancelled)} cancels not seen")
+    encrypted = sum(1 for f in bench.frames if f.decision is not None and f.decision.action == "encrypt")
+    bench.log.info(f"{len(seen)} cancels at ages {min(ages)} to {max(ages)} clocks, "
+                   f"{encrypted} frames encrypted")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_late_cancel_key_change(dut):
+    """A switch, a disable, an enable or an expiry between a cancel and the announcement made again."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    queue = 3
+    await enable(bench, queue, random_key(rng))
+    for change in ("switch", "disable", "enable", "switch", "expiry", "disable", "enable", "expiry"):
+        await bench.drain(extra=4)
+        state = bench.model.queues[queue]
+        if change == "expiry":
+            await bench.reg_write(REG_LIFETIME, 60, expect_err=False)
+            await load_key(bench, queue, 1 - state.active, random_key(rng))
+            await command(bench, queue, OP_SWITCH, 1 - state.active)
+        elif change in ("switch", "disable"):
+            await load_key(bench, queue, 1 - state.active, random_key(rng))
+        else:
+            slot = rng.randrange(2)
+            await load_key(bench, queue, slot, random_key(rng))
+
+        # Cancel once blocks under the old state are written
+        cancelled = bench.announce_cancelled(queue, rng.randint(30, 400), gap=2)
+        await bench.wait_for(lambda: bench.cycle > cancelled.cancel_cycle, 1000, "the cancel")
+        before = f"IV {cancelled.decision.iv_time:#x} {'key ' + str(cancelled.decision.key_index) if cancelled.decision.key != bytes(16) else 'clear'}"
+        if change == "switch":
+            await command(bench, queue, OP_SWITCH, 1 - state.active)
+        elif change == "disable":
+            await command(bench, queue, OP_DISABLE)
+        elif change == "enable":
+            await command(bench, queue, OP_ENABLE, slot)
+        else:
+            await bench.clocks(5 * 70)
+        item = bench.send(make_frame(rng, rng.randint(64, 600)), queue, lead=5, ann_at=bench.cycle + 3)
+        await bench.wait_for(lambda: item.decision is not None and bench.cycle > item.start + 4, 200,
+                             "the frame announced again")
+        decision = item.decision
+        bench.log.info(f"{change}: announcement at {before} cancelled, the frame announced again "
+                       f"{decision.action} under index {decision.key_index}")
+        want = {"switch": "encrypt", "disable": "clear", "enable": "encrypt", "expiry": "blank"}[change]
+        bench.check(decision.action == want, f"{change}: the frame announced again is "
+                                             f"{decision.action} in the model, {want} intended")
+        if change == "expiry":
+            await bench.reg_write(REG_LIFETIME, 1 << 31, expect_err=False)
+            await load_key(bench, queue, 1 - bench.model.queues[queue].active, random_key(rng))
+            await command(bench, queue, OP_SWITCH, 1 - bench.model.queues[queue].active)
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_late_cancel_retire(dut):
+    """A retirement between a cancel and the announcement made again leaves the frame in clear."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    for round_index in range(4):
+        await bench.drain(extra=4)
+        queue = 8 + round_index % 2
+        await enable(bench, queue, random_key(rng), slot=round_index % 2)
+        cancelled = bench.announce_cancelled(queue, rng.randint(30, 300), gap=2)
+        await bench.wait_for(lambda: bench.cycle > cancelled.cancel_cycle, 1000, "the cancel")
+        await bench.retire(queue)
+        item = bench.send(make_frame(rng, rng.randint(64, 600)), queue, lead=5, ann_at=bench.cycle + 3)
+        bench.send(make_frame(rng, 100), queue)
+        await bench.drain(extra=4)
+        bench.log.info(f"LLID {queue}: announcement at IV {cancelled.decision.iv_time:#x} cancelled, "
+                       f"LLID retired, the frame announced again {item.decision.action}")
+        bench.check(item.decision.action == "clear",
+                    f"LLID {queue}: frame announced after the retirement is {item.decision.action}")
+        await key_state(bench, queue)
+    bench.finish()
+
