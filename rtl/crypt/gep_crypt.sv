@@ -351,9 +351,11 @@ module gep_crypt
     a_announcement_matches_frame :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !frame_mismatch);
 
+    // Bound encrypted frames only, because the IV time of a clear or blanked
+    // frame is never used
     a_departure_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-      start |-> (now.tq - next_iv) < TIME_W'(DEPARTURE_BOUND));
+      start && next_encrypt |-> (now.tq - next_iv) < TIME_W'(DEPARTURE_BOUND));
 
     a_announcement_after_init :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ann.valid |-> init_done);

@@ -888,3 +888,22 @@ async def test_late_cancel_retire(dut):
         await key_state(bench, queue)
     bench.finish()
 
+
+@cocotb.test()
+async def test_departure_bound_clear(dut):
+    """A clear and a blanked frame may leave more than 2,048 TQ after their announcement."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    await bench.reg_write(REG_LIFETIME, 60, expect_err=False)
+    await enable(bench, 2, random_key(rng))
+    await bench.clocks(5 * (60 + bench.sweep_tq + 10))
+    wait = 5 * 2100
+    clear = bench.send(make_frame(rng, 200), 7, lead=wait)
+    blanked = bench.send(make_frame(rng, 200), 2, lead=wait)
+    await bench.drain()
+    for item in (clear, blanked):
+        bench.log.info(f"frame to LLID {item.llid} {item.decision.action}, Start "
+                       f"{(item.start - item.ann_cycle) // 5} TQ after its announcement")
+    bench.check(clear.decision.action == "clear" and blanked.decision.action == "blank",
+                f"frames {clear.decision.action} and {blanked.decision.action}, clear and blank intended")
+    bench.finish()
