@@ -84,24 +84,43 @@ context, nor when a context is freed, although such a wait moves the frame's
 IV time. The OLT bench therefore holds an announcement back while all four
 contexts may be in use. It counts a frame's context as in use until two
 clocks after its ending word leaves gep_crypt, and the context of a
-cancelled announcement until two clocks after its ``rd_done``. A cancel is
-placed only where a second announcement, in the clock of its ``rd_done``,
-still finds a context.
+cancelled announcement until two clocks after its cancel. A cancel is placed
+only where a second announcement, in the clock of the cancel, still finds a
+context.
 
-The bench drains only when every planned word, announcement and ``rd_done``
-has been driven and taken by the model. Before, a test could end while a
-cancelling ``rd_done`` was still planned, which is why
-``test_cancel_announcement`` reported one cancellation as not seen at seed 3.
+The bench plans each cancel by LLID and clock, and an announcement with no
+frame behind it together with its cancel. A frame announced again after a
+late cancel is planned as an announcement at a chosen clock with its Start
+word a chosen number of clocks later. The bench drains only when every
+planned word, announcement and cancel has been driven and taken by the
+model, so no test ends while a cancel is still planned.
 
 ================================================  ===================================================
 unit test                                         what it checks
 ================================================  ===================================================
-test_crypt_olt.test_cancel_announcement           cancels 1 to 14 clocks after their announcement,
-                                                  as before, and 24 cancels from phase 4 of an
+test_crypt_olt.test_cancel_announcement           cancels of empty reads 1 to 14 clocks after their
+                                                  announcement, and 24 cancels from phase 4 of an
                                                   announcement held behind another of the same TQ,
                                                   with the next announcement in the same clock or
                                                   later. At least 20 cancels must act in the clock
                                                   of their take.
+test_crypt_olt.test_late_cancel_shortest_lead     16 cancels 40 to 60 clocks after the announcement,
+                                                  when six blocks are written, each followed by the
+                                                  same LLID announced again 0 to 3 clocks after the
+                                                  cancel with its Start word 5 clocks later, half of
+                                                  them behind an encrypted frame still leaving
+test_crypt_olt.test_late_cancel_random_ages       36 cancels at ages of 1 to 6,000 clocks behind
+                                                  encrypted frames, the frame announced again at
+                                                  once while the frame ahead leaves, or after a
+                                                  stretched gap and a control frame
+test_crypt_olt.test_late_cancel_key_change        a switch, a disable, an enable or an expiry
+                                                  between a cancel and the announcement made again
+                                                  acts on the frame
+test_crypt_olt.test_late_cancel_retire            a frame whose announcement was cancelled before a
+                                                  retirement and is made again after it leaves in
+                                                  clear
+test_crypt_olt.test_departure_bound_clear         a clear and a blanked frame that leave 2,100 TQ
+                                                  after their announcement pass the departure bound
 test_crypt_olt.test_crypt_olt_sweep_under_load    13 queues with a lifetime of 300 TQ under a load
                                                   that leaves the table pipeline no free clock for
                                                   2.5 sweep periods (see below): every expiry
@@ -128,9 +147,9 @@ its bound:
 * retirements of two spare LLIDs, each ``retire`` in the clock after the
   last ``retire_ack``, which fill that clock because a retirement is started
   ahead of an access;
-* minimum frames of two clear queues at line rate, with three empty reads
-  (announcements cancelled by a 0-byte ``rd_done``) between two frames, so
-  that about one announcement is taken per TQ.
+* minimum frames of two clear queues at line rate, with three cancelled
+  announcements of empty reads between two frames, so that about one
+  announcement is taken per TQ.
 
 The bench records the idle clocks of the bus and of the retirement port, and
 the test fails if either exceeds its minimum under load. Finds are not used

@@ -86,62 +86,115 @@ Announcements and IV time
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 gep_dss announces every data read request on ``ann`` in the cycle it sends
-it to gep_dsq, with the queue's LLID (0x7FFF for the broadcast queue). Frames
-reach gep_crypt in announcement order. gep_crypt takes at most one
-announcement per TQ and holds a second one to the next TQ. The IV time of a
-frame is the local TQ (``now.tq``) of the clock in which gep_crypt takes its
-announcement, so no two frames of a port share an IV time.
-
-A read request can find its queue empty, for example when the queue was closed
-and flushed at retirement while its LLID was listed or in service, or when the
-awaited frame was refused by admission. gep_dsq then answers on ``rd_done``
-with 0 bytes and sends no beat. Such an ``rd_done`` (``valid`` set and
-``bytes`` equal to 0) cancels the youngest announcement that arrived before
-its cycle. gep_dss requests one frame at a time, so this is always the
-announcement of the empty request, and its LLID equals ``rd_done.llid``
-(assertion a_cancel_matches_youngest). An announcement in the same cycle as
-the cancelling ``rd_done`` is newer and is not cancelled, and it is taken in
-the next clock at the earliest. The cancellation takes effect one clock after
-the ``rd_done``, whether the cancelled announcement is still held for its TQ
-or has been taken. A cancelled announcement opens no frame, its keystream
-blocks are dropped, and its IV time is never used. An ``rd_done`` with a
-nonzero byte count has no effect.
+it to gep_dsq, with the queue's LLID (0x7FFF for the broadcast queue), and
+announces a frame again after a cancellation (see Cancellation). Frames reach
+gep_crypt in the order of their last announcements. gep_crypt takes at most
+one announcement per TQ and holds a second one to the next TQ. The IV time of
+a frame is the local TQ (``now.tq``) of the clock in which gep_crypt takes its
+last announcement, so no two frames of a port share an IV time.
 
 A held announcement is taken in the clock after phase 0 of the next TQ, as
-if gep_dss had made it in that phase 0 clock. If its cancelling ``rd_done``
-comes in the phase 4 clock just before, the cancellation takes effect in the
-clock of the take and wins. The announcement is then not taken and uses no
-TQ, so the next announcement can still be taken in that TQ. A cancellation
-that takes effect after the take leaves the TQ used, and the next
-announcement waits for the following TQ.
+if gep_dss had made it in that phase 0 clock. If its cancel comes in the
+phase 4 clock just before, the cancellation takes effect in the clock of the
+take and wins. The announcement is then not taken and uses no TQ, so the
+next announcement can still be taken in that TQ. A cancellation that takes
+effect after the take leaves the TQ used, and the next announcement waits
+for the following TQ.
 
-gep_crypt registers ``ann``, ``rd_done`` and ``now`` at its input, so its
+gep_crypt registers ``ann``, ``ann_cancel`` and ``now`` at its input, so its
 tables take every announcement one clock after gep_dss makes it, with the
 local time of the clock in which it was made. The keystream schedule below
 needs the Start word of a data frame to reach the transmit path at least 6
-clocks after the announcement is registered. The transmit path begins behind
-three input stages, so the Start word must reach the port of gep_crypt at
-least 4 clocks after the announcement. The shortest
-path in the OLT is a resumed read of the same queue, for which gep_dsq offers
-the first beat in the cycle after the request at the earliest, and which
-reaches the port 5 clocks after the announcement through gep_dss's selection
-and gep_mac. gep_crypt asserts the rule at its transmit path
-(a_announcement_lead).
+clocks after its announcement is taken. The transmit path begins behind
+three input stages. gep_dss selects a data frame only when its Start word
+will reach the port of gep_crypt at least 5 clocks after its last
+announcement (gep_dss page), which leaves 1 clock for an announcement that
+is taken a clock late because it came with a cancel. gep_crypt asserts the
+lead at its transmit path (a_announcement_lead).
 
 At the announcement gep_crypt reads the queue's key state and its keys. If
 the queue is enabled and its active key has not expired, the frame is
 encrypted under the active key and its index. gep_crypt copies the key into
 the engine at that point, so a key written or a command executed later never
-changes a frame already announced.
+changes a frame already announced. A frame announced more than once takes the
+key state, key, key index and expiry at its last announcement. A command, a
+key switch-over, an expiry or a retirement between a cancel and the
+announcement made again therefore applies to the frame.
+
+Cancellation
+~~~~~~~~~~~~
+
+gep_dss cancels an announcement on ``ann_cancel`` (its ``crypt_cancel``),
+with the announcement's LLID, in these cases:
+
+* The read finds its queue empty, for example when the queue was closed and
+  flushed at retirement while its LLID was listed or in service, or when the
+  awaited frame was refused by admission. gep_dsq answers the read with an
+  ``rd_done`` of 0 bytes and no beat, and the cancel comes in the same cycle.
+  Such an announcement is not made again.
+* An MPCPDU or a host frame starts on gep_mac's input while the announcement
+  is live, or in the clock of the announcement. The cancel comes in the next
+  clock.
+* The frame's first beat has not been offered within 16 clocks of the
+  announcement. The cancel comes in the clock after the 16th.
+
+In the last two cases gep_dss announces the same frame again, with the same
+LLID, when it can follow without another frame before it. A cancel can
+therefore come long after its announcement, up to the length of a maximum
+frame and its stretched gap, which is thousands of clocks, and the frame can
+be announced again a few clocks or thousands of clocks after the cancel.
+
+A cancel cancels the youngest announcement not yet cancelled, whose LLID it
+must carry (assertion a_cancel_matches_youngest). An announcement in the
+same cycle as the cancel is newer and is not cancelled, and it is taken in
+the next clock at the earliest. The cancellation takes effect one clock
+after the cancel, whether the cancelled announcement is still held for its
+TQ or has been taken. In that clock gep_crypt frees the announcement's
+context, clears its bank and stops any of its blocks still in an engine, so
+none of them is written afterwards. This holds in every state of the context,
+from an announcement still held to one with all six blocks computed and
+written. The frame ahead, which may still be leaving, and the next
+announcement are not affected. A cancelled announcement opens no frame, and
+its IV time is never used. An expiry found by a taken announcement stands
+after its cancel (see Expired keys).
+
+Departure bound
+~~~~~~~~~~~~~~~
 
 The ONU rebuilds the IV time from the 14 carried bits, which is exact while
-the OLT's delay from the announcement to the frame's DA leaving the pins is
-below 2^14 - 1,024 TQ (15,360 TQ). The longest delay in the OLT is a maximum
-data frame behind a maximum host frame and a full MPCP FIFO, about 1,300
-clocks (260 TQ), with the gap stretch of gep_mac at 0. A stretched gap adds
-up to 500 clocks behind a 2,000-byte frame for every unit of MAC_IPG_NUM /
-MAC_IPG_DEN, so keep that ratio at most 16 while encryption is on. gep_crypt
-asserts that every announcement leaves within 2,048 TQ.
+the OLT's delay from the IV time to the TQ in which the frame's DA leaves the
+pins is below 2^14 - 1,024 TQ (15,360 TQ). gep_dss makes each announcement
+after the data frame ahead of it has started on gep_mac, and no other frame
+starts between a live announcement and its frame (gep_dss page). Counted from
+the clock of the announcement to the clock in which the DA leaves the pins,
+the worst case is an announcement in the clock after the sof handshake of a
+2,000-byte frame (B = 2,004 bytes with the FCS). That frame's Start word and
+preamble take 2 words, its data, FCS and Terminate 502 words, and its gap
+3 + E idle words. The announced frame's DA then reaches the pins 10 clocks
+after its Start word leaves gep_mac (3 clocks and CRYPT_TX_LATENCY). The delay
+is therefore at most 517 + E clocks, where
+
+  E = floor((4 x IPG_DEN - 1 + 2,004 x IPG_NUM) / (4 x IPG_DEN))
+
+is the stretch of gep_mac's gap rule with the accumulator at its largest
+remainder (gep_mac page). The IV time is the TQ of the clock of the
+announcement or later, so the delay from the IV time to the TQ of the DA is
+at most floor((521 + E) / 5) TQ.
+
+==========================  =====  ===========
+IPG_NUM / IPG_DEN           E      bound
+==========================  =====  ===========
+0                           0      104 TQ
+32/223 (FEC)                72     118 TQ
+16/1 or 2,640/165           8,016  1,707 TQ
+==========================  =====  ===========
+
+gep_crypt asserts that every encrypted frame leaves within DEPARTURE_BOUND =
+2,048 TQ of its IV time (a_departure_bound). Clear and blanked frames are not
+bounded, because their IV time is never used. Keep IPG_NUM at most 16 times
+IPG_DEN while any queue is encrypted (gep_mac page). The assertion's bound is
+then kept with margin, because it would be reached at a ratio of about 19.4,
+and the ONU's rebuild stays exact up to a ratio of about 152.
 
 Datapath and latency
 ~~~~~~~~~~~~~~~~~~~~
@@ -196,30 +249,33 @@ Keystream scheduling
 
 The length of a frame is not known at its announcement, frames follow each
 other at the minimum gap, and the next frame can be announced while the
-engines still work on the current one. gep_crypt therefore schedules blocks
-by deadline.
+engines still work on the current one. gep_crypt therefore serves the frame
+in progress first and schedules the rest by deadline.
 
 Each announcement taken opens one of four contexts, in announcement order. A
 context holds the frame's key, IV time, LLID and key index, and counts the
 blocks issued for it. Only the two oldest contexts issue blocks, and a context
 stops when the word that ends its frame enters gep_crypt. A cancelled
-announcement removes its context, which is always the youngest, and stops
-its blocks. Each has a bank of six
-blocks, and a block is issued only while its context has fewer than six blocks
-issued and not yet used. The two banks alternate between contexts. An engine
+announcement removes its context, which is always the youngest (see
+Cancellation). Each of the two oldest contexts has a bank of six blocks, and
+a block is issued only while its context has fewer than six blocks issued
+and not yet used. The two banks alternate between contexts. An engine
 makes the last round of a block issued in clock L in clock L + 10, and the
 block is registered and written into its bank in clock L + 11. An empty bank
 passes the block that is written into it to the XOR stage in the same clock,
 so the block can be XORed from clock L + 11.
 
-In every clock in which an engine is free, the next block goes to whichever
-of the two contexts needs its next block first. Block j of a frame whose
-Start word entered the transmit path in clock S is XORed in clock S + 8 + 4j. For a
-frame that has not started, gep_crypt takes the earliest Start the rest of
-the OLT allows:
+In every clock in which an engine is free, the next block goes to the frame
+in progress (started and not yet ended) while its bank has room. The frame
+behind it cannot start before it ends, and its end stops the blocks beyond it
+and frees their engines, so that frame loses nothing by waiting. Otherwise
+the block goes to whichever of the two contexts needs its next block first.
+Block j of a frame whose Start word entered the transmit path in clock S is
+XORed in clock S + 8 + 4j. For a frame that has not started, gep_crypt takes
+the earliest Start the rest of the OLT allows:
 
-* 6 clocks after its announcement, the rule given under Announcements and IV
-  time;
+* 6 clocks after its announcement is taken, the rule given under
+  Announcements and IV time;
 * 4 clocks after the current clock while the frame ahead has not ended,
   because the Terminate of that frame and three idle words must come first;
 * 21 clocks after the Start of the frame ahead, one less than a 64-byte
@@ -230,15 +286,21 @@ frame enters gep_crypt, its block count is known, the blocks beyond it are
 stopped and their engines are free a clock later. The bank of a frame is
 cleared when that word leaves the XOR stage.
 
-The worst case is a frame whose registered announcement comes 6 clocks
-before its Start word enters the transmit path, right behind a frame whose
-blocks hold all three engines. Its block 0 is needed 14 clocks after the
-announcement and is ready 11 clocks after its issue. The earliest issue is
-1 clock after the announcement, with the key row read for it, so the block
-must find an engine within 2 clocks, which is the margin. The shortest path
-of the OLT leaves 1 clock more. The deadline order gives the next frame's
-first blocks the engines ahead of any block of the current frame that is
-needed later.
+The worst case is a frame whose announcement is taken 6 clocks before its
+Start word enters the transmit path, right behind a frame whose blocks hold
+all three engines. Its block 0 is needed 14 clocks after the take and is
+ready 11 clocks after its issue. The earliest issue is 1 clock after the
+take, with the key row read for it, so the block must find an engine within
+2 clocks, which is the margin. The frame ahead has ended by then. A block
+that it still needs is in its last round at the latest in the clock after
+its end enters the transmit path, and the blocks beyond its end are stopped
+in that clock, so every engine is free.
+
+Serving the frame in progress first also covers a late cancel. The cancelled
+context may have taken engines from the frame in progress and left its bank
+low, and the context of the announcement made again starts with no block.
+By deadline alone, that new context would win the engines and the frame in
+progress could miss a block.
 
 A frame can also end long before the third bound, because an underrun or an
 errored end beat of gep_mac ends it at any word. Its blocks beyond the end
@@ -316,7 +378,7 @@ You install and switch keys as follows:
 
 Every command and key write is executed by gep_crypt's own pipeline, in order
 with the announcements. A frame uses the key state and key that are in the
-tables when gep_crypt takes its announcement. An access that is answered in
+tables when gep_crypt takes its last announcement. An access that is answered in
 clock N has written the tables in clock N - 1, so a frame announced in clock
 N - 1 or later uses the new state, and a frame announced in clock N - 3 or
 earlier uses the old state. No announcement made in clock N - 2 is taken
@@ -341,6 +403,14 @@ retirement outstanding, which gep_crypt asserts (a_one_retirement).
 gep_mpcp frees the LLID only after this answer and those of the other
 units, so a reused LLID starts in clear and never inherits the previous
 owner's key.
+
+A frame announced before the retirement keeps the key state it took, and a
+frame announced after it leaves in clear. This includes a frame whose
+announcement was cancelled before the retirement and is made again after
+it. gep_mpcp sends ``retire`` only after gep_dsq reports the queue flushed,
+which is after the last frame of the queue has been selected and so
+announced for the last time, so in the OLT no frame of a retired LLID
+leaves in clear.
 
 Table pipeline
 ~~~~~~~~~~~~~~
@@ -427,6 +497,7 @@ load of the local time while any queue is enabled      refused by gep_mpcp (gep_
 expired key                                            frames blanked and counted, see Expired keys
 data frame with no announcement                        frame blanked, not counted, assertion fails
 key switch with frames in flight                       announced frames keep the old key
+command between a cancel and the new announcement      applies to the frame
 disable in mid-traffic                                 frames announced before it stay encrypted,
                                                        later frames leave in clear
 core reset in mid-frame                                every key zeroed, every queue disabled,
@@ -598,8 +669,8 @@ cfg_rsp     out   ``cfg_rsp_t``         configuration bus response
 cnt_evt     out   ``gep_cnt_evt_t``     counter events
 irq_crypt   out   1                     CRYPT interrupt event, one-cycle pulse
 ann         in    ``gep_llid_msg_t``    OLT: frame announcement from gep_dss
-rd_done     in    ``gep_dsq_rd_done_t`` OLT: end of a read from gep_dsq, 0 bytes
-                                        cancels an announcement
+ann_cancel  in    ``gep_llid_msg_t``    OLT: cancel of the youngest announcement,
+                                        from gep_dss (``crypt_cancel``)
 tx_in       in    ``gep_xgmii_t``       OLT: word from gep_mac
 tx_in_meta  in    ``gep_tx_meta_t``     OLT: sideband of gep_mac, valid with the Start word
 tx_out      out   ``gep_xgmii_t``       OLT: word to gep_rs

@@ -224,8 +224,9 @@ no frame arrives. Change MAC_IPG_NUM and MAC_IPG_DEN only between frames.
 Writing 0 to either clears the accumulator. A write of 0 to either during a
 stretched gap ends the gap. For the FEC of 10G-EPON,
 RS(255,223), program IPG_NUM = 32 and IPG_DEN = 223. In an OLT that
-encrypts, keep IPG_NUM at most 16 times IPG_DEN, because the stretched gap
-delays frames that gep_crypt has already announced (gep_crypt page).
+encrypts, keep IPG_NUM at most 16 times IPG_DEN, because a stretched gap
+lies between a frame's announcement to gep_crypt and its departure, which
+gep_crypt must keep within its departure bound (gep_crypt page).
 
 Unit tests
 ----------
