@@ -176,6 +176,12 @@ def test_olt_cancel():
     assert model.announce(7, 31, 4).iv_time == 32
     assert model.cancel(33, 0).llid == 7
 
+    # A cancel long after the take leaves that TQ used, and the frame announced again takes its own
+    model.announce(9, 40, 1)
+    late = model.cancel(900, 2)
+    assert late.llid == 9 and late.taken and late.action == "cancelled"
+    assert model.announce(9, 900, 3).iv_time == 900
+
 
 def test_olt_retire():
     model = OltCrypt(16)
