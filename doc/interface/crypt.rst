@@ -163,11 +163,16 @@ Departure bound
 
 The ONU rebuilds the IV time from the 14 carried bits, which is exact while
 the OLT's delay from the IV time to the TQ in which the frame's DA leaves the
-pins is below 2^14 - 1,024 TQ (15,360 TQ). gep_dss makes each announcement
-after the data frame ahead of it has started on gep_mac, and no other frame
-starts between a live announcement and its frame (gep_dss page). Counted from
-the clock of the announcement to the clock in which the DA leaves the pins,
-the worst case is an announcement in the clock after the sof handshake of a
+pins is below 2^14 - 1,024 TQ (15,360 TQ). gep_dss requests a data frame
+only after the data frame ahead of it has been selected and its read has
+ended, and no other frame starts between a live announcement and its frame
+(gep_dss page). What lies between an announcement and its frame's Start is
+therefore the rest of the frame ahead and its gap. A frame ahead that still
+waits for the gap of the frame before it has been read from the RAM whole
+before its first beat left, so it is at most 16 beats long (gep_dsq page),
+and that case is the shorter one at every ratio up to 16. Counted from the
+clock of the announcement to the clock in which the DA leaves the pins, the
+worst case is an announcement in the clock after the sof handshake of a
 2,000-byte frame (B = 2,004 bytes with the FCS). That frame's Start word and
 preamble take 2 words, its data, FCS and Terminate 502 words, and its gap
 3 + E idle words. The announced frame's DA then reaches the pins 10 clocks
