@@ -28,6 +28,11 @@ NEAR_END_WORDS = 6
 NEAR_END_EXTRA = 4
 WRITER_BOUND = 5
 
+# Flush bounds of the buffer page, in cycles: from the last event that a flush waits for, and from
+# a close that waits for nothing
+FLUSH_AFTER_WAIT = 8
+FLUSH_AFTER_CLOSE = 12
+
 # The write enable of a bank is no port, so the bench takes the latest cycle that the latency
 # table allows for a frame's first word: 8 cycles after the first beat meets an idle ingress.
 FIRST_WORD_WRITTEN = 8

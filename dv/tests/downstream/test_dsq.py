@@ -6,7 +6,8 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from dsq_env import (BCAST, CELL_WORDS, CELLS, CNT_DSQ_DROP, CNT_DSQ_FLUSH,
-                     CNT_DSQ_RESET_DISCARD, FIRST_WORD_WRITTEN, KEPT_BOUND, MAX_FRAME,
+                     CNT_DSQ_RESET_DISCARD, FIRST_WORD_WRITTEN, FLUSH_AFTER_CLOSE,
+                     FLUSH_AFTER_WAIT, KEPT_BOUND, MAX_FRAME,
                      REG_BCAST_STATE, TBL_QUEUE, WRITER_BOUND, QueueModel, DsqBench,
                      first_beat_bound, val)
 from env.cover import cover
@@ -1097,6 +1098,226 @@ async def test_dsq_resume_cell_end(dut):
     bench.log.info(f"{reached} of {len(trials)} reads resumed with the queue state of the model")
     bench.check(reached == len(trials), f"only {reached} of {len(trials)} trials reached the case")
     bench.score()
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
+    bench.finish()
+
+
+# Cycles for which the tests below hold the read port
+HOLD = 3000
+
+
+def flushes_of(bench, llid, mark=0):
+    return [cycle for cycle, flushed in bench.flushed[mark:] if flushed == llid]
+
+
+async def hold_read(bench, llid, nbytes):
+    """Ask for a frame with the read port held, and check the bytes of its rd_done."""
+    mark = len(bench.rd_dones)
+    await request(bench, llid, limit=400)
+    done = bench.rd_dones[mark]
+    bench.check(done[1:3] == (llid, nbytes), f"rd_done {done}, {nbytes} bytes of LLID {llid:#x} "
+                                             f"expected")
+    return done
+
+
+async def check_flush_after(bench, llid, mark, frame, what):
+    """A flush comes after the last beat of the frame it waits for and after the frame's write,
+    and within the page's bound of the later of them."""
+    await bench.wait_for(lambda: flushes_of(bench, llid, mark), 400, f"the flush of LLID {llid:#x}")
+    await bench.wait_for(lambda: arrival(bench, frame), 400, f"the frame of LLID {llid:#x}")
+    flush = flushes_of(bench, llid, mark)[0]
+    last = max(arrival(bench, frame)[1], frame.sent_at)
+    bench.log.info(f"LLID {llid:#x}: {what} at {last}, flushed at {flush}")
+    bench.check(last is not None and last < flush <= last + FLUSH_AFTER_WAIT,
+                f"LLID {llid:#x}: flushed at {flush}, {what} at {last}, the flush must follow "
+                f"within {FLUSH_AFTER_WAIT} cycles")
+
+
+@cocotb.test()
+async def test_dsq_close_held_frame(dut):
+    """A queue closed while the beats of its frame are held at rd_beat is flushed only after the
+    frame's last beat is taken, and a frame of another queue held there delays no other flush."""
+    bench = await bench_up(dut, [5, 6, 7, 8], watchdog=20000)
+    bench.auto_sched = False
+
+    # Hold a whole frame of LLID 5 in the output and close its queue
+    held = bench.send(5, 56)
+    behind = bench.send(5, 300)
+    await bench.drain()
+    bench.rd_ready_prob = 0.0
+    await hold_read(bench, 5, len(held.payload))
+    mark = len(bench.flushed)
+    bench.qctl(5, False)
+    bench.log.info(f"closing LLID 5 at cycle {bench.cycle} with its frame held at rd_beat")
+    await bench.clocks(HOLD // 2)
+
+    # Ask for the closed queue, which still holds the frame behind
+    done = await hold_read(bench, 5, 0)
+    bench.check(done[3] == 1, f"rd_done {done} for the closed queue, empty expected")
+    await bench.clocks(HOLD // 2)
+    bench.check(not flushes_of(bench, 5, mark), f"LLID 5 flushed at {flushes_of(bench, 5, mark)} "
+                                                f"with its frame held at rd_beat")
+    bench.rd_ready_prob = 1.0
+    await check_flush_after(bench, 5, mark, held, "the eof beat taken")
+
+    # Hold a frame of LLID 6 and one of LLID 7 behind it, with more frames queued
+    first = bench.send(6, 24)
+    second = bench.send(7, 32)
+    queued = [bench.send(7, 200), bench.send(8, 100)]
+    await bench.drain()
+    bench.rd_ready_prob = 0.0
+    await hold_read(bench, 6, len(first.payload))
+    await hold_read(bench, 7, len(second.payload))
+
+    # Close LLID 8, with nothing in the output, then LLID 7
+    mark = len(bench.flushed)
+    bench.qctl(8, False)
+    closed8 = bench.cycle + 1
+    await bench.clocks(2 * FLUSH_AFTER_CLOSE)
+    bench.qctl(7, False)
+    await bench.clocks(HOLD)
+    got8 = flushes_of(bench, 8, mark)
+    bench.log.info(f"LLID 8 closed at {closed8} and flushed at {got8}")
+    bench.check(len(got8) == 1 and got8[0] <= closed8 + FLUSH_AFTER_CLOSE,
+                f"LLID 8 flushed at {got8}, closed at {closed8} with no frame in flight")
+    bench.check(not flushes_of(bench, 7, mark), f"LLID 7 flushed at {flushes_of(bench, 7, mark)} "
+                                                f"with its frame held behind another")
+    bench.rd_ready_prob = 1.0
+    await check_flush_after(bench, 7, mark, second, "the eof beat taken")
+
+    # Check the frames held left whole and the queued ones were flushed
+    await bench.clocks(20)
+    bench.check([r[1] for r in bench.received] == [held.payload, first.payload, second.payload],
+                "the held frames did not leave whole and in order")
+    flushed = sorted((e[2], e[3]) for e in bench.cnt_events if e[1] == CNT_DSQ_FLUSH)
+    expected = sorted([(5, len(behind.payload))] + [(f.llid, len(f.payload)) for f in queued])
+    bench.check(flushed == expected, f"flush counts {flushed}, expected {expected}")
+    bench.score(flushable={5, 7, 8})
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after the flushes, {CELLS} expected")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_close_read_and_write_held(dut):
+    """A queue closed during a read, or during a write read right behind the writer, is flushed
+    only after the last beat of that frame is taken at rd_beat and the write has ended."""
+    bench = await bench_up(dut, [5, 6], watchdog=30000)
+    bench.auto_sched = False
+    cases = (("read", 5, 2000, 0.0), ("write", 6, 600, 0.7))
+    for name, llid, nbytes, gap in cases:
+        if gap:
+            bench.tx_gap = gap
+            frame = bench.send(llid, nbytes)
+            await bench.wait_for(lambda: bench.nonempty and bench.nonempty[-1][1] == llid, 400,
+                                 "the nonempty")
+        else:
+            frame = bench.send(llid, nbytes)
+            await bench.drain()
+        behind = bench.send(llid, 100)
+
+        # Read with backpressure and close once the first beat has left
+        mark = len(bench.flushed)
+        marks = (len(bench.rd_dones), len(bench.received))
+        bench.rd_ready_prob = 0.3
+        bench.req_pending = llid
+        await bench.wait_for(lambda: bench.rx_in_frame, 400, "the first beat")
+        bench.qctl(llid, False)
+        closed = bench.cycle + 1
+        bench.log.info(f"{name} case: closing LLID {llid:#x} at cycle {closed}, "
+                       f"{len(bench.rx_beats)} beats out, {bench.tx_pos} bytes written")
+
+        # Hold the read port from the rd_done on
+        await bench.wait_for(lambda: len(bench.rd_dones) > marks[0], 4000, "the rd_done")
+        bench.rd_ready_prob = 0.0
+        bench.check(len(bench.received) == marks[1], f"{name} case: the frame left before its "
+                                                      f"rd_done, so no beat was held")
+        await bench.clocks(HOLD)
+        bench.check(not flushes_of(bench, llid, mark), f"{name} case: flushed at "
+                                                       f"{flushes_of(bench, llid, mark)} with "
+                                                       f"beats held at rd_beat")
+        bench.rd_ready_prob = 1.0
+        await check_flush_after(bench, llid, mark, frame, "the eof beat taken and the write ended")
+        bench.tx_gap = 0.0
+        await bench.drain()
+        bench.check(arrival(bench, behind) is None, f"{name} case: the frame behind the close left")
+        await bench.open_queues([llid])
+
+    bench.score(flushable={5, 6})
+    free = await bench.free_cells()
+    bench.check(free == CELLS, f"{free} cells free after the flushes, {CELLS} expected")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dsq_close_random_held(dut):
+    """Random short frames, a read port held for long stretches, and closes and reopens as the MPCP
+    engine makes them: no beat of a queue leaves once its flushed is sent."""
+    llids = list(range(6))
+    bench = await bench_up(dut, llids, watchdog=120000)
+    rng = bench.rng
+    bench.tx_gap = 0.1
+    state = {llid: "open" for llid in llids}
+    closes = []
+    reopened = {}
+
+    def scheduler_port(b):
+        # Alternate held stretches and flow
+        if b.cycle % 600 == 0:
+            b.rd_ready_prob = 0.0 if rng.random() < 0.5 else 0.6
+
+    bench.on_cycle.append(scheduler_port)
+    for burst in range(10):
+        for _ in range(24):
+            bench.send(rng.choice(llids + [BCAST]), rng.choice([rng.randint(1, 64),
+                                                                rng.randint(65, 600)]))
+        for _ in range(rng.randint(4, 16)):
+            await bench.clocks(rng.randint(20, 120))
+            llid = rng.choice(llids)
+            if state[llid] == "open":
+                bench.qctl(llid, False)
+                state[llid] = "closing"
+                closes.append((bench.cycle + 1, llid, len(bench.flushed)))
+            # Reopen only after the flushed of the last close, as the MPCP engine does
+            for other, mode in state.items():
+                pending = [c for c in closes if c[1] == other]
+                if mode == "closing" and flushes_of(bench, other, pending[-1][2]):
+                    bench.qctl(other, True)
+                    state[other] = "open"
+                    reopened.setdefault(other, []).append(bench.cycle + 1)
+        bench.log.info(f"burst {burst}: {len(bench.sent)} sent, {len(bench.received)} received, "
+                       f"{len(closes)} closes, {len(bench.flushed)} flushed")
+    bench.on_cycle.remove(scheduler_port)
+    bench.rd_ready_prob = 1.0
+    await bench.drain(limit=60000)
+
+    # Every close is answered once, and no beat of the queue is taken from its flushed on
+    held = 0
+    for closed, llid, mark in closes:
+        got = flushes_of(bench, llid, mark)
+        bench.check(got, f"LLID {llid} closed at {closed} was never flushed")
+        if not got:
+            continue
+        flush = got[0]
+        late = [(sof, eof) for rx_llid, _, _, sof, eof in bench.received
+                if rx_llid == llid and sof <= flush <= eof]
+        bench.check(not late, f"LLID {llid} flushed at {flush} inside its frames {late}")
+        held += any(rx_llid == llid and closed <= eof < flush
+                    for rx_llid, _, _, _, eof in bench.received)
+    bench.check(len(bench.flushed) == len(closes), f"{len(bench.flushed)} flushed messages for "
+                                                   f"{len(closes)} closes")
+    passed = sum(1 for (closed, llid, mark), flushed in zip(closes, bench.flushed)
+                 if flushed[1] != llid)
+    bench.log.info(f"{len(closes)} closes, {held} of them waited for a frame's beats, "
+                   f"the flushed order differs from the close order at {passed} places, {len(bench.received)} frames received")
+    bench.check(held > 0, "no flush waited for beats at rd_beat (cover point)")
+    bench.check(passed > 0, "no flush passed one that waited (cover point)")
+    for llid, mode in state.items():
+        if mode != "open":
+            bench.qctl(llid, True)
+    await bench.clocks(50)
+    bench.score(flushable=set(llids))
     free = await bench.free_cells()
     bench.check(free == CELLS, f"{free} cells free after draining, {CELLS} expected")
     bench.finish()
