@@ -230,6 +230,8 @@ module gep_dsq
   word_t                      rd_rdata;
   logic                       rd_busy;
   gep_llid_t                  rd_busy_llid;
+  gep_llid_t                  rd_leave_llid;
+  logic                       rd_leaving;
 
   gep_dsq_reader #(
       .tx_beat_t     (tx_beat_t),
@@ -292,7 +294,9 @@ module gep_dsq
       .rd_valid         (rd_valid),
       .rd_ready         (rd_ready),
       .busy             (rd_busy),
-      .busy_llid        (rd_busy_llid)
+      .busy_llid        (rd_busy_llid),
+      .leave_llid       (rd_leave_llid),
+      .leaving          (rd_leaving)
   );
 
   // Alternate the words of a cell between two banks
@@ -391,6 +395,8 @@ module gep_dsq
       .rend_rsp_follow  (rend_rsp_follow),
       .rd_busy          (rd_busy),
       .rd_busy_llid     (rd_busy_llid),
+      .rd_leave_llid    (rd_leave_llid),
+      .rd_leaving       (rd_leaving),
       .rd_armed         (rd_armed),
       .rd_fresh         (rd_fresh),
       .rd_fresh_llid    (rd_fresh_llid),
@@ -656,6 +662,63 @@ module gep_dsq
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rd_free_valid |-> cell_owned[rd_free_cell]);
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) chain_rend |-> cell_owned[chain_cell]);
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) chain_flush |-> 32'(chain_cells) == flush_owned);
+
+  // Count each queue's frames that have a word in the reader's output and beats still to leave
+  localparam int unsigned QUEUES = LLIDS + 1;
+  localparam int unsigned OUT_WORDS = 8;
+
+  logic  [3:0] out_frames       [QUEUES];
+  logic  [3:0] out_frames_total;
+  logic        out_starts;
+  logic        out_ends;
+  qidx_t       out_start_qidx;
+  qidx_t       out_end_qidx;
+  qidx_t       flush_qidx;
+  qidx_t       flushed_qidx;
+  qidx_t       leave_qidx;
+
+  assign out_starts = u_reader.out_push && u_reader.out_in.sof;
+  assign out_ends = rd_valid && rd_ready && rd_beat.beat.eof;
+  assign out_start_qidx = to_qidx(u_reader.out_in.llid);
+  assign out_end_qidx = to_qidx(rd_beat.llid);
+  assign flush_qidx = to_qidx(u_pipe.s2_op.llid);
+  assign flushed_qidx = to_qidx(flushed.llid);
+  assign leave_qidx = to_qidx(rd_leave_llid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int queue = 0; queue < QUEUES; queue++) out_frames[queue] <= '0;
+      out_frames_total <= '0;
+    end else begin
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        out_frames[queue] <= out_frames[queue] + 4'(out_starts && out_start_qidx == qidx_t'(queue))
+            - 4'(out_ends && out_end_qidx == qidx_t'(queue));
+      end
+      out_frames_total <= out_frames_total + 4'(out_starts) - 4'(out_ends);
+    end
+  end
+
+  // Check that every frame's last beat leaves once, and that the output never holds more frames
+  // than it has words, which is what the leaving flag covers
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) out_ends |-> out_frames[out_end_qidx] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rd_valid && rd_beat.beat.sof |-> out_frames[out_end_qidx] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) 32'(out_frames_total) <= OUT_WORDS);
+
+  // Check that no queue is flushed while a beat of its frames is still to leave
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) u_pipe.s2_op.kind == OP_FLUSH |-> out_frames[flush_qidx] == '0
+      && !(rd_busy && rd_busy_llid == u_pipe.s2_op.llid));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) flushed.valid |-> out_frames[flushed_qidx] == '0);
+
+  // Check that the wait for a frame still leaving ends once its last beat is taken
+  logic leave_clear;
+
+  assign leave_clear = (out_frames[leave_qidx] == '0) && !(rd_busy && rd_busy_llid == rd_leave_llid);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) $stable(
+      rd_leave_llid
+  ) && $past(
+      leave_clear
+  ) |-> !rd_leaving);
 
   // Check that free, returning and owned cells add up to the whole buffer
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) free_init_done |-> 32'(free_cells) + 32'(u_free.pending_cells) + 32'($countones(

@@ -56,6 +56,8 @@ module gep_dsq_queue
     output logic      rend_rsp_follow,
     input  logic      rd_busy,
     input  gep_llid_t rd_busy_llid,
+    output gep_llid_t rd_leave_llid,
+    input  logic      rd_leaving,
 
     // Kept read positions, for the checks
     input logic      rd_armed,
@@ -114,24 +116,29 @@ module gep_dsq_queue
   // Queue open, close and flush requests
 
   localparam int unsigned QCTL_DEPTH = 4;
+  // A flush that waits long is moved behind the others. At most three queues wait long at once (the
+  // writer's and two with frames in the reader), so every close in the request FIFO still fits.
+  localparam int unsigned FLUSH_DEPTH = 8;
+  localparam int unsigned FLUSH_CW = $clog2(FLUSH_DEPTH + 1);
 
   typedef struct packed {
     gep_llid_t llid;
     logic      open;
   } qctl_entry_t;
 
-  qctl_entry_t       qctl_head;
-  logic              qctl_pop;
-  logic        [2:0] qctl_count;
-  logic              unused_qctl_full;
-  gep_llid_t         flush_head;
-  logic              flush_push;
-  logic              flush_pop;
-  gep_llid_t         flush_push_llid;
-  logic        [2:0] flush_count;
-  logic              unused_flush_full;
-  logic              unused_qctl_empty;
-  logic              unused_flush_empty;
+  qctl_entry_t                qctl_head;
+  logic                       qctl_pop;
+  logic        [         2:0] qctl_count;
+  logic                       unused_qctl_full;
+  gep_llid_t                  flush_head;
+  logic                       flush_push;
+  logic                       flush_pop;
+  gep_llid_t                  flush_push_llid;
+  logic                       flush_rotate;
+  logic        [FLUSH_CW-1:0] flush_count;
+  logic                       unused_flush_full;
+  logic                       unused_qctl_empty;
+  logic                       unused_flush_empty;
 
   gep_fifo #(
       .WIDTH($bits(qctl_entry_t)),
@@ -150,13 +157,13 @@ module gep_dsq_queue
 
   gep_fifo #(
       .WIDTH($bits(gep_llid_t)),
-      .DEPTH(QCTL_DEPTH)
+      .DEPTH(FLUSH_DEPTH)
   ) u_flush_fifo (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (flush_push),
-      .wdata(flush_push_llid),
-      .pop  (flush_pop),
+      .push (flush_push || flush_rotate),
+      .wdata(flush_rotate ? flush_head : flush_push_llid),
+      .pop  (flush_pop || flush_rotate),
       .rdata(flush_head),
       .empty(unused_flush_empty),
       .full (unused_flush_full),
@@ -177,8 +184,26 @@ module gep_dsq_queue
   logic                    q_init_busy;
   logic      [LLID_AW-1:0] q_init_index;
 
-  // Flush only when no frame of the queue is being written or read
-  assign flush_ok = (flush_count != '0) && !chunk_busy
+  // Give the reader the queue to flush next. Its answer comes a cycle later, so a new head waits
+  // one cycle for it.
+  logic                    flush_settled;
+
+  assign rd_leave_llid = flush_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_settled <= 1'b0;
+    else flush_settled <= !flush_pop && !flush_rotate && !(flush_push && flush_count == '0);
+  end
+
+  // Wait while a frame of the queue is being written, read or still leaving the reader. Such a wait
+  // can last as long as the line holds the frame back, so move the head behind the others then.
+  logic flush_waits_long;
+
+  assign flush_waits_long = flush_settled && (rd_leaving || (ing_busy && ing_busy_llid == flush_head)
+      || (rd_busy && rd_busy_llid == flush_head));
+  assign flush_rotate = flush_waits_long && (flush_count > FLUSH_CW'(1)) && !flush_push;
+
+  assign flush_ok = (flush_count != '0) && !chunk_busy && flush_settled && !rd_leaving
       && !(ing_busy && ing_busy_llid == flush_head)
       && !(rd_busy && rd_busy_llid == flush_head)
       && !(s1_op.kind != OP_NONE && s1_op.llid == flush_head)
@@ -436,8 +461,9 @@ module gep_dsq_queue
         end
       end
 
+      // Answer a closed queue as empty, so that its flush waits for no further read
       OP_RSTART: begin
-        frames_left = (base.frames != '0);
+        frames_left = (base.frames != '0) && base.open;
         evt_done    = !frames_left;
       end
 
@@ -657,7 +683,8 @@ module gep_dsq_queue
 
   // Check message FIFO bounds
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(qctl.valid && qctl_count == 3'(QCTL_DEPTH)));
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(flush_push && flush_count == 3'(QCTL_DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(flush_push && flush_count == FLUSH_CW'(FLUSH_DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) flush_rotate |-> !flush_pop && !flush_ok);
 
   // Check frame conservation in every queue
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) s2_op.kind == OP_REND |-> base.frames != '0);
@@ -722,7 +749,7 @@ module gep_dsq_queue
         end
         if (s2_op.kind == OP_FLUSH) shadow_frames[s2_op.qidx] <= '0;
         if (s2_op.kind == OP_WEND) writer_in[s2_op.qidx] <= 1'b0;
-        if (s2_op.kind == OP_RSTART && base.frames != '0) reader_in[s2_op.qidx] <= 1'b1;
+        if (s2_op.kind == OP_RSTART && frames_left) reader_in[s2_op.qidx] <= 1'b1;
       end
     end
   end

@@ -85,7 +85,11 @@ module gep_dsq_reader
     input  logic     rd_ready,
 
     output logic      busy,
-    output gep_llid_t busy_llid
+    output gep_llid_t busy_llid,
+
+    // Beats of a closing queue still to leave
+    input  gep_llid_t leave_llid,
+    output logic      leaving
 );
 
   localparam int unsigned WORD_AW = $clog2(WORDS_PER_CELL);
@@ -572,6 +576,27 @@ module gep_dsq_reader
     end
   end
 
+  // Look for words of the closing queue in the output. The result is registered to keep the scan
+  // off the queue pipeline's select path, so it also counts the word pushed in this cycle and ends
+  // one cycle after the queue's last beat is taken.
+  logic [OUT_DEPTH-1:0] out_held;
+  logic                 out_holds;
+  logic [   OUT_AW-1:0] out_age   [OUT_DEPTH];
+
+  always_comb begin
+    for (int slot = 0; slot < OUT_DEPTH; slot++) begin
+      out_age[slot] = OUT_AW'(slot) - out_rptr;
+      out_held[slot] = ((OUT_AW + 1)'(out_age[slot]) < out_count) && (out_mem[slot].llid == leave_llid);
+    end
+  end
+
+  assign out_holds = |out_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) leaving <= 1'b0;
+    else leaving <= out_holds || (out_push && (llid == leave_llid));
+  end
+
 `ifndef SYNTHESIS
   // Check from the first reset on
   bit checks_on;
@@ -581,6 +606,14 @@ module gep_dsq_reader
       .rst_n(rst_n),
       .on   (checks_on)
   );
+
+  // Check that the leaving flag is clear only while no word of its queue is in the output, and
+  // that it clears in the cycle after the last one leaves
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !leaving && $stable(
+      leave_llid
+  ) |-> !out_holds);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !out_holds && !(out_push && llid == leave_llid)
+      |=> !leaving);
 
   // Check FIFO bounds
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(out_push && !out_pop && out_count == (OUT_AW + 1)'(OUT_DEPTH)));
