@@ -175,8 +175,12 @@ module formal_dsq
     if (ctl_valid)
       assume (ctl_open ? (link_state == LINK_CLOSED) : (link_state == LINK_OPEN));
     assume (!req_dest[1]);
-    assume (out_ready);
   end
+
+  // Hold rd_ready high but where the flush is checked against beats still in the reader
+`ifndef CHECK_COUNT
+  always_comb assume (out_ready);
+`endif
 
   // Pipeline stage 2 of the queue pipeline
   op_t    s2;
@@ -261,7 +265,7 @@ module formal_dsq
       && ((u_dsq.rd_armed && (rd_req.llid == u_dsq.rd_busy_llid))
           || (u_dsq.rd_fresh && (rd_req.llid == u_dsq.rd_fresh_llid)));
   assign resumed_q   = queue_of(rd_req.llid);
-  assign read_begins = (s2_valid && s2.kind == OP_RSTART && base.frames != '0) || resumed;
+  assign read_begins = (s2_valid && s2.kind == OP_RSTART && u_dsq.u_pipe.frames_left) || resumed;
   assign read_q      = resumed ? resumed_q : s2_q;
 
 `ifdef CHECK_COUNT
@@ -395,15 +399,28 @@ module formal_dsq
       if (s2_valid) begin
         if (u_dsq.u_pipe.admit_ok) writer_in[s2_q] <= 1'b1;
         if (s2.kind == OP_WEND) writer_in[s2_q] <= 1'b0;
-        if (s2.kind == OP_RSTART && base.frames != '0) reader_in[s2_q] <= 1'b1;
+        if (s2.kind == OP_RSTART && u_dsq.u_pipe.frames_left) reader_in[s2_q] <= 1'b1;
         if (s2.kind == OP_REND) reader_in[s2_q] <= 1'b0;
       end
     end
   end
 
+  // Find a word of the flushed queue still in the reader's output
+  logic       out_holds;
+  logic [2:0] out_age;
+
+  always_comb begin
+    out_holds = 1'b0;
+    for (int slot = 0; slot < 8; slot++) begin
+      out_age = 3'(slot) - u_dsq.u_reader.out_rptr;
+      if ((4'(out_age) < u_dsq.u_reader.out_count) && (u_dsq.u_reader.out_mem[slot].llid == s2.llid))
+        out_holds = 1'b1;
+    end
+  end
+
 `ifdef CHECK_COUNT
   always_ff @(posedge clk) begin
-    if (s2_valid && s2.kind == OP_FLUSH) assert (!writer_in[s2_q] && !reader_in[s2_q]);
+    if (s2_valid && s2.kind == OP_FLUSH) assert (!writer_in[s2_q] && !reader_in[s2_q] && !out_holds);
   end
 `endif
 
