@@ -240,15 +240,43 @@ Opening and closing queues
 LLID, whatever the stored XOFF state, so a host paused before a core reset
 is released when the link registers again.
 
-``qctl`` with ``open`` clear closes the queue at once: frames admitted
-later are dropped and counted. The queue's whole chain is then returned to
-the free list in one splice, and ``flushed`` is sent. The splice waits
-until neither the frame being written nor the frame being read belongs to
-that queue, so a frame in flight always finishes on cells that are still
-its own. The bytes of the frames flushed are counted as ``CNT_DSQ_FLUSH``
-events of at most 65,535 bytes each. gep_mpcp must not open a queue again
-before its ``flushed`` arrives. The broadcast queue is always open and
-ignores ``qctl``.
+``qctl`` with ``open`` clear closes the queue at once. Frames admitted
+later are dropped and counted, and a request for the queue is answered as
+for an empty queue, with ``rd_done`` of 0 bytes and ``empty`` set, even
+while the queue still holds frames. The queue's whole chain is then
+returned to the free list in one splice, and ``flushed`` is sent. The
+splice waits while any of these remains:
+
+* a frame of the queue that the writer is still writing;
+* a frame of the queue that the reader is still reading from the RAM;
+* a beat of a frame read from the queue that has not yet been taken on
+  ``rd_beat``.
+
+The first two keep a frame in flight on cells that are still its own. The
+third makes ``flushed`` mean that gep_dss has taken every beat of every
+frame read from the queue, which gep_mpcp relies on before it retires the
+link in gep_crypt. Note that the reader's output holds 8 words, so a frame
+whose ``rd_done`` has been sent can still have 16 beats to go, and a frame
+behind it can be wholly in the output as well. gep_dss takes the beats
+only when the line lets it, so the wait can last thousands of cycles (a
+maximum frame and a stretched gap ahead of the frame).
+
+When nothing of the queue is in flight, ``flushed`` is sent within 12
+cycles of the ``qctl``. When the last thing the splice waits for is a beat
+on ``rd_beat``, ``flushed`` is sent within 8 cycles of the handshake of
+that beat, and never in the same cycle. Both bounds hold when no other
+flush is waiting.
+
+Flushes are made in the order of the closes, except that a flush that
+waits for a frame in flight is moved behind the others, so that it delays
+no queue that has nothing in flight. Up to 8 flushes can wait at once. Only
+the queues with a frame in flight stay waiting for long: the writer's and,
+because gep_dss asks for a frame only after the first beat of the frame
+before it has been taken, at most two with frames in the reader. The bytes
+of the frames flushed are counted as ``CNT_DSQ_FLUSH`` events of at most
+65,535 bytes each. gep_mpcp must not open a queue again before its
+``flushed`` arrives. The broadcast queue is always open and ignores
+``qctl``.
 
 Reset
 -----
@@ -339,7 +367,12 @@ with no frames owns no cell and no bytes, that the frames admitted equal
 those read, flushed and still held, that no flush meets a position or a
 head the reader keeps, that a kept head is still its queue's head, and
 that the cells on the free list, on their way back and in queues add up to
-1,024.
+1,024. It counts the frames of every queue that have a word in the
+reader's output, and asserts that every last beat taken on ``rd_beat``
+ends one of them, that the output never holds more frames than words, that
+no flush is made while its queue has such a frame or is being read, and
+that the wait for such a frame ends in the cycle after its last beat is
+taken.
 
 Verification
 ------------
@@ -367,6 +400,22 @@ test_dsq_thresholds                   drop, XOFF and XON thresholds against the 
 test_dsq_reset_mid_frame              core reset in mid-frame (design review R6)
 test_dsq_close_while_busy             close during a write and a read (second review
                                       case 1, design review R4 on the queue side)
+test_dsq_close_held_frame             close while the queue's whole frame is held at
+                                      ``rd_beat`` for 3,000 cycles: ``flushed`` within 8
+                                      cycles after the eof beat is taken, a request for
+                                      the closed queue answered empty, and a close of a
+                                      queue with nothing in flight flushed within 12
+                                      cycles while another queue's frame is held
+test_dsq_close_read_and_write_held    close during the read of a 2,000-byte frame, and
+                                      during the write of a frame read right behind the
+                                      writer, with ``rd_beat`` held for 3,000 cycles from
+                                      the ``rd_done``: ``flushed`` after the write and
+                                      within 8 cycles after the eof beat is taken
+test_dsq_close_random_held            short random frames, ``rd_beat`` held for long
+                                      stretches, closes and reopens after ``flushed``:
+                                      no beat of a queue taken from its ``flushed`` on,
+                                      every close flushed once, flushes passing a waiting
+                                      one
 test_dsq_open_sends_xon               XON on every open (second review case 5)
 test_dsq_empty_request                reads of empty, closed and unknown queues
 test_dsq_registers                    registers, tables, errors and answer times

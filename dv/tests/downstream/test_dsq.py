@@ -1121,17 +1121,20 @@ async def hold_read(bench, llid, nbytes):
     return done
 
 
-async def check_flush_after(bench, llid, mark, frame, what):
-    """A flush comes after the last beat of the frame it waits for and after the frame's write,
-    and within the page's bound of the later of them."""
+async def check_flush_after(bench, llid, mark, frame):
+    """A flush comes after the frame's write has ended and after its eof beat is taken on rd_beat,
+    and within the page's bound of that beat."""
     await bench.wait_for(lambda: flushes_of(bench, llid, mark), 400, f"the flush of LLID {llid:#x}")
     await bench.wait_for(lambda: arrival(bench, frame), 400, f"the frame of LLID {llid:#x}")
     flush = flushes_of(bench, llid, mark)[0]
-    last = max(arrival(bench, frame)[1], frame.sent_at)
-    bench.log.info(f"LLID {llid:#x}: {what} at {last}, flushed at {flush}")
-    bench.check(last is not None and last < flush <= last + FLUSH_AFTER_WAIT,
-                f"LLID {llid:#x}: flushed at {flush}, {what} at {last}, the flush must follow "
-                f"within {FLUSH_AFTER_WAIT} cycles")
+    eof = arrival(bench, frame)[1]
+    bench.log.info(f"LLID {llid:#x}: write ended at {frame.sent_at}, eof beat taken at {eof}, "
+                   f"flushed at {flush}")
+    bench.check(frame.sent_at < flush, f"LLID {llid:#x}: flushed at {flush}, before the write ended "
+                                       f"at {frame.sent_at}")
+    bench.check(eof < flush <= eof + FLUSH_AFTER_WAIT,
+                f"LLID {llid:#x}: flushed at {flush}, eof beat taken at {eof}, the flush must "
+                f"follow within {FLUSH_AFTER_WAIT} cycles")
 
 
 @cocotb.test()
@@ -1159,7 +1162,7 @@ async def test_dsq_close_held_frame(dut):
     bench.check(not flushes_of(bench, 5, mark), f"LLID 5 flushed at {flushes_of(bench, 5, mark)} "
                                                 f"with its frame held at rd_beat")
     bench.rd_ready_prob = 1.0
-    await check_flush_after(bench, 5, mark, held, "the eof beat taken")
+    await check_flush_after(bench, 5, mark, held)
 
     # Hold a frame of LLID 6 and one of LLID 7 behind it, with more frames queued
     first = bench.send(6, 24)
@@ -1184,7 +1187,7 @@ async def test_dsq_close_held_frame(dut):
     bench.check(not flushes_of(bench, 7, mark), f"LLID 7 flushed at {flushes_of(bench, 7, mark)} "
                                                 f"with its frame held behind another")
     bench.rd_ready_prob = 1.0
-    await check_flush_after(bench, 7, mark, second, "the eof beat taken")
+    await check_flush_after(bench, 7, mark, second)
 
     # Check the frames held left whole and the queued ones were flushed
     await bench.clocks(20)
@@ -1238,7 +1241,7 @@ async def test_dsq_close_read_and_write_held(dut):
                                                        f"{flushes_of(bench, llid, mark)} with "
                                                        f"beats held at rd_beat")
         bench.rd_ready_prob = 1.0
-        await check_flush_after(bench, llid, mark, frame, "the eof beat taken and the write ended")
+        await check_flush_after(bench, llid, mark, frame)
         bench.tx_gap = 0.0
         await bench.drain()
         bench.check(arrival(bench, behind) is None, f"{name} case: the frame behind the close left")
