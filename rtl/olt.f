@@ -18,6 +18,7 @@ dss/gep_dss_pkg.sv
 dss/gep_dss_svc.sv
 dss/gep_dss_list.sv
 dss/gep_dss_tx.sv
+dss/gep_dss_ann.sv
 dss/gep_dss_visit.sv
 dss/gep_dss.sv
 mpcp/gep_mpcp_pkg.sv

@@ -81,32 +81,61 @@ module gep_dss
 
   logic      late_evt;
   gep_llid_t late_llid;
+  logic      data_ok;
+  logic      data_alone;
+  logic      data_busy;
+  logic      control_start;
 
   gep_dss_tx #(
       .tx_beat_t(tx_beat_t),
       .STAMP_TQ (STAMP_TQ)
   ) u_tx (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .core_ready(core_ready),
-      .now_tq    (now.tq),
-      .now_phase (now.phase),
-      .now_loaded(now_loaded),
-      .mpcp_beat (mpcp_beat),
-      .mpcp_valid(mpcp_valid),
-      .mpcp_ready(mpcp_ready),
-      .host_beat (host_beat),
-      .host_valid(host_valid),
-      .host_ready(host_ready),
-      .data_beat (rd_beat),
-      .data_valid(rd_valid),
-      .data_ready(rd_ready),
-      .mac_beat  (mac_beat),
-      .mac_valid (mac_valid),
-      .mac_ready (mac_ready),
-      .gate_late (gate_late),
-      .late_evt  (late_evt),
-      .late_llid (late_llid)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .core_ready   (core_ready),
+      .now_tq       (now.tq),
+      .now_phase    (now.phase),
+      .now_loaded   (now_loaded),
+      .mpcp_beat    (mpcp_beat),
+      .mpcp_valid   (mpcp_valid),
+      .mpcp_ready   (mpcp_ready),
+      .host_beat    (host_beat),
+      .host_valid   (host_valid),
+      .host_ready   (host_ready),
+      .data_beat    (rd_beat),
+      .data_valid   (rd_valid),
+      .data_ready   (rd_ready),
+      .mac_beat     (mac_beat),
+      .mac_valid    (mac_valid),
+      .mac_ready    (mac_ready),
+      .gate_late    (gate_late),
+      .late_evt     (late_evt),
+      .late_llid    (late_llid),
+      .data_ok      (data_ok),
+      .data_alone   (data_alone),
+      .data_busy    (data_busy),
+      .control_start(control_start)
+  );
+
+  // Announcements to gep_crypt
+
+  logic req_open;
+
+  gep_dss_ann u_ann (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (rd_req_valid),
+      .req_ready    (rd_req_ready),
+      .req_llid     (rd_req.llid),
+      .req_open     (req_open),
+      .rd_done      (rd_done),
+      .rd_valid     (rd_valid),
+      .data_alone   (data_alone),
+      .data_busy    (data_busy),
+      .control_start(control_start),
+      .data_ok      (data_ok),
+      .crypt_ann    (crypt_ann),
+      .crypt_cancel (crypt_cancel)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -266,10 +295,6 @@ module gep_dss
 
   logic in_service;
 
-  // Cancel the announcement of a read that found its queue empty
-  assign crypt_cancel.valid = rd_done.valid && (rd_done.bytes == '0);
-  assign crypt_cancel.llid  = rd_done.llid;
-
   gep_dss_visit #(
       .LLIDS(LLIDS),
       .IDX_W(IDX_W)
@@ -281,7 +306,7 @@ module gep_dss
       .rd_req_valid  (rd_req_valid),
       .rd_req_ready  (rd_req_ready),
       .rd_done       (rd_done),
-      .crypt_ann     (crypt_ann),
+      .req_open      (req_open),
       .bypass_valid  (bypass_valid),
       .bypass_idx    (bypass_idx),
       .ne_head       (ne_head),
@@ -471,6 +496,16 @@ module gep_dss
   // Check that every announcement names a queue the scheduler can serve
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) crypt_ann.valid |-> crypt_ann.llid == LLID_BCAST
       || 32'(crypt_ann.llid) < LLIDS);
+
+  // Check that a data frame is selected under the announcement of its own LLID
+  gep_llid_t announced_llid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) announced_llid <= '0;
+    else if (crypt_ann.valid) announced_llid <= crypt_ann.llid;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) data_alone && data_ok |-> rd_beat.llid == announced_llid);
 `endif
 
 endmodule

@@ -29,7 +29,13 @@ module gep_dss_tx
 
     output gep_gate_late_t gate_late,
     output logic           late_evt,
-    output gep_llid_t      late_llid
+    output gep_llid_t      late_llid,
+
+    // Announcement state
+    input  logic data_ok,
+    output logic data_alone,
+    output logic data_busy,
+    output logic control_start
 );
 
   typedef enum logic [2:0] {
@@ -91,6 +97,11 @@ module gep_dss_tx
     endcase
   end
 
+  // Report a boundary at which only data is offered, and the start of a control frame
+  assign data_alone = (sel == TX_IDLE) && core_ready && !mpcp_valid && !host_valid && data_valid;
+  assign data_busy = (sel == TX_DATA);
+  assign control_start = mac_valid && mac_ready && mac_beat.beat.sof && (sel == TX_MPCP || sel == TX_HOST);
+
   // Choose the next frame's source at each boundary
   logic taken_eof;
 
@@ -130,7 +141,7 @@ module gep_dss_tx
           end
         end else if (host_valid) begin
           sel <= TX_HOST;
-        end else if (data_valid) begin
+        end else if (data_valid && data_ok) begin
           sel <= TX_DATA;
         end
       end else if (gate_hold && late_q && mpcp_valid) begin
@@ -184,8 +195,8 @@ module gep_dss_tx
   )));
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sel == TX_IDLE && core_ready && !mpcp_valid
       && host_valid |=> sel == TX_HOST);
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sel == TX_IDLE && core_ready && !mpcp_valid
-      && !host_valid && data_valid |=> sel == TX_DATA);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) data_alone && data_ok |=> sel == TX_DATA);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) data_alone && !data_ok |=> sel == TX_IDLE);
 
   // Check that frames reach the MAC whole, one source at a time
   logic mac_in_frame;

@@ -16,7 +16,7 @@ module gep_dss_visit
     output logic             rd_req_valid,
     input  logic             rd_req_ready,
     input  gep_dsq_rd_done_t rd_done,
-    output gep_llid_msg_t    crypt_ann,
+    input  logic             req_open,
 
     // List step
     input  logic                  bypass_valid,
@@ -319,7 +319,13 @@ module gep_dss_visit
   assign take_offer = bypass_valid || (nxt_valid && !nxt_blocked && (!nxt_spent || take_spent))
       || (!nxt_valid && pf_bypass && !cur_from_pf && (pf == PF_START || pf == PF_LOAD));
   assign take_any = take_slot && take_offer;
-  assign rd_req_valid = rq_valid || take_any;
+
+  // Raise a request only while no frame requested before waits for its selection. The gate holds
+  // from then until a request is taken, so a raised request is never withdrawn.
+  logic req_taken;
+
+  assign rd_req_valid = (rq_valid || take_any) && req_open;
+  assign req_taken = rd_req_valid && rd_req_ready;
 
   // Select the LLID from registers alone. A free prefetch slot leaves only the bypass to take, and
   // the late visit end and bypass decide only whether the request is valid.
@@ -329,10 +335,6 @@ module gep_dss_visit
     else if (nxt_valid) rd_req.llid = to_llid(nxt_idx);
     else rd_req.llid = to_llid(pf_idx);
   end
-
-  // Announce every data frame as its read is requested
-  assign crypt_ann.valid = rd_req_valid && rd_req_ready;
-  assign crypt_ann.llid  = rd_req.llid;
 
   // Compute the calendar offset from the token debt
   logic signed [TOKENS_W-1:0] take_tokens;
@@ -398,7 +400,7 @@ module gep_dss_visit
       ret_owes          <= 1'b0;
       ret_product       <= '0;
     end else begin
-      if (rq_valid && rd_req_ready) rq_valid <= 1'b0;
+      if (rq_valid && req_taken) rq_valid <= 1'b0;
       if (start_req && start_grant && cur_start_pending) cur_start_pending <= 1'b0;
 
       // Latch the end of a frame
@@ -469,7 +471,7 @@ module gep_dss_visit
         cur_idx           <= bypass_idx;
         cur_ready         <= 1'b0;
         cur_start_pending <= 1'b1;
-        rq_valid          <= !rd_req_ready;
+        rq_valid          <= !req_taken;
         rq_idx            <= bypass_idx;
         sch               <= SCH_SEND;
       end else if (take_loaded) begin
@@ -479,7 +481,7 @@ module gep_dss_visit
         cur_state   <= nxt_state;
         cur_shaping <= nxt_shaping;
         nxt_valid   <= 1'b0;
-        rq_valid    <= !rd_req_ready;
+        rq_valid    <= !req_taken;
         rq_idx      <= nxt_idx;
         sch         <= SCH_SEND;
         if (nxt_spent) cur_state.deficit <= visit_quantum(nxt_shaping.quantum);
@@ -488,7 +490,7 @@ module gep_dss_visit
         cur_idx     <= pf_idx;
         cur_ready   <= 1'b0;
         cur_from_pf <= 1'b1;
-        rq_valid    <= !rd_req_ready;
+        rq_valid    <= !req_taken;
         rq_idx      <= pf_idx;
         sch         <= SCH_SEND;
       end
@@ -677,8 +679,8 @@ module gep_dss_visit
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) sch == SCH_DECIDE |-> decide_spent == (cur_state.deficit <= 0)
       && decide_blocked == (shaped && cur_state.tokens < 0));
 
-  // Check that one announcement goes out per request, with the queue it names
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) crypt_ann.valid |-> rd_req_valid && crypt_ann.llid == rd_req.llid);
+  // Check that a held request waits only for the gate
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rq_valid && !req_open |=> rq_valid);
 `endif
 
 endmodule

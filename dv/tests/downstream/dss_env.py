@@ -37,6 +37,11 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+class Cycle:
+    def __init__(self, **fields):
+        self.__dict__.update(fields)
+
+
 class Sent:
     def __init__(self, kind, llid, nbytes, start, extra=None):
         self.kind = kind
@@ -62,9 +67,17 @@ class DssBench(CycleBench):
         self.feed = None
         self.ne_pending = []
         self.serving = None
-        self.beats_left = 0
-        self.beat_index = 0
+        self.reads = []
         self.done_delay = []
+        # The buffer offers a first beat 3 cycles after its request at the earliest. With
+        # done_after set, rd_done comes that many cycles after the request, ahead of the beats.
+        self.first_beat_delay = 3
+        self.first_beat_delays = []
+        self.empty_delay = 2
+        self.done_after = None
+        self.cancels = []
+        self.tracing = False
+        self.trace = []
         self.requests = []
         self.req_ready = 0
         # Control sources
@@ -82,6 +95,8 @@ class DssBench(CycleBench):
         self.mac_ready = 0
         self.out = []
         self.out_cur = None
+        self.mac_shown = []
+        self.sof_shown = False
         self.gate_late = []
         self.cnt_events = []
         self.irqs = []
@@ -167,12 +182,13 @@ class DssBench(CycleBench):
         self.req_ready = 1 if self.serving is None and not self.done_delay else 0
         dut.rd_req_ready.value = self.req_ready
 
-        # Frame beats
-        if self.serving is not None and self.beats_left > 0:
-            llid, nbytes = self.serving
+        # Frame beats, in the order of the requests
+        head = self.reads[0] if self.reads else None
+        if head is not None and self.cycle >= head["first"]:
+            llid, nbytes = head["llid"], head["nbytes"]
             total = (nbytes + 3) // 4
-            index = total - self.beats_left
-            last = self.beats_left == 1
+            index = total - head["left"]
+            last = head["left"] == 1
             dut.rd_data.value = self._beat_word(TAG_DATA, index, llid)
             dut.rd_keep.value = ((1 << (nbytes - 4 * index)) - 1) if last else 0xF
             dut.rd_sof.value = 1 if index == 0 else 0
@@ -185,6 +201,13 @@ class DssBench(CycleBench):
         # Frame done, or an empty queue answered
         if self.done_delay and self.done_delay[0][0] <= self.cycle:
             _, llid, nbytes, empty = self.done_delay.pop(0)
+            if empty is None:
+                # An early rd_done ends the read here, ahead of its beats
+                self.queues[llid].pop(0)
+                if self.feed:
+                    self.feed(self, llid)
+                empty = 0 if self.queues[llid] else 1
+                self.serving = None
             self.done_sent.append((self.cycle, llid, nbytes, empty))
             dut.rd_done_valid.value = 1
             dut.rd_done_llid.value = llid
@@ -239,6 +262,8 @@ class DssBench(CycleBench):
     def _sample(self):
         dut = self.dut
         now = self.cycle
+        if self.tracing:
+            self._trace(now)
         if val(dut.rd_req_valid):
             self.req_seen.append(now)
         if val(dut.rd_req_valid) and self.req_ready:
@@ -248,18 +273,25 @@ class DssBench(CycleBench):
             if queue:
                 nbytes = queue[0]
                 self.serving = (llid, nbytes)
-                self.beats_left = (nbytes + 3) // 4
+                delay = self.first_beat_delays.pop(0) if self.first_beat_delays else self.first_beat_delay
+                self.reads.append({"llid": llid, "nbytes": nbytes, "left": (nbytes + 3) // 4,
+                                   "first": now + delay, "request": now})
+                if self.done_after is not None:
+                    self.done_delay.append((now + self.done_after, llid, nbytes, None))
             else:
-                self.done_delay.append((now + 2, llid, 0, 1))
+                self.done_delay.append((now + self.empty_delay, llid, 0, 1))
         if val(dut.rd_valid) and val(dut.rd_ready):
-            self.beats_left -= 1
-            if self.beats_left == 0:
-                llid, nbytes = self.serving
-                self.queues[llid].pop(0)
-                if self.feed:
-                    self.feed(self, llid)
-                self.done_delay.append((now + 1, llid, nbytes, 0 if self.queues[llid] else 1))
-                self.serving = None
+            head = self.reads[0]
+            head["left"] -= 1
+            if head["left"] == 0:
+                self.reads.pop(0)
+                if self.done_after is None:
+                    llid, nbytes = head["llid"], head["nbytes"]
+                    self.queues[llid].pop(0)
+                    if self.feed:
+                        self.feed(self, llid)
+                    self.done_delay.append((now + 1, llid, nbytes, 0 if self.queues[llid] else 1))
+                    self.serving = None
         if self.mpcp_cur is not None and val(dut.mpcp_valid) and val(dut.mpcp_ready):
             self.mpcp_cur[4] += 1
             if self.mpcp_cur[4] == (self.mpcp_cur[0] + 3) // 4:
@@ -268,8 +300,16 @@ class DssBench(CycleBench):
             self.host_cur[1] += 1
             if self.host_cur[1] == (self.host_cur[0] + 3) // 4:
                 self.host_cur = None
+        # First cycle in which each frame's sof is offered to the MAC, the clock after its selection
+        if not (val(dut.mac_valid) and val(dut.mac_sof)):
+            self.sof_shown = False
+        elif not self.sof_shown:
+            self.mac_shown.append((now, val(dut.mac_data_frame)))
+            self.sof_shown = True
         if val(dut.mac_valid) and self.mac_ready:
             data = val(dut.mac_data)
+            if val(dut.mac_sof):
+                self.sof_shown = False
             if val(dut.mac_sof):
                 self.check(self.out_cur is None, f"cycle {now}: sof inside a frame on the MAC side")
                 tag = data >> 24
@@ -288,6 +328,8 @@ class DssBench(CycleBench):
                     self.mac_gap_left = self.mac_gap
         if val(dut.crypt_ann_valid):
             self.announcements.append((now, val(dut.crypt_ann_llid)))
+        if val(dut.crypt_cancel_valid):
+            self.cancels.append((now, val(dut.crypt_cancel_llid)))
         if val(dut.gate_late_valid):
             self.gate_late.append((now, val(dut.gate_late_slot), val(dut.gate_late_llid)))
         if val(dut.cnt_valid):
@@ -296,6 +338,30 @@ class DssBench(CycleBench):
             self.irqs.append(now)
         for hook in self.on_cycle:
             hook(self)
+
+    def _trace(self, now):
+        """Keep what the announcement rules look at, one entry a cycle."""
+        dut = self.dut
+        mac_take = val(dut.mac_valid) and self.mac_ready
+        self.trace.append(Cycle(
+            cycle=now,
+            core_ready=val(dut.core_ready),
+            take=val(dut.rd_req_llid) if val(dut.rd_req_valid) and self.req_ready else None,
+            empty_read=val(dut.rd_done_valid) and val(dut.rd_done_bytes) == 0,
+            first_beat=val(dut.rd_valid) and val(dut.rd_sof),
+            first_llid=val(dut.rd_llid),
+            mpcp_valid=val(dut.mpcp_valid),
+            host_valid=val(dut.host_valid),
+            mpcp_end=val(dut.mpcp_valid) and val(dut.mpcp_ready) and val(dut.mpcp_eof),
+            host_end=val(dut.host_valid) and val(dut.host_ready) and val(dut.host_eof),
+            data_end=val(dut.rd_valid) and val(dut.rd_ready) and val(dut.rd_eof),
+            gate_late=val(dut.gate_late_valid),
+            control_start=mac_take and val(dut.mac_sof) and not val(dut.mac_data_frame),
+            data_shown=val(dut.mac_valid) and val(dut.mac_sof) and val(dut.mac_data_frame),
+            data_start=mac_take and val(dut.mac_sof) and val(dut.mac_data_frame),
+            mac_llid=val(dut.mac_llid),
+            ann=val(dut.crypt_ann_llid) if val(dut.crypt_ann_valid) else None,
+            cancel=val(dut.crypt_cancel_llid) if val(dut.crypt_cancel_valid) else None))
 
     # Configuration bus
 
@@ -385,3 +451,198 @@ class DrrModel:
         for _, frames in self.visits:
             flags += [index > 0 for index in range(len(frames))]
         return flags
+
+
+# A data frame is selected no earlier than this many clocks after its announcement, so that its
+# Start word reaches gep_crypt 5 clocks after it: one clock to the sof handshake at the earliest
+# and one through gep_mac's output register
+ANNOUNCE_LEAD = 5
+SELECT_TO_START = 2
+SELECT_AGE = ANNOUNCE_LEAD - SELECT_TO_START
+FIRST_BEAT_WAIT = 16
+
+
+class AnnouncementModel:
+    """The announcement rules of gep_dss replayed over a bench trace.
+
+    The requests taken, the gep_dsq answers, the control sources and the MAC handshakes are taken
+    from the trace. From them the model decides, clock by clock, when a frame is announced, when
+    an announcement is cancelled and when a data frame may be selected, and the run is compared
+    with those decisions. The selection follows the source order MPCP, host, data at a frame
+    boundary, and a GATE counts as discarded where gate_late follows its selection.
+    """
+
+    def __init__(self, trace):
+        self.trace = trace
+        self.announced = []
+        self.cancelled = []
+        self.selected = []
+        self.errors = []
+        self.causes = {"empty": 0, "start": 0, "timeout": 0}
+
+    def error(self, cycle, text):
+        self.errors.append(f"cycle {cycle}: {text}")
+
+    def run(self):
+        sel = "idle"
+        frame = None
+        due = None
+        for index, now in enumerate(self.trace):
+            cycle = now.cycle
+            following = self.trace[index + 1] if index + 1 < len(self.trace) else None
+            cancels = []
+            anns = []
+
+            # A cancel decided in the clock before
+            if due is not None:
+                cancels.append(due)
+                due = None
+
+            # One request waits for its selection at a time
+            if now.take is not None and frame is not None and not now.empty_read:
+                self.error(cycle, f"request for {now.take:#x} taken while {frame['llid']:#x} waits")
+
+            # Empty read: cancel at once if live, and the frame is gone
+            if now.empty_read and frame is not None:
+                if frame["live"]:
+                    cancels.append(frame["llid"])
+                    self.causes["empty"] += 1
+                frame = None
+
+            # Announce the frame whose read is taken
+            if now.take is not None:
+                frame = {"llid": now.take, "live": True, "at": cycle, "offered": False}
+                anns.append(now.take)
+
+            boundary = sel == "idle" and now.core_ready
+            alone = boundary and not now.mpcp_valid and not now.host_valid and now.first_beat
+            if frame is not None and sel != "data" and now.first_beat and cycle > frame["at"]:
+                frame["offered"] = True
+
+            # Announce a cancelled frame again once its first beat waits alone
+            if frame is not None and not frame["live"] and now.take is None and alone \
+                    and not now.empty_read:
+                frame.update(live=True, at=cycle)
+                anns.append(frame["llid"])
+
+            # A control frame start cancels a live announcement, or one made in its clock
+            timeout = (frame is not None and frame["live"] and cycle - frame["at"] == FIRST_BEAT_WAIT
+                       and not frame["offered"] and not now.empty_read)
+            if frame is not None and frame["live"] and (now.control_start or timeout):
+                due = frame["llid"]
+                frame["live"] = False
+                self.causes["start" if now.control_start else "timeout"] += 1
+
+            # Select a data frame only at its lead
+            select = (alone and frame is not None and frame["live"]
+                      and cycle - frame["at"] >= SELECT_AGE)
+            if select:
+                if now.first_llid != frame["llid"]:
+                    self.error(cycle, f"frame of {now.first_llid:#x} offered under {frame['llid']:#x}")
+                self.selected.append((cycle, frame["llid"]))
+                frame = None
+
+            for llid in anns:
+                self.announced.append((cycle, llid))
+            for llid in cancels:
+                self.cancelled.append((cycle, llid))
+
+            # Follow the selection register
+            if sel == "idle":
+                if now.core_ready and now.mpcp_valid:
+                    late = following is not None and following.gate_late
+                    sel = "discard" if late else "mpcp"
+                elif now.core_ready and now.host_valid:
+                    sel = "host"
+                elif select:
+                    sel = "data"
+            elif sel == "mpcp":
+                if following is not None and following.gate_late:
+                    sel = "discard"
+                elif now.mpcp_end:
+                    sel = "idle"
+            elif sel == "discard" and now.mpcp_end:
+                sel = "idle"
+            elif sel == "host" and now.host_end:
+                sel = "idle"
+            elif sel == "data" and now.data_end:
+                sel = "idle"
+        return self
+
+    def observed(self):
+        announced = [(t.cycle, t.ann) for t in self.trace if t.ann is not None]
+        cancelled = [(t.cycle, t.cancel) for t in self.trace if t.cancel is not None]
+        shown = [t.cycle - 1 for t, before in zip(self.trace[1:], self.trace)
+                 if t.data_shown and not before.data_shown]
+        return announced, cancelled, shown
+
+    def compare(self, bench):
+        """Check the run against the model and log what it saw."""
+        announced, cancelled, shown = self.observed()
+        for error in self.errors:
+            bench.check(False, error)
+        for name, got, want in (("announcements", announced, self.announced),
+                                ("cancels", cancelled, self.cancelled),
+                                ("data selections", shown, [cycle for cycle, _ in self.selected])):
+            first = next((i for i, (a, b) in enumerate(zip(got, want)) if a != b), None)
+            if first is None and len(got) != len(want):
+                first = min(len(got), len(want))
+            bench.check(first is None, f"{name} depart from the rules at entry {first}: got "
+                                       f"{got[first:first + 3] if first is not None else ''}, the rules give "
+                                       f"{want[first:first + 3] if first is not None else ''}")
+        bench.log.info(f"{len(announced)} announcements, {len(cancelled)} cancels "
+                       f"({self.causes}), {len(shown)} data selections, as the rules give")
+
+
+def crypt_view(trace):
+    """Replay the announcements and cancels as gep_crypt takes them, and pair the data frames with
+    them in order. A cancel takes the youngest announcement not cancelled and not yet met by its
+    frame, made before the cancel's clock. Returns the faults found."""
+    held = []
+    errors = []
+    must_cancel = []
+    for now in trace:
+        cycle = now.cycle
+        if now.cancel is not None:
+            target = next((entry for entry in reversed(held) if not entry["cancelled"]
+                           and entry["at"] < cycle), None)
+            if target is None:
+                errors.append(f"cycle {cycle}: cancel of {now.cancel:#x} with no announcement to cancel")
+            elif target["llid"] != now.cancel:
+                errors.append(f"cycle {cycle}: cancel of {now.cancel:#x} meets the announcement of "
+                              f"{target['llid']:#x}")
+            else:
+                target["cancelled"] = True
+        for entry in must_cancel:
+            if not entry["cancelled"]:
+                errors.append(f"cycle {cycle}: the announcement of {entry['llid']:#x} made at "
+                              f"{entry['at']} was passed by a control frame and not cancelled")
+        must_cancel = []
+        if now.ann is not None:
+            held.append({"at": cycle, "llid": now.ann, "cancelled": False})
+        if now.control_start:
+            must_cancel = [entry for entry in held if not entry["cancelled"]]
+        if now.data_start:
+            live = [entry for entry in held if not entry["cancelled"]]
+            if not live:
+                errors.append(f"cycle {cycle}: data frame of {now.mac_llid:#x} with no announcement")
+                continue
+            entry = live[0]
+            lead = cycle + 1 - entry["at"]
+            if entry["llid"] != now.mac_llid:
+                errors.append(f"cycle {cycle}: data frame of {now.mac_llid:#x} meets the announcement "
+                              f"of {entry['llid']:#x}")
+            if lead < ANNOUNCE_LEAD:
+                errors.append(f"cycle {cycle}: Start word {lead} clocks after its announcement at "
+                              f"gep_crypt, {ANNOUNCE_LEAD} needed")
+            del held[:held.index(entry) + 1]
+    return errors
+
+
+def check_announcements(bench):
+    """Check a traced run against the announcement rules and against gep_crypt's view of it."""
+    model = AnnouncementModel(bench.trace).run()
+    model.compare(bench)
+    for error in crypt_view(bench.trace)[:5]:
+        bench.check(False, error)
+    return model

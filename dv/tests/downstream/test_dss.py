@@ -2,8 +2,9 @@
 
 import cocotb
 
-from dss_env import (BCAST, CNT_DSS_GATE_LATE, REG_CAL_SHIFT, REG_STATUS, REG_SWEEP_INTERVAL,
-                     STAMP_TQ, TBL_LINKS, TBL_SERVICE, TBL_SHAPING, DrrModel, DssBench, shaping_word,
+from dss_env import (ANNOUNCE_LEAD, BCAST, CNT_DSS_GATE_LATE, FIRST_BEAT_WAIT, REG_CAL_SHIFT,
+                     REG_STATUS, REG_SWEEP_INTERVAL, SELECT_AGE, STAMP_TQ, TBL_LINKS,
+                     TBL_SERVICE, TBL_SHAPING, DrrModel, DssBench, check_announcements, shaping_word,
                      val)
 
 
@@ -375,7 +376,7 @@ async def test_dss_r4_flushed_llid(dut):
 
 
 async def idle(bench, limit=5000):
-    await bench.wait_for(lambda: bench.serving is None and not bench.done_delay
+    await bench.wait_for(lambda: bench.serving is None and not bench.done_delay and not bench.reads
                          and not any(bench.queues.values()) and not bench.ne_pending,
                          limit, "an idle buffer")
     await bench.clocks(40)
@@ -473,8 +474,8 @@ async def test_dss_bypass_meets_visit_end(dut):
 
 
 def idle_now(bench):
-    return bench.serving is None and not bench.done_delay and not any(bench.queues.values()) \
-        and not bench.ne_pending
+    return bench.serving is None and not bench.done_delay and not bench.reads \
+        and not any(bench.queues.values()) and not bench.ne_pending
 
 
 @cocotb.test()
@@ -637,10 +638,12 @@ async def test_dss_bypass_meets_retirement(dut):
 
 @cocotb.test()
 async def test_dss_crypt_announce(dut):
-    """Every data frame is announced once, in the cycle its read request is taken and in the
-    order frames reach the MAC; MPCPDUs and host frames are not announced, and only data beats
-    carry the data flag."""
+    """Every data frame is announced in the cycle its read request is taken, and again only where
+    a control frame passed it; gep_crypt pairs every data frame with a live announcement of its
+    LLID at the lead; MPCPDUs and host frames are not announced, and only data beats carry the
+    data flag."""
     bench = await bench_up(dut)
+    bench.tracing = True
     rng = bench.rng
     bench.mac_ready_prob = 0.7
     llids = (1, 7, BCAST)
@@ -658,14 +661,16 @@ async def test_dss_crypt_announce(dut):
     data = [s for s in bench.out if s.kind == "data"]
     control = [s for s in bench.out if s.kind != "data"]
     bench.log.info(f"{len(data)} data frames, {len(control)} control frames, "
-                   f"{len(bench.announcements)} announcements")
+                   f"{len(bench.announcements)} announcements, {len(bench.cancels)} cancels")
     bench.check(len(control) > 10, f"only {len(control)} control frames")
-    bench.check(bench.announcements == bench.requests,
+    request_cycles = {cycle for cycle, _ in bench.requests}
+    first = [entry for entry in bench.announcements if entry[0] in request_cycles]
+    bench.check(first == bench.requests,
                 f"announcements differ from the taken requests: first "
-                f"{next(((a, r) for a, r in zip(bench.announcements, bench.requests) if a != r), None)}, "
-                f"{len(bench.announcements)} against {len(bench.requests)}")
-    bench.check([l for _, l in bench.announcements] == [s.llid for s in data],
-                "announcement order differs from the data frames at the MAC")
+                f"{next(((a, r) for a, r in zip(first, bench.requests) if a != r), None)}, "
+                f"{len(first)} against {len(bench.requests)}")
+    model = check_announcements(bench)
+    bench.check(model.causes["start"] > 0, "no control frame passed an announced frame")
     bad_data = [s.start for s in data if set(s.data_flags) != {1}]
     bad_control = [(s.kind, s.start) for s in control if set(s.data_flags) != {0}]
     bench.check(not bad_data, f"data frames without the data flag on every beat at {bad_data[:5]}")
@@ -949,4 +954,286 @@ async def test_dss_gate_late_in_gap(dut):
         judged = history[cycle - 1]
         slack = ((deadline - judged - STAMP_TQ + (1 << 31)) & 0xFFFFFFFF) - (1 << 31)
         bench.check(slack < 0, f"the GATE of slot {slot} was discarded with {slack} TQ to spare")
+    bench.finish()
+
+
+# Announcements to gep_crypt
+
+async def traced(dut):
+    bench = await bench_up(dut, watchdog=40000)
+    bench.tracing = True
+    return bench
+
+
+async def request_of(bench, llid, nbytes, first_beat=None):
+    """Queue one frame and return the cycle in which its read request is taken."""
+    mark = len(bench.requests)
+    if first_beat is not None:
+        bench.first_beat_delays.append(first_beat)
+    bench.add(llid, nbytes)
+    await bench.wait_for(lambda: len(bench.requests) > mark, 200, f"the request of {llid:#x}")
+    return bench.requests[mark][0]
+
+
+async def drained(bench):
+    await bench.wait_for(lambda: idle_now(bench) and not bench.mpcp_frames and bench.mpcp_cur is None
+                         and not bench.host_frames and bench.host_cur is None
+                         and bench.out_cur is None, 5000, "every frame")
+    await bench.clocks(30)
+
+
+def selections(bench):
+    """Cycles in which data frames were selected: the clock before each first offer to the MAC."""
+    return [cycle - 1 for cycle, data in bench.mac_shown if data]
+
+
+async def passed_by(dut, kind):
+    """A frame whose first beat comes late is passed by a control frame offered after its request."""
+    bench = await traced(dut)
+    announced = await request_of(bench, 3, 400, first_beat=8)
+    if kind == "mpcp":
+        bench.mpcp(64, llid=9, deadline=None, slot=0)
+    else:
+        bench.host(64)
+    await drained(bench)
+    control = next(s for s in bench.out if s.kind == kind)
+    data = next(s for s in bench.out if s.kind == "data")
+    again = control.end + 1
+    bench.log.info(f"announced at {announced}, {kind} frame from {control.start} to {control.end}, "
+                   f"data frame at {data.start}")
+    bench.check(bench.cancels == [(control.start + 1, 3)],
+                f"cancels {bench.cancels}, the {kind} start at {control.start} gives one at {control.start + 1}")
+    bench.check(bench.announcements == [(announced, 3), (again, 3)],
+                f"announcements {bench.announcements}, the rules give {[(announced, 3), (again, 3)]}")
+    bench.check(selections(bench) == [again + SELECT_AGE],
+                f"data selected at {selections(bench)}, the lead gives {again + SELECT_AGE}")
+    bench.check(data.start + 1 - again >= ANNOUNCE_LEAD, f"Start {data.start + 1 - again} clocks after it")
+    check_announcements(bench)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_ann_passed_by_mpcp(dut):
+    """An MPCPDU that starts ahead of an announced frame cancels the announcement a clock later,
+    and the frame is announced again at the next boundary and selected at the lead."""
+    await passed_by(dut, "mpcp")
+
+
+@cocotb.test()
+async def test_dss_ann_passed_by_host(dut):
+    """A host frame that starts ahead of an announced frame cancels it the same way."""
+    await passed_by(dut, "host")
+
+
+@cocotb.test()
+async def test_dss_ann_made_while_control_waits(dut):
+    """A host frame selected at a boundary waits out the MAC's gap, and the next data frame is
+    announced in that wait: its start still cancels the announcement."""
+    bench = await traced(dut)
+    bench.mac_gap = 40
+    bench.add(3, 200)
+    bench.add(3, 200)
+    await bench.wait_for(lambda: bench.out_cur is not None and bench.out_cur.kind == "data", 500,
+                         "the first data frame")
+    bench.host(64)
+    await drained(bench)
+    host = next(s for s in bench.out if s.kind == "host")
+    host_selected = next(cycle - 1 for cycle, data in bench.mac_shown if not data)
+    second = bench.requests[1][0]
+    bench.log.info(f"host frame selected at {host_selected}, started at {host.start}; second data "
+                   f"frame announced at {second}")
+    bench.check(host_selected < second < host.start,
+                f"the announcement at {second} is not inside the host frame's wait "
+                f"({host_selected} to {host.start})")
+    bench.check(bench.cancels == [(host.start + 1, 3)],
+                f"cancels {bench.cancels}, the host start gives one at {host.start + 1}")
+    bench.check([cycle for cycle, _ in bench.announcements][-1] == host.end + 1,
+                f"announcements {bench.announcements}, again at {host.end + 1}")
+    check_announcements(bench)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_ann_late_gate_discarded(dut):
+    """A late GATE discarded ahead of an announced frame sends nothing and cancels nothing."""
+    bench = await traced(dut)
+    bench.allow_late = True
+    announced = await request_of(bench, 3, 300, first_beat=8)
+    bench.mpcp(64, llid=9, deadline=(bench.tq - 5) & 0xFFFFFFFF, slot=33)
+    await drained(bench)
+    gate_end = next(t.cycle for t in bench.trace if t.mpcp_end)
+    bench.check([slot for _, slot, _ in bench.gate_late] == [33], f"GATEs discarded {bench.gate_late}")
+    bench.check(bench.cancels == [], f"cancels {bench.cancels} for a GATE that sent nothing")
+    bench.check(bench.announcements == [(announced, 3)], f"announcements {bench.announcements}")
+    bench.check(selections(bench) == [gate_end + 1],
+                f"data selected at {selections(bench)}, the boundary after the GATE is {gate_end + 1}")
+    check_announcements(bench)
+    bench.finish()
+
+
+async def flushed_request(bench, llid):
+    """Queue a frame and take it back once its nonempty is out, so that the read finds the queue
+    empty; return the cycle of the request."""
+    mark = len(bench.requests)
+
+    def flush(b):
+        if b.nonempty_sent and b.nonempty_sent[-1][1] == llid:
+            b.queues[llid].clear()
+            b.on_cycle.remove(flush)
+
+    bench.on_cycle.append(flush)
+    bench.add(llid, 100)
+    await bench.wait_for(lambda: len(bench.requests) > mark, 200, "the request")
+    return bench.requests[mark][0]
+
+
+@cocotb.test()
+async def test_dss_ann_empty_read(dut):
+    """A read answered with 0 bytes cancels its announcement in the clock of that rd_done."""
+    bench = await traced(dut)
+    bench.empty_delay = 8
+    announced = await flushed_request(bench, 5)
+    await drained(bench)
+    answer = next(cycle for cycle, llid, nbytes, _ in bench.done_sent if llid == 5 and nbytes == 0)
+    bench.check(bench.announcements == [(announced, 5)], f"announcements {bench.announcements}")
+    bench.check(bench.cancels == [(answer, 5)], f"cancels {bench.cancels}, the empty read is at {answer}")
+    check_announcements(bench)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_ann_empty_read_after_cancel(dut):
+    """An empty read whose announcement a control frame start or the first-beat timeout has
+    already cancelled gives no second cancel and no new announcement."""
+    bench = await traced(dut)
+
+    # A control frame starts right after the announcement
+    bench.empty_delay = 8
+    announced = await flushed_request(bench, 5)
+    bench.mpcp(64, llid=9, deadline=None, slot=0)
+    await drained(bench)
+    start = next(s.start for s in bench.out if s.kind == "mpcp")
+    answer = next(cycle for cycle, llid, nbytes, _ in bench.done_sent if nbytes == 0)
+    bench.log.info(f"announced at {announced}, MPCPDU start at {start}, empty read at {answer}")
+    bench.check(start + 1 < answer, "the MPCPDU did not start before the empty read")
+    bench.check(bench.cancels == [(start + 1, 5)], f"cancels {bench.cancels}, one at {start + 1} only")
+    bench.check(bench.announcements == [(announced, 5)], f"announcements {bench.announcements}")
+
+    # The first beat times out before the empty answer
+    bench.empty_delay = FIRST_BEAT_WAIT + 4
+    marks = (len(bench.cancels), len(bench.announcements))
+    announced = await flushed_request(bench, 6)
+    await drained(bench)
+    bench.check(bench.cancels[marks[0]:] == [(announced + FIRST_BEAT_WAIT + 1, 6)],
+                f"cancels {bench.cancels[marks[0]:]}, the timeout gives one at "
+                f"{announced + FIRST_BEAT_WAIT + 1}")
+    bench.check(bench.announcements[marks[1]:] == [(announced, 6)],
+                f"announcements {bench.announcements[marks[1]:]}")
+    check_announcements(bench)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_ann_first_beat_timeout(dut):
+    """A first beat offered 16 clocks after the announcement keeps it; one offered later finds it
+    cancelled in the 17th clock, and the frame is announced again with the beat and selected at
+    the lead."""
+    bench = await traced(dut)
+    for delay in (FIRST_BEAT_WAIT, FIRST_BEAT_WAIT + 1, 30):
+        marks = (len(bench.cancels), len(bench.announcements), len(selections(bench)))
+        announced = await request_of(bench, 3, 200, first_beat=delay)
+        await drained(bench)
+        offered = announced + delay
+        if delay <= FIRST_BEAT_WAIT:
+            cancels, announcements, selected = [], [(announced, 3)], [offered]
+        else:
+            cancels = [(announced + FIRST_BEAT_WAIT + 1, 3)]
+            announcements = [(announced, 3), (offered, 3)]
+            selected = [offered + SELECT_AGE]
+        bench.log.info(f"first beat {delay} clocks after the announcement: cancels "
+                       f"{bench.cancels[marks[0]:]}, announcements {bench.announcements[marks[1]:]}")
+        bench.check(bench.cancels[marks[0]:] == cancels, f"delay {delay}: cancels "
+                                                         f"{bench.cancels[marks[0]:]}, the rules give {cancels}")
+        bench.check(bench.announcements[marks[1]:] == announcements,
+                    f"delay {delay}: announcements {bench.announcements[marks[1]:]}, the rules give {announcements}")
+        bench.check(selections(bench)[marks[2]:] == selected,
+                    f"delay {delay}: selected at {selections(bench)[marks[2]:]}, the rules give {selected}")
+    check_announcements(bench)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_ann_lead_after_again(dut):
+    """A frame announced again behind a host frame and a discarded GATE, with the MAC ready at
+    once, starts at gep_crypt exactly the lead after its new announcement."""
+    bench = await traced(dut)
+    bench.allow_late = True
+    await request_of(bench, 3, 300, first_beat=10)
+    bench.host(64)
+    await bench.wait_for(lambda: bench.out_cur is not None and bench.out_cur.kind == "host", 200,
+                         "the host frame")
+    bench.mpcp(64, llid=9, deadline=(bench.tq - 5) & 0xFFFFFFFF, slot=44)
+    await drained(bench)
+    gate_end = next(t.cycle for t in bench.trace if t.mpcp_end)
+    data = next(s for s in bench.out if s.kind == "data")
+    again = bench.announcements[-1][0]
+    bench.log.info(f"GATE discarded until {gate_end}, announced again at {again}, data sof at {data.start}")
+    bench.check(len(bench.gate_late) == 1 and len(bench.cancels) == 1,
+                f"{len(bench.gate_late)} GATEs discarded, cancels {bench.cancels}")
+    bench.check(again == gate_end + 1, f"announced again at {again}, the boundary is {gate_end + 1}")
+    # The Start word reaches gep_crypt a clock after the sof handshake
+    bench.check(data.start + 1 - again == ANNOUNCE_LEAD,
+                f"Start word at gep_crypt {data.start + 1 - again} clocks after the announcement, "
+                f"{ANNOUNCE_LEAD} expected with the MAC ready")
+    check_announcements(bench)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_ann_short_frames_done_first(dut):
+    """Short frames whose rd_done comes before they are selected, behind a long host frame: no
+    request is taken until the frame requested before it is selected."""
+    bench = await traced(dut)
+    bench.done_after = 10
+    bench.host(600)
+    await bench.wait_for(lambda: bench.out_cur is not None and bench.out_cur.kind == "host", 200,
+                         "the host frame")
+    for _ in range(4):
+        bench.add(4, 64)
+    await drained(bench)
+    requests = [cycle for cycle, _ in bench.requests]
+    selected = selections(bench)
+    early = [(request, before) for request, before in zip(requests[1:], selected) if request <= before]
+    bench.log.info(f"requests at {requests}, selections at {selected}, rd_done at "
+                   f"{[cycle for cycle, *_ in bench.done_sent]}")
+    bench.check(len(selected) == 4 and bench.data_out() == [(4, 64)] * 4, f"served {bench.data_out()}")
+    bench.check(not early, f"requests taken before the frame ahead was selected: {early}")
+    check_announcements(bench)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_dss_ann_timing_without_control(dut):
+    """With no control frames every announcement is its request's, nothing is cancelled, and a
+    data frame is selected at the first boundary at which its first beat is offered."""
+    bench = await traced(dut)
+    rng = bench.rng
+    bench.mac_ready_prob = 0.7
+    for _ in range(30):
+        bench.first_beat_delays.append(rng.randint(3, FIRST_BEAT_WAIT))
+        bench.add(rng.choice((1, 7, BCAST)), rng.randint(60, 400))
+        await bench.clocks(rng.randint(0, 60))
+    await drained(bench)
+    bench.check(bench.announcements == bench.requests, "announcements differ from the requests")
+    bench.check(bench.cancels == [], f"cancels {bench.cancels[:4]} with no control frame")
+    offers = [t.cycle for t, before in zip(bench.trace[1:], bench.trace) if t.first_beat and not before.first_beat]
+    ends = [t.cycle for t in bench.trace if t.data_end]
+    expected = []
+    for index, offer in enumerate(offers):
+        expected.append(max(offer, ends[index - 1] + 1) if index else offer)
+    bench.check(selections(bench) == expected,
+                f"selections depart from the first boundary with a first beat: "
+                f"{next(((a, b) for a, b in zip(selections(bench), expected) if a != b), None)}")
+    bench.log.info(f"{len(expected)} data frames selected at the first boundary with their first beat")
+    check_announcements(bench)
     bench.finish()
