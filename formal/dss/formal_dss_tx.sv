@@ -16,7 +16,8 @@ module formal_dss_tx
     input logic                host_valid,
     input gep_tx_beat_t        data_beat,
     input logic                data_valid,
-    input logic                mac_ready
+    input logic                mac_ready,
+    input logic                data_ok
 );
 
   // Reset in the first cycle only
@@ -39,29 +40,36 @@ module formal_dss_tx
   gep_gate_late_t gate_late;
   logic           late_evt;
   gep_llid_t      late_llid;
+  logic           data_alone;
+  logic           data_busy;
+  logic           control_start;
 
   gep_dss_tx u_tx (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .core_ready(core_ready),
-      .now_tq    (now_tq),
-      .now_phase (now_phase),
-      .now_loaded(now_loaded),
-      .mpcp_beat (mpcp_beat),
-      .mpcp_valid(mpcp_valid),
-      .mpcp_ready(mpcp_ready),
-      .host_beat (host_beat),
-      .host_valid(host_valid),
-      .host_ready(host_ready),
-      .data_beat (data_beat),
-      .data_valid(data_valid),
-      .data_ready(data_ready),
-      .mac_beat  (mac_beat),
-      .mac_valid (mac_valid),
-      .mac_ready (mac_ready),
-      .gate_late (gate_late),
-      .late_evt  (late_evt),
-      .late_llid (late_llid)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .core_ready   (core_ready),
+      .now_tq       (now_tq),
+      .now_phase    (now_phase),
+      .now_loaded   (now_loaded),
+      .mpcp_beat    (mpcp_beat),
+      .mpcp_valid   (mpcp_valid),
+      .mpcp_ready   (mpcp_ready),
+      .host_beat    (host_beat),
+      .host_valid   (host_valid),
+      .host_ready   (host_ready),
+      .data_beat    (data_beat),
+      .data_valid   (data_valid),
+      .data_ready   (data_ready),
+      .mac_beat     (mac_beat),
+      .mac_valid    (mac_valid),
+      .mac_ready    (mac_ready),
+      .gate_late    (gate_late),
+      .late_evt     (late_evt),
+      .late_llid    (late_llid),
+      .data_ok      (data_ok),
+      .data_alone   (data_alone),
+      .data_busy    (data_busy),
+      .control_start(control_start)
   );
 
   // Sources hold a beat until it is taken, and start frames with sof
@@ -146,6 +154,7 @@ module formal_dss_tx
   logic mpcp_waiting;
   logic host_waiting;
   logic data_waiting;
+  logic data_allowed;
   logic mpcp_late;
 
   always_ff @(posedge clk) begin
@@ -153,18 +162,20 @@ module formal_dss_tx
     mpcp_waiting <= mpcp_valid;
     host_waiting <= host_valid;
     data_waiting <= data_valid;
+    data_allowed <= data_ok;
     mpcp_late    <= mpcp_beat.has_deadline && signed'(mpcp_beat.deadline - now_tq - STAMP_TQ) < 0;
   end
 
   initial idle_last = 1'b0;
 
-  // An MPCPDU waiting at a boundary goes first, then host frames, then data
+  // An MPCPDU waiting at a boundary goes first, then host frames, then data that the announcement
+  // allows
   always_ff @(posedge clk) begin
     if (rst_n && idle_last && mpcp_waiting)
       assert ((sel == SEL_MPCP && !mpcp_late) || (sel == SEL_DISCARD && mpcp_late));
     if (rst_n && idle_last && !mpcp_waiting && host_waiting) assert (sel == SEL_HOST);
     if (rst_n && idle_last && !mpcp_waiting && !host_waiting && data_waiting)
-      assert (sel == SEL_DATA);
+      assert (sel == (data_allowed ? SEL_DATA : SEL_IDLE));
   end
 
   // Frames reach the MAC whole, one source at a time
@@ -193,6 +204,15 @@ module formal_dss_tx
       assert ((sel == SEL_MPCP && mac_valid && mac_ready)
               || (sel == SEL_DISCARD && late_evt && gate_late.valid && late_llid == mpcp_beat.llid
                   && gate_late.slot == mpcp_beat.slot));
+  end
+
+  // The block reports a lone data boundary, a data frame in progress and a control frame start
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (data_alone == (sel == SEL_IDLE && core_ready && !mpcp_valid && !host_valid && data_valid));
+      assert (data_busy == (sel == SEL_DATA));
+      assert (control_start == (mac_valid && mac_ready && mac_beat.beat.sof && !mac_beat.data));
+    end
   end
 
   // Only the selected source can be inside a frame

@@ -23,7 +23,8 @@ module formal_dss_visit
     input svc_t           res_state,
     input shaping_t       res_shaping,
     input logic           end_grant,
-    input logic     [3:0] cal_shift
+    input logic     [3:0] cal_shift,
+    input logic           req_open
 );
 
   localparam int unsigned LLIDS = 3;
@@ -56,7 +57,6 @@ module formal_dss_visit
   gep_dsq_rd_req_t               rd_req;
   logic                          rd_req_valid;
   gep_dsq_rd_done_t              rd_done;
-  gep_llid_msg_t                 crypt_ann;
   logic                          ne_head_hold;
   logic                          ne_direct_hold;
   logic                          slot_free;
@@ -88,7 +88,7 @@ module formal_dss_visit
       .rd_req_valid  (rd_req_valid),
       .rd_req_ready  (rd_req_ready),
       .rd_done       (rd_done),
-      .crypt_ann     (crypt_ann),
+      .req_open      (req_open),
       .bypass_valid  (bypass_valid),
       .bypass_idx    (bypass_idx),
       .ne_head       ('0),
@@ -191,7 +191,15 @@ module formal_dss_visit
     end
   end
 
+  // The request gate, once open, stays open until a request is taken
+  logic open_last;
+
+  always_ff @(posedge clk) open_last <= rst_n && req_open && !taken;
+
+  initial open_last = 1'b0;
+
   always_comb begin
+    if (open_last) assume (req_open);
     if (!rst_n)
       assume (!bypass_valid && !deq_rsp_valid && !start_grant && !lop_grant && !end_grant);
     if (reading && !rd_done.valid) assume (!rd_req_ready);
@@ -267,14 +275,22 @@ module formal_dss_visit
     if (rst_n && start_grant) assert (owed[start_idx] == '0);
   end
 
-  // One read at a time, for an LLID the visits hold, announced in its own cycle
+  // One read at a time, for an LLID the visits hold, raised only through the gate and held until
+  // taken
+  logic        waiting;
+  gep_llid_t   waiting_llid;
+
   always_ff @(posedge clk) begin
+    waiting      <= rst_n && rd_req_valid && !rd_req_ready;
+    waiting_llid <= rd_req.llid;
     if (rst_n && rd_req_valid) assert (!reading || rd_done.valid);
     if (rst_n && rd_req_valid)
       assert (held[to_idx(rd_req.llid)] || (bypass_valid && (bypass_idx == to_idx(rd_req.llid))));
-    if (rst_n) assert (crypt_ann.valid == taken);
-    if (rst_n && crypt_ann.valid) assert (crypt_ann.llid == rd_req.llid);
+    if (rst_n && rd_req_valid) assert (req_open);
+    if (rst_n && waiting) assert (rd_req_valid && rd_req.llid == waiting_llid);
   end
+
+  initial waiting = 1'b0;
 
   // The same properties as the unit's own assertions on the bypass and its state
   always_ff @(posedge clk) begin

@@ -60,8 +60,9 @@ module gep_dss_ann
   assign data_ok = live && (age >= AGE_W'(SELECT_AGE));
   assign selected = data_alone && data_ok;
 
-  // Announce a frame as its read is taken, and again once its first beat waits alone
-  assign again = pending && !live && data_alone && !empty_read;
+  // Announce a frame as its read is taken, and again once its first beat waits alone. An empty
+  // read has no beats, so it is never announced again.
+  assign again = pending && !live && data_alone;
   assign announce = taken || again;
 
   // Cancel on an empty read at once, and on a control frame start or a late first beat a clock

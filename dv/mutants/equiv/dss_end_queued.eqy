@@ -1,12 +1,12 @@
 [gold]
-read_slang -DSYNTHESIS --top gep_dss gep_ram_1r1w_box.sv gep_ram_sp_box.sv gold/gep_pkg.sv gold/gep_dss_pkg.sv gold/gep_dss_svc.sv gold/gep_dss_list.sv gold/gep_dss_tx.sv gold/gep_dss_visit.sv gold/gep_dss.sv
+read_slang -DSYNTHESIS --top gep_dss gep_ram_1r1w_box.sv gep_ram_sp_box.sv gold/gep_pkg.sv gold/gep_dss_pkg.sv gold/gep_dss_svc.sv gold/gep_dss_list.sv gold/gep_dss_tx.sv gold/gep_dss_ann.sv gold/gep_dss_visit.sv gold/gep_dss.sv
 prep -top gep_dss
 flatten
 memory_map
 opt_clean
 
 [gate]
-read_slang -DSYNTHESIS --top gep_dss gep_ram_1r1w_box.sv gep_ram_sp_box.sv gate/gep_pkg.sv gate/gep_dss_pkg.sv gate/gep_dss_svc.sv gate/gep_dss_list.sv gate/gep_dss_tx.sv gate/gep_dss_visit.sv gate/gep_dss.sv
+read_slang -DSYNTHESIS --top gep_dss gep_ram_1r1w_box.sv gep_ram_sp_box.sv gate/gep_pkg.sv gate/gep_dss_pkg.sv gate/gep_dss_svc.sv gate/gep_dss_list.sv gate/gep_dss_tx.sv gate/gep_dss_ann.sv gate/gep_dss_visit.sv gate/gep_dss.sv
 prep -top gep_dss
 flatten
 memory_map
