@@ -126,6 +126,7 @@ class LineRecord:
     index: int = None
     iv: int = None
     key: bytes = None
+    lead: int = None
 
 
 class OltKeys:
@@ -239,10 +240,12 @@ class CryptScoreboard:
     an encrypted one must decrypt under the model to it, and a blanked one must
     carry zeros after the SA and end with an Error."""
 
-    def __init__(self, bench, keys, time):
+    def __init__(self, bench, keys, time, lead_limit=IV_LEAD_LIMIT):
         self.bench = bench
         self.keys = keys
         self.time = time
+        self.lead_limit = lead_limit
+        self.longest_lead = None
         self.pending = {}               # llid -> [(sequence, body)]
         self.records = []
         self.ivs = {}                   # key -> {iv: start cycle}
@@ -346,8 +349,11 @@ class CryptScoreboard:
         iv = model.rebuild_iv(pre45 & 0x3FFF, local)
         record.iv = iv
         lead = (local - iv) % TIME_MOD
-        bench.check(lead <= IV_LEAD_LIMIT, f"{where}: IV time {iv} is {lead} TQ before the DA "
-                                           f"left at TQ {local}")
+        record.lead = lead
+        if lead < 1 << 31:
+            self.longest_lead = max(lead, self.longest_lead or 0)
+        bench.check(lead <= self.lead_limit, f"{where}: IV time {iv} is {lead} TQ before the DA "
+                                             f"left at TQ {local}, limit {self.lead_limit} TQ")
         queue_index = self.keys.queue(llid)
         candidates = self.keys.active_at(queue_index, iv)
         match = None

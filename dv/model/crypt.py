@@ -118,6 +118,39 @@ def age(now, since):
     return (now - since) % TIME_MOD
 
 
+# Longest lead of an announcement
+
+TQ_CLOCKS = 5
+LONGEST_FRAME_BYTES = 2004      # DA through FCS of a 2,000-byte frame
+MIN_IDLE_WORDS = 3
+START_TO_DA_CLOCKS = 3 + CRYPT_TX_LATENCY
+
+
+def longest_stretch_words(ipg_num, ipg_den, length=LONGEST_FRAME_BYTES):
+    """Largest E after a frame of length bytes, with the accumulator at its largest remainder."""
+    if not ipg_num or not ipg_den:
+        return 0
+    step = 4 * ipg_den
+    return (step - 1 + length * ipg_num) // step
+
+
+def longest_delay_clocks(ipg_num, ipg_den):
+    """Clocks from a live announcement to its frame's DA at the XGMII pins.
+
+    Count from the sof handshake of the frame in progress, not from the clock
+    after it, because a control frame selected in the clock before an
+    announcement is not cancelled and takes its sof in the announcement's clock."""
+    words = (8 + LONGEST_FRAME_BYTES) // 4 + 1
+    terminate = words
+    start = terminate + MIN_IDLE_WORDS + longest_stretch_words(ipg_num, ipg_den) + 1
+    return start + START_TO_DA_CLOCKS
+
+
+def longest_delay_tq(ipg_num, ipg_den):
+    """Longest delay in TQ from a data frame's IV time to the TQ in which its DA leaves."""
+    return -(-longest_delay_clocks(ipg_num, ipg_den) // TQ_CLOCKS)
+
+
 # OLT key state
 
 @dataclass
