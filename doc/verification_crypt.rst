@@ -21,7 +21,10 @@ time is taken from the timestamp of each downstream MPCPDU, whose DA leaves
 at phase 0, or from a TIME_NOW read where no MPCPDU is sent. The scoreboard
 also checks that the IV time lies at most 2,048 TQ before the DA, that no IV
 time repeats under one key, and that a blanked frame carries zeros after the
-SA and ends with an Error character.
+SA and ends with an Error character. The tests of ``test_olt_crypt_stretch``
+hold the IV time to the longest delay that the model gives for the programmed
+gap ratio (``longest_delay_tq``), which is 104 TQ without the stretch, 118 TQ
+at 32/223 and 1,707 TQ at a ratio of 16.
 
 Every key write and command is mirrored in the model, and the test checks
 that PSLVERR or the TBL_STATUS error bit matches the model's answer. The
@@ -203,7 +206,37 @@ test_onu_decrypt_line_rate         in clear with decryption off, then encrypted 
 test_e2e_crypt.                    OLT and two ONUs through the fiber, the OLT switches twice
 test_e2e_key_switch                under traffic, the ONU's software reloads the old slot after
                                    CRYPT_ONU_LAST changes, every frame delivered in order
+test_olt_crypt_stretch.            one keyed link, allocator off, gap ratio 2,640/165. Three
+test_host_in_stretched_gap         2,000-byte frames are offered back to back, and a 2,000-byte
+                                   host frame is sent with TXQ_SEND 300 clocks after the first
+                                   frame ends. The line must carry data, data, host, data, every
+                                   data frame must decrypt, and every IV time must lie within
+                                   1,707 TQ of its DA
+test_olt_crypt_stretch.            three links polled by the allocator with LEAD_TQ at 2,600,
+test_gates_in_stretched_gaps       gap ratio 16/1, nine frames of 64 to 2,000 bytes to the keyed
+                                   link and 2,000-byte host frames throughout. Every frame
+                                   decrypts within 1,707 TQ, and at least three GATEs and two
+                                   host frames leave between two frames of the backlogged queue
+test_olt_crypt_stretch.            as above with the reset lead, 72 frames and host frames of
+test_control_frames_fec_ratio      60 to 2,000 bytes, at 32/223: every frame decrypts within
+                                   118 TQ, at least four GATEs and two host frames leave between
+                                   two frames of the backlogged queue
+test_olt_crypt_stretch.            the same without the stretch, within 104 TQ
+test_control_frames_unstretched
+test_olt_crypt_stretch.            one keyed link at 16/1. A host frame is sent while a lone
+test_frame_behind_held_host        data frame is on the line, and a second data frame is offered
+                                   100 clocks after the first one ends, while the host frame
+                                   waits out the stretched gap. Both data frames must decrypt
+                                   within 1,707 TQ, with the host frame between them
 ================================== =============================================================
+
+In these tests a data frame counts as backlogged when its first ingress beat
+came at least 32 clocks before the frame ahead of it ended on the line. Its
+announcement was then made before that frame's last beat left gep_dss, so a
+GATE or host frame that leaves between the two has passed an announced frame.
+Each test logs how many encrypted frames it checked, the longest IV lead and
+how many control frames passed announced frames, and every host frame must
+leave whole, in TXQ_SEND order and with its LLID.
 
 Cover points
 ------------
@@ -232,6 +265,11 @@ cover point                         test                             condition
 ``crypt_onu_decrypt_both_classes``  test_onu_decrypt_and_last_index  unicast and broadcast frames decrypted
 ``crypt_onu_dereg_clears``          test_onu_dereg_clears_unicast    deregistration cleared the unicast keys
 ``crypt_onu_line_rate``             test_onu_decrypt_line_rate       decrypted frames spaced as clear ones
+``crypt_olt_host_in_gap``           test_host_in_stretched_gap       the host frame passed an announced frame
+``crypt_olt_gate_in_gap``           test_gates_in_stretched_gaps     a GATE passed an announced frame at 16/1
+``crypt_olt_control_fec``           test_control_frames_fec_ratio    GATEs and host frames passed at 32/223
+``crypt_olt_control_no_stretch``    test_control_frames_unstretched  GATEs and host frames passed unstretched
+``crypt_olt_behind_held_host``      test_frame_behind_held_host      both data frames checked
 ==================================  ===============================  ===========================================
 
 Cover points not reached

@@ -219,7 +219,7 @@ def check_run(bench, board, lines, run_frames, host_frames, ratio, what):
 
 
 @cocotb.test()
-async def test_host_frame_in_stretched_gap(dut):
+async def test_host_in_stretched_gap(dut):
     """At 2,640/165 a host frame sent in a stretched gap passes an announced frame."""
 
     async def body(bench):
@@ -258,7 +258,7 @@ async def test_host_frame_in_stretched_gap(dut):
                                        "host frame in the gap")
         bench.check(between == ["host"], f"control frames ahead of announced data frames "
                                          f"{between}, one host frame expected")
-        cover("crypt_olt_host_ahead_in_gap", between == ["host"] and len(encrypted) == 3)
+        cover("crypt_olt_host_in_gap", between == ["host"] and len(encrypted) == 3)
 
     await run(dut, body, watchdog_cycles=250000)
 
@@ -339,13 +339,13 @@ async def test_gates_in_stretched_gaps(dut):
         bench.check(gates >= 3 and hosts >= 2,
                     f"{gates} MPCPDUs and {hosts} host frames ahead of announced data frames, "
                     "at least 3 and 2 expected")
-        cover("crypt_olt_gate_ahead_in_gap", gates > 0 and len(encrypted) == len(sizes))
+        cover("crypt_olt_gate_in_gap", gates > 0 and len(encrypted) == len(sizes))
 
     await run(dut, body, watchdog_cycles=500000)
 
 
 @cocotb.test()
-async def test_control_frames_at_fec_ratio(dut):
+async def test_control_frames_fec_ratio(dut):
     """At 32/223 GATEs and host frames pass announced frames, within 118 TQ."""
 
     async def body(bench):
@@ -359,7 +359,7 @@ async def test_control_frames_at_fec_ratio(dut):
         bench.check(gates >= 4 and hosts >= 2,
                     f"{gates} MPCPDUs and {hosts} host frames ahead of announced data frames, "
                     "at least 4 and 2 expected")
-        cover("crypt_olt_control_ahead_fec", hosts > 0 and gates > 0)
+        cover("crypt_olt_control_fec", hosts > 0 and gates > 0)
 
     await run(dut, body, watchdog_cycles=300000)
 
@@ -379,13 +379,13 @@ async def test_control_frames_unstretched(dut):
         bench.check(gates >= 4 and hosts >= 2,
                     f"{gates} MPCPDUs and {hosts} host frames ahead of announced data frames, "
                     "at least 4 and 2 expected")
-        cover("crypt_olt_control_ahead_unstretched", hosts > 0 and gates > 0)
+        cover("crypt_olt_control_no_stretch", hosts > 0 and gates > 0)
 
     await run(dut, body, watchdog_cycles=300000)
 
 
 @cocotb.test()
-async def test_frame_behind_waiting_host_frame(dut):
+async def test_frame_behind_held_host(dut):
     """A frame queued while a selected host frame waits out a stretched gap."""
 
     async def body(bench):
@@ -419,6 +419,6 @@ async def test_frame_behind_waiting_host_frame(dut):
                     "expected")
         encrypted, _ = check_run(bench, board, lines, run_frames, host_frames, ratio,
                                  "frame behind a waiting host frame")
-        cover("crypt_olt_frame_behind_waiting_host", len(encrypted) == 2)
+        cover("crypt_olt_behind_held_host", len(encrypted) == 2)
 
     await run(dut, body, watchdog_cycles=250000)
