@@ -160,6 +160,14 @@ class HostFrames:
         return len(seen)
 
 
+def check_mpcpdus(bench, lines, what):
+    """Every MPCPDU on the line ends with a Terminate and a good FCS."""
+    mpcpdus = [line for line in lines if line_kind(line) in MPCP_KINDS]
+    bad = [line.start_cycle for line in mpcpdus if line.error or not frames.fcs_ok(line.body)]
+    bench.check(not bad, f"{what}: MPCPDUs at clocks {bad[:5]} cut or with a bad FCS")
+    return len(mpcpdus)
+
+
 def survey(lines, records, ingress_first):
     """Count the control frames between data frames and the ones that passed waiting data."""
     result = Survey()
@@ -359,6 +367,7 @@ async def mix(bench, ratio):
     lines = bench.xgmii_tx.frames[line_mark:]
     bench.check(board.outstanding() == 0, f"{board.outstanding()} data frames never left")
     hosts = host.check(lines)
+    check_mpcpdus(bench, lines, what)
     switched = check_queues(bench, keys, board.records, encrypted, clear)
     encrypted_count = sum(1 for record in board.records if record.action == "encrypt")
     kinds = {}
@@ -493,6 +502,7 @@ async def test_gate_burst_ahead_of_data(dut):
         bench.check(all(record.action == "encrypt" for record in board.records),
                     "a frame of the encrypted queue left clear or blanked")
         gates = sum(1 for line in lines if line_kind(line) == "gate")
+        check_mpcpdus(bench, lines, "burst")
         result = survey(lines, board.records, ingress_first_beats(bench, ingress_mark, order))
         longest = result.longest()
         bench.say(f"{len(board.records)} encrypted frames checked, {gates} GATEs for "
