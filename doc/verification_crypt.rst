@@ -138,6 +138,77 @@ as a source. A queue is found only once per expiry, a find would take the
 expiry away from the sweep, and the page bounds a find's interrupt only
 while at most two retirements arrive.
 
+Control frames ahead of encrypted frames
+----------------------------------------
+
+gep_dss sends MPCPDUs and host frames ahead of data at every frame boundary,
+so an encrypted frame whose read gep_crypt already knows of can wait behind
+them. The tests of ``test_olt_crypt_mix`` give the scoreboard the longest
+delay of the gep_crypt page for the gap ratio in force, as the model computes
+it (``longest_delay_tq``), in place of the limit of 2,048 TQ. The IV lead of
+an encrypted frame is the time from its IV time to the TQ in which its DA
+leaves the pins, and the scoreboard fails every frame whose lead exceeds the
+bound. It also decrypts every frame under the model, matches it with the next
+frame sent to its LLID and fails any IV time used twice under one key.
+
+The four mix cases run at MAC_IPG_NUM/MAC_IPG_DEN = 0, 32/223, 8/1 and 16/1,
+one ratio each, programmed after the registrations while the line is quiet.
+Four links are registered, and three of them are encrypted with a key in both
+slots. The fourth link is clear, and the broadcast queue is encrypted at 0
+and 8/1 and clear at the other two ratios. Polling and discovery then run
+with a discovery period of 2,000 TQ, together with these sources:
+
+* data frames of 64 to 2,000 bytes (DA to the end of the payload) to every
+  queue at random, with at most eight (three at 8/1 and 16/1) given to the
+  ingress and not yet on the line, and random pauses;
+* host frames of 14 to 2,000 bytes, half of them at least 1,800 bytes, each
+  written to TXQ_DATA and sent with TXQ_SEND after a random wait, to a
+  random link or to broadcast;
+* the REGISTERs of an ONU that joins during the run, is deregistered with
+  DEREG and registers again.
+
+Every encrypted queue is switched to its other slot once at a random time,
+one of them twice, and the slot left is loaded again after each switch.
+
+A run of control frames between two data frames counts as passing a waiting
+frame when the first ingress beat of the later data frame came at least 28
+clocks (one scheduling decision and the fixed delay of gep_crypt) before the
+first control frame of the run started. Each case logs the encrypted and
+clear frames checked, the control frames of each kind that left between two
+data frames, and the runs that passed a waiting frame. A mix case fails with
+fewer than five such runs that hold an MPCPDU or fewer than two that hold a
+host frame, so it cannot pass without the competition it is written for.
+
+The burst case registers all 64 links of the build with AHEAD_LIMIT_TQ at
+1,500, stops polling, waits until the last window granted has closed and
+restores the reset value of AHEAD_LIMIT_TQ. While one encrypted link is
+backlogged with 2,000-byte frames, polling and discovery are then enabled in
+one write. The allocator grants a discovery window and every link at once,
+and their GATEs win every frame boundary until the last one has left. The
+case fails unless a run of MPCPDUs ahead of a waiting frame lasts at least as
+long as the bound at ratio 0, and it logs the largest IV lead.
+
+==========================================  =============================================================
+test                                        what it checks
+==========================================  =============================================================
+test_olt_crypt_mix.test_mix_stretch_0       the mix at ratio 0: every data frame decrypts or matches in
+                                            clear, in order per LLID, every host frame whole and in
+                                            order, every IV lead within the bound, no IV time repeated,
+                                            keys in activation order, a queue under two keys, GATEs,
+                                            discovery GATEs and REGISTERs on the line, and the runs that
+                                            passed waiting frames
+test_olt_crypt_mix.test_mix_stretch_fec     the same at 32/223
+test_olt_crypt_mix.test_mix_stretch_8       the same at 8/1
+test_olt_crypt_mix.test_mix_stretch_16      the same at 16/1
+test_olt_crypt_mix.                         a discovery GATE and a GATE for each of 64 links in one run
+test_gate_burst_ahead_of_data               ahead of waiting 2,000-byte frames at ratio 0: every frame
+                                            decrypts, every IV lead within the bound, the run lasts at
+                                            least the bound
+==========================================  =============================================================
+
+Run the module with ``python3 dv/run_suite.py --variant olt --seed 7 --only
+'^(test_olt_crypt_mix)$' --jobs 4``.
+
 Running the tests
 -----------------
 
