@@ -238,6 +238,69 @@ Each test logs how many encrypted frames it checked, the longest IV lead and
 how many control frames passed announced frames, and every host frame must
 leave whole, in TXQ_SEND order and with its LLID.
 
+Frames that wait after their announcement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_olt_crypt_passed`` keys one registered link and turns the allocator
+off, except in its last case. Each case sets up one way in which an announced
+data frame can wait, and checks at the pins that every data frame of the link
+leaves whole and encrypted, decrypts under the model with the key that the
+test's own commands made active at its IV time, leaves in the order it was
+offered, and has its IV time within ``longest_delay_tq`` of the case's gap
+ratio. Host frames must leave whole and in TXQ_SEND order. An assertion that
+fires fails the run, so a_departure_bound of gep_crypt is checked as well.
+
+Each case also checks that it reached its situation, and logs the clocks that
+show it, so it cannot pass without it. In the table, P is a 2,000-byte data
+frame of the link and H a 2,000-byte host frame.
+
+========================================  ======================================================
+case                                      situation
+========================================  ======================================================
+test_frame_announced_while_host_waits     at 16/1, H is queued while P is sent, so it is
+                                          selected at P's end and waits out P's gap. The first
+                                          beat of a 2,000-byte frame D to the empty queue is
+                                          driven 3 clocks after P's eof handshake, which is
+                                          placed 13 clocks before P's Terminate at the pins
+                                          (gep_mac page). D's first beat must come before H's
+                                          sof, and the line must carry P, H, D
+test_short_frames_read_ahead              at 16/1, H waits behind P and a 1,000-byte host frame
+                                          is queued behind H. Two 60-byte frames D1 and D2 enter
+                                          the ingress once H is on the line. Both must be in the
+                                          buffer before H's eof, and the line must carry P, H,
+                                          the second host frame, D1, D2
+test_retirement_while_frame_waits         at 16/1, a 60-byte frame D enters while P is sent and
+                                          waits behind H. A DEREG of the link is written once H
+                                          has started. D must have entered before the DEREG and
+                                          leave after it, behind H and the deregistering
+                                          REGISTER, and the key state must read zero once the
+                                          link entry shows the queue step done
+test_host_pause_before_first_words        without the stretch, the host drives the first beat of
+                                          a 1,000-byte frame and holds ``s_axis_tvalid`` low for
+                                          10,500 clocks, more than 2,048 TQ, before the rest.
+                                          The pause is measured at the pins
+test_late_gate_ahead_of_frame             at 16/1, with polling on and LEAD_TQ at its reset
+                                          value, five 2,000-byte frames are offered at once.
+                                          Every GATE_LATE interrupt is taken from ``irq`` with
+                                          only that bit enabled. At least two boundaries between
+                                          frames of the backlog must have a discard and no
+                                          frame sent between them
+========================================  ======================================================
+
+The reset lead covers a 2,000-byte frame at 32/223 only (timeline page, Lead
+and deadline), so at 16/1 a GATE that waits behind a frame and its gap goes
+late. That is how the last case discards GATEs at the top level.
+
+The pages promise that a frame of a retiring link leaves encrypted under the
+link's old key. A retirement never changes an announced frame (gep_crypt
+page), and the queue's retirement waits until every frame read from the queue
+has left gep_dsq (gep_dsq page, Opening and closing queues). The retirement
+case therefore fails if D leaves in clear, leaves blanked or never leaves.
+
+Run the module with::
+
+  python3 dv/run_suite.py --variant olt --seed 7 --only '^(test_olt_crypt_passed)$' --jobs 3
+
 Cover points
 ------------
 

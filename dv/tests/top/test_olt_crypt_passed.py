@@ -28,6 +28,10 @@ OAM_SUBTYPE = 0x03
 # Clocks from a frame's sof handshake at gep_mac to its Start word at the pins
 SOF_TO_START = 2 + model.CRYPT_TX_LATENCY
 
+# Clocks from the eof handshake of a frame of whole words to its Terminate at the pins,
+# behind the preamble word and the FCS word
+EOF_TO_TERMINATE = SOF_TO_START + 4
+
 # A frame first offered this long before the frame ahead ended on the line was
 # announced while that frame was sent
 QUEUED_MARGIN = 32
@@ -264,6 +268,9 @@ async def test_frame_announced_while_host_waits(dut):
                   f"beat at {first_beat}, {first_beat - eof} clocks after the eof, H's sof at "
                   f"{host_sof}")
         check_order(bench, lines, ["data", "host", "data"], "P, H and D")
+        bench.check(lines[0].end_cycle == eof + EOF_TO_TERMINATE,
+                    f"P's Terminate at clock {lines[0].end_cycle}, {EOF_TO_TERMINATE} clocks "
+                    f"after the eof taken at {eof} expected")
         bench.check(0 < first_beat - eof <= FEW_CLOCKS,
                     f"D's first beat {first_beat - eof} clocks after P's eof, 1 to {FEW_CLOCKS} "
                     "wanted")
