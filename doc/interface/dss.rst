@@ -30,17 +30,21 @@ host_beat              in   host transmit frames, valid and ready
 mac_beat               out  frames to gep_mac, valid and ready, ``data`` set on data
                             frames
 gate_late              out  one cycle, slot and LLID of a GATE discarded as late
-crypt_ann              out  one cycle, LLID of a data frame whose read is requested,
-                            for gep_crypt
+crypt_ann              out  one cycle, LLID of a data frame announced to gep_crypt,
+                            as its read is taken or again after a cancel
+crypt_cancel           out  one cycle, LLID of the live announcement that gep_crypt
+                            must cancel (empty read, control frame start or late
+                            first beat)
 =====================  ===  ==========================================================
 
 Transmit selection
 ------------------
 
 When no frame is in progress, the unit selects a source in the order MPCP,
-host, data, and keeps it until that frame's last beat has been taken. The
-selection is registered, so a frame starts on ``mac_beat`` one cycle after
-its first beat is offered. Beats pass through without a register, and
+host, data, and keeps it until that frame's last beat has been taken. A
+data frame is selected only once its announcement to gep_crypt is old
+enough (below). The selection is registered, so a frame starts on
+``mac_beat`` one cycle after it is selected. Beats pass through without a register, and
 ``mpcp_ready``, ``host_ready`` and ``rd_ready`` follow ``mac_ready``. The
 ``data`` field of ``mac_beat`` is set on every beat of a frame from gep_dsq
 and cleared on every beat of an MPCPDU or a host frame, whatever the sources
@@ -67,22 +71,75 @@ Every other beat offered on ``mac_beat`` is held until it is taken.
 Announcements to gep_crypt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+gep_crypt fixes the IV time of a data frame at its announcement, so the
+unit announces each data frame ahead of its Start word and lets no other
+frame start between a live announcement and its frame. MPCPDUs and host
+frames are never announced.
+
 ``crypt_ann`` is valid for one cycle in each cycle in which a ``rd_req`` is
 taken (``rd_req_valid`` and ``rd_req_ready``), and carries the LLID of the
-request, 0x7FFF for the broadcast queue. The unit requests one frame at a
-time, and every frame read reaches ``mac_beat`` before the next one, so the
-announcements come exactly one per data frame and in the order the data
-frames reach gep_mac. MPCPDUs and host frames are never announced.
+request, 0x7FFF for the broadcast queue. The announcement is live from the
+next clock until it is cancelled or its frame is selected. At most one
+announcement is live, because at most one data frame is requested and not
+yet selected. The unit raises no ``rd_req`` while the frame requested last
+has neither been selected nor been answered by a ``rd_done`` of 0 bytes. A
+request can be raised in the cycle of that ``rd_done``, and a raised request
+stays valid until it is taken. A frame counts as selected from the clock
+after the selection register takes it.
 
-A request that finds its queue empty is announced as well, because the
-unit cannot know in advance that no frame will follow. gep_dsq answers it
-with a ``rd_done`` of 0 bytes, ``empty`` set and no beats, so that
-announcement has no frame. This happens when the queue was closed and
-flushed at retirement while the LLID was listed, prefetched or in service,
-or when the frame that cleared ``empty`` of the previous ``rd_done`` was
-then refused by the admission. Neither event is visible to this unit before
-its request, so it cannot leave such an announcement out. This is a known
-limit of the announcement order.
+``crypt_cancel`` is valid for one cycle and carries the LLID of the live
+announcement. Every announcement is cancelled at most once, in the first of
+these cases:
+
+====================================================  ========================
+case                                                  ``crypt_cancel``
+====================================================  ========================
+gep_dsq answers the read with a ``rd_done`` of        in the cycle of that
+0 bytes                                               ``rd_done``
+an MPCPDU or a host frame starts (its sof beat is     in the next clock
+taken by gep_mac) while the announcement is live, or
+in the clock of the announcement
+the frame's first beat is not offered on ``rd_beat``  in the 17th clock after
+in the 16 clocks after the announcement               the announcement
+====================================================  ========================
+
+An announcement made in the same cycle as a cancel is the newer one, and
+that cancel does not apply to it (see the gep_crypt page). A GATE discarded
+as late sends nothing to gep_mac, so it cancels nothing. Note that a control
+frame cancels at its start, not at its selection. A control frame selected
+at a boundary can wait out gep_mac's stretched gap, and an announcement made
+during that wait must be cancelled too.
+
+A frame whose announcement was cancelled by a control frame or by the
+timeout stays requested. It is announced again (``crypt_ann`` with the same
+LLID) in the first clock in which no frame is in progress or selected,
+``core_ready`` is set, no MPCPDU and no host frame is offered, and its first
+beat is offered. That announcement is live from the next clock, and a
+control frame that starts while it is live cancels it again. A read answered
+with 0 bytes whose announcement was already cancelled gives no second
+cancel and is never announced again.
+
+The selection register takes a data frame only when its announcement is
+live and was made at least 3 clocks before. A data frame selected in clock
+S is taken by gep_mac in S + 1 at the earliest, and gep_mac registers its
+Start word, which reaches gep_crypt's transmit input in S + 2, because
+gep_crypt sits between gep_mac and gep_rs in the OLT build. The Start word
+therefore reaches gep_crypt at least 5 clocks after the announcement, which
+is what gep_crypt needs. gep_dsq offers the first beat of a frame no earlier
+than 3 cycles after its request, so the rule never delays a frame announced
+with its request. A frame announced again is selected 3 clocks after its
+new announcement.
+
+The wait between a live announcement and its frame's Start word is at most
+the rest of the frame in progress when the announcement was made and that
+frame's gap. A frame requested while the frame ahead of it still waits for
+its gap is caught by the timeout, because its first beat cannot be offered
+before the last beat of that frame, and it is announced again at the
+boundary after it. A request that finds its queue empty is announced as
+well, because the unit cannot know in advance that no frame will follow.
+This happens when the queue was closed and flushed at retirement while the
+LLID was listed, prefetched or in service, or when the frame that cleared
+``empty`` of the previous ``rd_done`` was then refused by the admission.
 
 Scheduling
 ----------
@@ -108,7 +165,9 @@ deficit is positive, the first frame of a visit included, so a visit that
 starts with a deficit of 0 or less sends nothing and the LLID goes to the
 tail of the list, unless it is alone (below). Its debt is repaid by one
 quantum a turn, and the deficit stays between 1 - (longest frame) and the
-quantum. Frames are requested one at a time. When a frame ends, its bytes
+quantum. Frames are requested one at a time, and a request also waits until
+the frame requested before it has been selected (see Announcements to
+gep_crypt). When a frame ends, its bytes
 are taken from the deficit and from the tokens. The visit goes on while the
 deficit is positive, the tokens are not negative and the queue is not
 empty. It ends in one of three ways:
@@ -136,7 +195,9 @@ line rate. The reset quantum of 2,000 bytes is.
 
 The frame is charged in the cycle its ``rd_done`` arrives, and a visit
 that goes on sends its next ``rd_req`` in the following cycle, whatever the
-quantum. Together with the kept position of gep_dsq, the next frame of the
+quantum, or in the clock after the frame's selection when its ``rd_done``
+came before it. A frame longer than the 16 beats that gep_dsq reads ahead is
+always selected before its ``rd_done``. Together with the kept position of gep_dsq, the next frame of the
 queue then reaches ``rd_beat`` 5 cycles after ``rd_done`` when its words
 are in the RAM (up to 4 more when it starts near the end of a cell), so
 back-to-back frames of a visit, and every frame of a lone queue, leave at
@@ -334,8 +395,12 @@ Verification
 ------------
 
 The testbench ``tb_dss`` drives the unit with a stand-in for gep_dsq, MPCP
-and host sources, and a MAC sink. Expected values come from a post-charged
-DRR model written from the rules above and from the programmed rates.
+and host sources, and a MAC sink. The stand-in offers a frame's first beat
+3 cycles after its request at the earliest, as gep_dsq does. Expected values
+come from a post-charged DRR model written from the rules above and from the
+programmed rates. The announcement tests also replay the announcement rules
+over a trace of the run, clock by clock, and pair every data frame with its
+announcement as gep_crypt does.
 
 ====================================  ===================================================
 test                                  covers
@@ -367,9 +432,12 @@ test_dss_bypass_meets_shaper_block    the LLID in service goes to the calendar w
                                       ``rd_req`` at the bypass rule, order, shaper bounds
 test_dss_bypass_meets_retirement      a prefetched LLID flushed before its request: one
                                       empty answer, it leaves, one visit on reuse
-test_dss_crypt_announce               one announcement per taken ``rd_req``, in the order
-                                      of the data frames at the MAC, none for control
-                                      frames, and the ``data`` flag on data beats only
+test_dss_crypt_announce               random data and control traffic: every taken
+                                      ``rd_req`` announced in its cycle, announcements,
+                                      cancels and selections as the rules give, every
+                                      data frame paired with a live announcement of its
+                                      LLID at the lead, the ``data`` flag on data beats
+                                      only
 test_dss_drr_quantum_zero             quanta 0 and 1 with 240 and 14-byte frames: frame
                                       order against the model, equal bytes within a
                                       frame, every deficit read within its bound
@@ -391,6 +459,31 @@ test_dss_calendar_after_time_load     a shaped LLID on the calendar through load
 test_dss_gate_late_in_gap             GATEs behind a 2,000-byte frame and a 400-cycle
                                       gap: each leaves by its deadline or is discarded,
                                       counted and reported, and only when late
+test_dss_ann_passed_by_mpcp           an MPCPDU starts ahead of an announced frame: cancel
+                                      in the next clock, announced again at the next
+                                      boundary, selected 3 clocks later
+test_dss_ann_passed_by_host           the same with a host frame
+test_dss_ann_made_while_control_waits a host frame selected and held by a 40-cycle gap,
+                                      the next data frame announced in that wait: the
+                                      host start cancels it
+test_dss_ann_late_gate_discarded      a late GATE discarded ahead of an announced frame:
+                                      no cancel, the frame selected at the next boundary
+test_dss_ann_empty_read               an empty read cancels in its own cycle
+test_dss_ann_empty_read_after_cancel  empty reads after a cancel by an MPCPDU start and
+                                      by the timeout: no second cancel, no announcement
+                                      made again
+test_dss_ann_first_beat_timeout       first beats 16, 17 and 30 clocks after the
+                                      announcement: no cancel, then a cancel in the 17th
+                                      clock and the frame announced again with its beat
+test_dss_ann_lead_after_again         a frame passed by a host frame, then behind a
+                                      discarded GATE with the MAC ready: its Start word
+                                      exactly 5 clocks after its new announcement
+test_dss_ann_short_frames_done_first  64-byte frames with ``rd_done`` 10 cycles after the
+                                      request, behind a 600-byte host frame: no request
+                                      before the frame ahead is selected
+test_dss_ann_timing_without_control   random data alone: announcements equal the
+                                      requests, no cancel, each frame selected at the
+                                      first boundary with its first beat
 ====================================  ===================================================
 
 Every test checks that a GATE sent leaves by its deadline and that every
@@ -406,7 +499,10 @@ version, with the deficit rule at the visit start, the calendar and refill
 after a load, the second GATE judgement and the rule for an LLID that is
 alone, was run at 16 LLIDs in the simulator with seeds 1 and 7 and in
 Verilator with assertions and random initial state with seed 7, and every
-test passed. It was not run at other seeds.
+test passed. It was not run at other seeds. The announcement rules, with the
+stand-in offering first beats 3 cycles after the request, were run the same
+way (simulator at seeds 1 and 7, Verilator at seed 7), and every test
+passed.
 
 =================================================  ===========================================
 measurement                                        result
@@ -426,6 +522,10 @@ byte share, quanta 100 and 400                     0.206 (quantum share 0.200)
 1 and 2.5 Gb/s shapers over 30,000 TQ              60,000 and 149,000 bytes (the rates give
                                                    60,000 and 150,000)
 frame spacing, 1 Gb/s with 2,000-byte frames       960 to 1,024 TQ, mean 1,003 TQ
+control frame start to ``crypt_cancel``            1 cycle
+announcement to ``crypt_cancel``, no first beat    17 cycles
+announcement made again to the Start word at       5 cycles
+gep_crypt, MAC ready
 =================================================  ===========================================
 
 Two bounded proofs cover the bypass. The list step proof (``formal/dss``,
@@ -459,3 +559,21 @@ every source free and local time counting or loaded. It checks the source
 order, that frames reach the MAC whole, and that every GATE the MAC takes
 leaves by its deadline or is discarded with its counter event and
 ``gate_late``.
+
+The announcement proof (``ann.sby``) joins the transmit selection and the
+announcement block and is unbounded, by k-induction of 20. The sources, the
+requests, the answers of gep_dsq and ``mac_ready`` are free within their
+handshake rules: beats and requests hold until taken, one read is open at a
+time, first beats come in request order with the request's LLID, and a read
+answered with 0 bytes offers no beat. It checks that a request waits for the
+selection of the frame before it and is never withdrawn, that at most one
+announcement is live, that every cancel meets a live announcement once with
+its LLID and has one of the three causes, that each cause gives its cancel,
+that a data frame is selected only under a live announcement of its LLID at
+least 3 clocks old and reaches gep_mac at least 4 clocks after it, and that
+an announcement is made again only as described above. Its cover task
+reaches a cancel of each kind, an announcement made again, and a data frame
+taken by gep_mac exactly 4 clocks after its announcement. With the lead set
+to 2 clocks, a control frame start that ignores an announcement made in its
+clock, a timeout one clock late, or a request gate opened by any
+``rd_done``, the proof fails within 20 steps.
