@@ -290,3 +290,87 @@ that the RTL implements it.
      - No such count. A burst at the wrong rate is seen nowhere and its
        window closes missing.
      - ``test_dualrate.test_receive_faults``
+
+Encryption announcements
+------------------------
+
+The rule that bounds the time from a data frame's encryption announcement to
+its departure was reviewed in the same way, against the requirements and the
+whole plan, before its RTL was written. The plan cancelled an announcement
+when a control frame was selected ahead of its frame and announced the frame
+again before its selection. The rows give what the review found in that plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 30 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - At a gap stretch of 16, a 2,000-byte host frame is selected at the end
+       of a 2,000-byte frame and waits out its stretched gap. A data frame
+       announced in that wait is never cancelled, because nothing is selected
+       while it is live, and it leaves 3,311 TQ after its IV time.
+     - Assertion stop, IV time too old
+     - An announcement is cancelled when an MPCPDU or host frame starts,
+       that is at its sof handshake with gep_mac, not at its selection.
+     - ``test_dss.test_dss_ann_made_while_control_waits``, ``test_olt_crypt_passed.test_frame_announced_while_host_waits``, ``test_olt_crypt_stretch.test_host_in_stretched_gap``, ``formal/dss/ann.sby``
+   * - A2
+     - gep_dsq sends ``rd_done`` when a frame's last word is read, up to 16
+       beats before it leaves. Two 60-byte frames of one queue are read and
+       announced while a host frame is sent, and a GATE then wins the
+       boundary. The one cancel hits the younger announcement, and the first
+       frame leaves on an announcement that the GATE passed.
+     - Frames lost at the ONU, assertion stop
+     - gep_dss takes no request while a frame that it requested has not been
+       selected, so at most one announcement is live.
+     - ``test_dss.test_dss_ann_short_frames_done_first``, ``test_olt_crypt_passed.test_short_frames_read_ahead``, ``formal/dss/ann.sby``
+   * - A3
+     - A GATE discarded as late sends nothing, so after it the MAC may be
+       idle. A frame announced again after the discard starts 3 clocks after
+       its announcement, one short of what the keystream schedule needs.
+     - Assertion stop
+     - A discarded GATE cancels nothing, and a data frame is selected only
+       once its announcement is old enough for the Start word to reach
+       gep_crypt 5 clocks after it.
+     - ``test_dss.test_dss_ann_late_gate_discarded``, ``test_dss.test_dss_ann_lead_after_again``, ``test_olt_crypt_passed.test_late_gate_ahead_of_frame``, ``formal/dss/ann.sby``
+   * - A4
+     - An encrypted link is deregistered while its last frame, already read,
+       waits behind a host frame with its announcement cancelled. The queue
+       is flushed at once, gep_crypt disables it and zeroes its keys, and the
+       frame is announced again and leaves in clear.
+     - Plaintext of an encrypted link on the fiber
+     - gep_dsq sends ``flushed`` only after the last beat of every frame read
+       from the queue has left, and gep_mpcp retires the keys only after
+       ``flushed``.
+     - ``test_dsq.test_dsq_close_held_frame``, ``test_dsq.test_dsq_close_random_held``, ``test_olt_crypt_passed.test_retirement_while_frame_waits``, ``test_crypt_olt.test_late_cancel_retire``
+   * - A5
+     - The host sends a frame's first beat and then pauses for 40 us. The
+       frame is announced, gep_dsq waits for the writer, and with no control
+       traffic nothing cancels the announcement, which ages past the bound.
+       This held for the release before the plan as well.
+     - Assertion stop, frame lost after 246 us
+     - An announcement whose first beat has not come within 16 clocks is
+       cancelled and made again once the beat is there.
+     - ``test_dss.test_dss_ann_first_beat_timeout``, ``test_olt_crypt_passed.test_host_pause_before_first_words``, ``formal/dss/ann.sby``
+   * - A6
+     - A cancel can now come after every block of the cancelled frame has
+       been written to its bank, and the specification freed a bank only when
+       a frame's last word left.
+     - Specification gap
+     - A cancel frees the context and its bank when it takes effect and
+       drops the blocks still in the engines. The frame in progress takes
+       every free engine while its bank has room, because in the unit tests
+       the context opened by the announcement made again won the engines on
+       its deadlines and the frame in progress missed a block.
+     - ``test_crypt_olt.test_late_cancel_shortest_lead``, ``test_crypt_olt.test_late_cancel_random_ages``
+   * - A7
+     - With encryption off, a gap stretch above 16 is allowed, and a clear
+       frame behind a 2,000-byte frame leaves more than 2,048 TQ after its
+       announcement, so the departure assertion fires on a legal setting.
+     - Assertion stop on a legal setting
+     - The departure bound is asserted for encrypted frames only.
+     - ``test_crypt_olt.test_departure_bound_clear``
