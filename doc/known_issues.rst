@@ -73,20 +73,11 @@ failing the run.
        about 12 cycles, so the line is idle while every listed LLID repays its
        debt one quantum a visit. Two backlogged LLIDs at a quantum of 33 with
        1,042-byte frames leave about 780 idle words after every second frame
-       (``test_olt_lone_queue.test_lone_queue_after_other_empties`` logs the
-       gaps and checks only the lone part). The gep_dss page asks for quanta
+       (the case ``test_lone_queue_after_other_empties`` of
+       ``test_olt_lone_queue`` logs the gaps and checks only the lone part). The gep_dss page asks for quanta
        of at least the longest frame where line rate matters. Adding several
        quanta at once when every listed LLID is in debt would keep the shares
        but needs the whole list's state, so it was not done.
-   * - Encryption delay with a large gap stretch
-     - A stretched gap of gep_mac delays frames that gep_crypt has already
-       announced. A probe with MAC_IPG_NUM / MAC_IPG_DEN at 45 held an
-       announced frame about 11,000 clocks and fired ``a_departure_bound``
-       (2,048 TQ), and above about 150 the ONU's IV time rebuild would be
-       wrong. The gep_mac and gep_crypt pages now limit the ratio to 16 while
-       encryption is on, which the FEC ratio of 32/223 keeps by far, but no
-       hardware check enforces the limit and no test runs encryption with a
-       stretch above the FEC ratio.
    * - REPORT at a grant released while the previous one is under way
      - The gep_mpcp page says that a grant released while gep_orpt is still
        taking the previous REPORT has its values sampled once that REPORT's

@@ -226,7 +226,8 @@ stretched gap ends the gap. For the FEC of 10G-EPON,
 RS(255,223), program IPG_NUM = 32 and IPG_DEN = 223. In an OLT that
 encrypts, keep IPG_NUM at most 16 times IPG_DEN, because a stretched gap
 lies between a frame's announcement to gep_crypt and its departure, which
-gep_crypt must keep within its departure bound (gep_crypt page).
+gep_crypt must keep within its departure bound (gep_crypt page). gep_mac
+does not check this limit.
 
 Unit tests
 ----------
