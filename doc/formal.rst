@@ -259,6 +259,22 @@ the proof, and only the time stamp and the deficit are compared.
 The harness ``formal_dss_tx`` drives the transmit selection with three free
 sources that hold stalled beats and start every frame with ``sof``.
 
+The harness ``formal_dss_ann`` joins the transmit selection to the
+announcement block. The three sources, the MAC's readiness, the raw read
+request with its LLID, and the answers of the buffer (``rd_done`` with any
+byte count, first beats after any wait) are free within their handshake
+rules, and a request's frame is offered only after the frame before it has
+left the selection. The harness keeps its own record of the live
+announcement, its age and the request waiting for its selection, and checks
+the announcement rules of the gep_dss page against it in every state: one
+request waits at a time, at most one announcement is live, every cancel meets
+the live announcement with its LLID and has one of its three causes, each
+cause cancels in its clock, a data frame is selected only at least 3 clocks
+after its live announcement, so its sof handshake comes at least 4 clocks
+after it, and an announcement made again follows a cancel and a lone first
+beat. Six one-line faults of the block, among them a lead of 2 clocks and a
+timeout one clock late, each make the proof fail.
+
 Depths
 ~~~~~~
 
@@ -393,6 +409,13 @@ which the ``cover`` task reaches at step 24.
      - unbounded, k-induction of 6
      - pass
      - under 1 s CPU, 5 s
+   * - One read request waits for its selection at a time, at most one
+       announcement is live, every cancel meets it once with a cause, and a
+       data frame starts only at the announcement's lead
+     - gep_dss
+     - unbounded, k-induction of 20
+     - pass
+     - 13 s CPU, 9 s
 
 The ``cover`` tasks show what the depths reach:
 
@@ -406,6 +429,11 @@ R1: the LLID linked during service is dequeued first               gep_dss     1
 a sweep of the watched entry while it is in service                gep_dss     11
 a visit start reads back a visit's write-back                      gep_dss     24
 a software read returns a visit's write-back                       gep_dss     24
+an empty read cancels its announcement                             gep_dss     3
+a control frame's start cancels a live announcement                gep_dss     4
+an announcement is made again                                      gep_dss     4
+a data frame's sof 4 clocks after its announcement                 gep_dss     6
+a first beat late by 16 clocks cancels the announcement            gep_dss     19
 a closed queue is flushed with its cells                           gep_dsq     22
 the chosen frame is flushed                                        gep_dsq     22
 the chosen frame's read ends                                       gep_dsq     22
