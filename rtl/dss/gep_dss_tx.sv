@@ -97,10 +97,12 @@ module gep_dss_tx
     endcase
   end
 
-  // Report a boundary at which only data is offered, and the start of a control frame
+  // Report a boundary at which only data is offered, and the start of a control frame. The
+  // discard of a late GATE counts as a start, because data waits out its beats as well.
   assign data_alone = (sel == TX_IDLE) && core_ready && !mpcp_valid && !host_valid && data_valid;
   assign data_busy = (sel == TX_DATA);
-  assign control_start = mac_valid && mac_ready && mac_beat.beat.sof && (sel == TX_MPCP || sel == TX_HOST);
+  assign control_start = (mac_valid && mac_ready && mac_beat.beat.sof && (sel == TX_MPCP || sel == TX_HOST))
+      || late_evt;
 
   // Choose the next frame's source at each boundary
   logic taken_eof;

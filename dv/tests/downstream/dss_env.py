@@ -525,13 +525,15 @@ class AnnouncementModel:
                 frame.update(live=True, at=cycle)
                 anns.append(frame["llid"])
 
-            # A control frame start cancels a live announcement, or one made in its clock
+            # A control frame start, or the first clock of a late GATE's discard, cancels a live
+            # announcement, or one made in its clock
+            started = now.control_start or now.gate_late
             timeout = (frame is not None and frame["live"] and cycle - frame["at"] == FIRST_BEAT_WAIT
                        and not frame["offered"] and not now.empty_read)
-            if frame is not None and frame["live"] and (now.control_start or timeout):
+            if frame is not None and frame["live"] and (started or timeout):
                 due = frame["llid"]
                 frame["live"] = False
-                self.causes["start" if now.control_start else "timeout"] += 1
+                self.causes["start" if started else "timeout"] += 1
 
             # Select a data frame only at its lead
             select = (alone and frame is not None and frame["live"]
@@ -620,7 +622,7 @@ def crypt_view(trace):
         must_cancel = []
         if now.ann is not None:
             held.append({"at": cycle, "llid": now.ann, "cancelled": False})
-        if now.control_start:
+        if now.control_start or now.gate_late:
             must_cancel = [entry for entry in held if not entry["cancelled"]]
         if now.data_start:
             live = [entry for entry in held if not entry["cancelled"]]

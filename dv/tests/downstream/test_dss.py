@@ -1055,18 +1055,23 @@ async def test_dss_ann_made_while_control_waits(dut):
 
 @cocotb.test()
 async def test_dss_ann_late_gate_discarded(dut):
-    """A late GATE discarded ahead of an announced frame sends nothing and cancels nothing."""
+    """A late GATE discarded ahead of an announced frame cancels the announcement a clock after
+    its discard starts, and the frame is announced again at the boundary after the GATE."""
     bench = await traced(dut)
     bench.allow_late = True
     announced = await request_of(bench, 3, 300, first_beat=8)
     bench.mpcp(64, llid=9, deadline=(bench.tq - 5) & 0xFFFFFFFF, slot=33)
     await drained(bench)
     gate_end = next(t.cycle for t in bench.trace if t.mpcp_end)
+    discard = bench.gate_late[0][0] if bench.gate_late else None
     bench.check([slot for _, slot, _ in bench.gate_late] == [33], f"GATEs discarded {bench.gate_late}")
-    bench.check(bench.cancels == [], f"cancels {bench.cancels} for a GATE that sent nothing")
-    bench.check(bench.announcements == [(announced, 3)], f"announcements {bench.announcements}")
-    bench.check(selections(bench) == [gate_end + 1],
-                f"data selected at {selections(bench)}, the boundary after the GATE is {gate_end + 1}")
+    bench.check(discard is not None and bench.cancels == [(discard + 1, 3)],
+                f"cancels {bench.cancels}, the discard starts at {discard}")
+    bench.check(bench.announcements == [(announced, 3), (gate_end + 1, 3)],
+                f"announcements {bench.announcements}, the boundary after the GATE is {gate_end + 1}")
+    bench.check(selections(bench) == [gate_end + 1 + SELECT_AGE],
+                f"data selected at {selections(bench)}, the lead after {gate_end + 1} gives "
+                f"{gate_end + 1 + SELECT_AGE}")
     check_announcements(bench)
     bench.finish()
 
