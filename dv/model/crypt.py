@@ -137,11 +137,11 @@ def longest_stretch_words(ipg_num, ipg_den, length=LONGEST_FRAME_BYTES):
 def longest_delay_clocks(ipg_num, ipg_den):
     """Clocks from a live announcement to its frame's DA at the XGMII pins.
 
-    Count from the sof handshake of the frame in progress, not from the clock
-    after it, because a control frame selected in the clock before an
-    announcement is not cancelled and takes its sof in the announcement's clock."""
+    The worst announcement comes in the clock after the sof handshake of a
+    maximum frame, because a control frame that starts in the clock of the
+    announcement cancels it."""
     words = (8 + LONGEST_FRAME_BYTES) // 4 + 1
-    terminate = words
+    terminate = words - 1
     start = terminate + MIN_IDLE_WORDS + longest_stretch_words(ipg_num, ipg_den) + 1
     return start + START_TO_DA_CLOCKS
 
