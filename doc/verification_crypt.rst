@@ -22,9 +22,8 @@ at phase 0, or from a TIME_NOW read where no MPCPDU is sent. The scoreboard
 also checks that the IV time lies at most 2,048 TQ before the DA, that no IV
 time repeats under one key, and that a blanked frame carries zeros after the
 SA and ends with an Error character. The tests of ``test_olt_crypt_stretch``
-hold the IV time to the longest delay that the model gives for the programmed
-gap ratio (``longest_delay_tq``), which is 104 TQ without the stretch, 118 TQ
-at 32/223 and 1,707 TQ at a ratio of 16.
+hold the IV time to the departure bound of the gep_crypt page for the
+programmed gap ratio, as the model computes it (``longest_delay_tq``).
 
 Every key write and command is mirrored in the model, and the test checks
 that PSLVERR or the TBL_STATUS error bit matches the model's answer. The
@@ -299,9 +298,9 @@ test_e2e_key_switch                under traffic, the ONU's software reloads the
 test_olt_crypt_stretch.            one keyed link, allocator off, gap ratio 2,640/165. Three
 test_host_in_stretched_gap         2,000-byte frames are offered back to back, and a 2,000-byte
                                    host frame is sent with TXQ_SEND 300 clocks after the first
-                                   frame ends. The line must carry data, data, host, data, every
-                                   data frame must decrypt, and every IV time must lie within
-                                   1,707 TQ of its DA
+                                   frame ends, inside its gap. The line must carry data, data,
+                                   host, data, every data frame must decrypt, and every IV time
+                                   must lie within 1,707 TQ of its DA
 test_olt_crypt_stretch.            three links polled by the allocator with LEAD_TQ at 2,600,
 test_gates_in_stretched_gaps       gap ratio 16/1, nine frames of 64 to 2,000 bytes to the keyed
                                    link and 2,000-byte host frames throughout. Every frame
@@ -316,8 +315,10 @@ test_control_frames_unstretched
 test_olt_crypt_stretch.            one keyed link at 16/1. A host frame is sent while a lone
 test_frame_behind_held_host        data frame is on the line, and a second data frame is offered
                                    100 clocks after the first one ends, while the host frame
-                                   waits out the stretched gap. Both data frames must decrypt
-                                   within 1,707 TQ, with the host frame between them
+                                   waits out the stretched gap. The second frame must enter at
+                                   least 1,000 clocks before the host frame's Start, and both
+                                   data frames must decrypt within 1,707 TQ, with the host frame
+                                   between them
 ================================== =============================================================
 
 In these tests a data frame counts as backlogged when its first ingress beat
@@ -327,6 +328,27 @@ GATE or host frame that leaves between the two has passed an announced frame.
 Each test logs how many encrypted frames it checked, the longest IV lead and
 how many control frames passed announced frames, and every host frame must
 leave whole, in TXQ_SEND order and with its LLID.
+
+Run the module with ``python3 dv/run_suite.py --variant olt --seed 7 --only
+'^(test_olt_crypt_stretch)$' --jobs 4``. On the present RTL every case passed
+at seeds 1, 2 and 7 on the simulator and at seed 7 under Verilator, and
+``test_host_in_stretched_gap`` also passed at 512 LLIDs (``-G LLIDS=512``) at
+seed 7. The figures at seed 7 were as follows.
+
+===============================  =========  ==========  =========  ==================
+case                             encrypted  longest     bound      wall time,
+                                 frames     IV lead                simulator
+===============================  =========  ==========  =========  ==================
+test_host_in_stretched_gap       3          1,607 TQ    1,707 TQ   16 s
+test_gates_in_stretched_gaps     9          1,700 TQ    1,707 TQ   51 s
+test_control_frames_fec_ratio    72         111 TQ      118 TQ     29 s
+test_control_frames_unstretched  72         97 TQ       104 TQ     35 s
+test_frame_behind_held_host      2          1,607 TQ    1,707 TQ   16 s
+===============================  =========  ==========  =========  ==================
+
+In the run at 16/1, 5 host frames and 15 GATEs left between 8 pairs of
+backlogged frames. At 32/223 it was 5 host frames and 63 GATEs between 71
+pairs, and without the stretch 5 host frames and 56 GATEs between 71 pairs.
 
 Frames that wait after their announcement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -26,6 +26,9 @@ QUEUED_MARGIN = 32
 # Lead that keeps every GATE inside its deadline behind a 2,000-byte frame at ratio 16
 STRETCHED_LEAD_TQ = 2600
 
+# Clocks by which a frame must be queued before the Start of the host frame ahead
+HOLD_MARGIN = 1000
+
 
 def line_kind(line):
     """data, host, mpcp or cut, from the key code and the EtherType."""
@@ -243,11 +246,14 @@ async def test_host_in_stretched_gap(dut):
         first = bench.xgmii_tx.frames[mark]
         await bench.clocks(300)
         await host_frames.send(llid, host)
+        sent = bench.cycle
         bench.say(f"first data frame from clock {first.start_cycle} to {first.end_cycle}, "
-                  f"host frame sent at clock {bench.cycle}")
+                  f"host frame sent at clock {sent}")
         gap = model.longest_delay_clocks(*ratio)
         await wait_lines(bench, mark, 3, 1, 5 * gap)
         lines = bench.xgmii_tx.frames[mark:]
+        bench.check(len(lines) > 1 and sent < lines[1].start_cycle,
+                    f"TXQ_SEND at clock {sent} came after the gap of the first data frame")
 
         # Check the order on the line and the frames themselves
         kinds = [line_kind(line) for line in lines]
@@ -417,6 +423,13 @@ async def test_frame_behind_held_host(dut):
         bench.check(kinds == ["data", "host", "data"],
                     f"frames on the line {kinds}, the host frame between the data frames "
                     "expected")
+
+        # Check that the second frame came while the host frame waited for its sof
+        queued = run_frames.queued().get(run_frames.sequences[-1])
+        held = len(lines) > 1 and queued is not None \
+            and lines[0].end_cycle < queued < lines[1].start_cycle - HOLD_MARGIN
+        bench.check(held, f"second data frame queued at clock {queued}, not inside the gap "
+                          "ahead of the host frame")
         encrypted, _ = check_run(bench, board, lines, run_frames, host_frames, ratio,
                                  "frame behind a waiting host frame")
         cover("crypt_olt_behind_held_host", len(encrypted) == 2)
