@@ -164,14 +164,16 @@ Control frames ahead of encrypted frames
 ----------------------------------------
 
 gep_dss sends MPCPDUs and host frames ahead of data at every frame boundary,
-so an encrypted frame whose read gep_crypt already knows of can wait behind
-them. The tests of ``test_olt_crypt_mix`` give the scoreboard the longest
-delay of the gep_crypt page for the gap ratio in force, as the model computes
-it (``longest_delay_tq``), in place of the limit of 2,048 TQ. The IV lead of
-an encrypted frame is the time from its IV time to the TQ in which its DA
-leaves the pins, and the scoreboard fails every frame whose lead exceeds the
-bound. It also decrypts every frame under the model, matches it with the next
-frame sent to its LLID and fails any IV time used twice under one key.
+and a data frame that one of them passes is announced to gep_crypt again
+(gep_crypt page, Cancellation). The tests of ``test_olt_crypt_mix`` give the
+scoreboard the departure bound of the gep_crypt page for the gap ratio in
+force, as the model computes it (``longest_delay_tq``), in place of the limit
+of 2,048 TQ. The IV lead of an encrypted frame is the time from its IV time
+to the TQ in which its DA leaves the pins, and the scoreboard fails every
+frame whose lead exceeds the bound. It also decrypts every frame under the
+model, matches it with the next frame sent to its LLID and fails any IV time
+used twice under one key. A fired assertion makes the simulator exit with an
+error, which fails the case in the suite.
 
 The four mix cases run at MAC_IPG_NUM/MAC_IPG_DEN = 0, 32/223, 8/1 and 16/1,
 one ratio each, programmed after the registrations while the line is quiet.
@@ -229,7 +231,44 @@ test_gate_burst_ahead_of_data               ahead of waiting 2,000-byte frames a
 ==========================================  =============================================================
 
 Run the module with ``python3 dv/run_suite.py --variant olt --seed 7 --only
-'^(test_olt_crypt_mix)$' --jobs 4``.
+'^(test_olt_crypt_mix)$' --jobs 4``. The module was run at seeds 1, 2 and 7
+on the simulator and at seed 7 under Verilator, on release 1.2.2 and on the
+design with the announcement rules of the gep_dss page. A case simulates
+about 75,000 to 155,000 clocks and takes about 40 to 60 seconds on the
+simulator with four cases at a time. Note that at 8/1 the model gives 906 TQ, one more than
+the page's formula, because it counts 518 + E clocks from the announcement
+to the DA where the page counts 517 + E.
+
+==========================================  ========  ==========================  ====================
+case                                        bound     release 1.2.2, seed 7       with the mend, seeds
+                                                                                  7, 1 and 2
+==========================================  ========  ==========================  ====================
+test_mix_stretch_0                          104 TQ    failed, lead 126 TQ         passed, 6, 6, 7 TQ
+test_mix_stretch_fec                        118 TQ    failed, lead 122 TQ         passed, 19, 20, 20 TQ
+test_mix_stretch_8                          906 TQ    failed, lead 1,709 TQ       passed, 743, 790,
+                                                                                  797 TQ
+test_mix_stretch_16                         1,707 TQ  failed, lead 4,468 TQ,      passed, 1,573, 1,454,
+                                                      a_departure_bound fired     1,560 TQ
+                                                      three times
+test_gate_burst_ahead_of_data               104 TQ    failed, lead 334 TQ         passed, 6 TQ each
+==========================================  ========  ==========================  ====================
+
+The leads are the largest IV leads of each run. Verilator gave the same
+figures at seed 7 on both designs, except that on release 1.2.2 the first
+failure of a_departure_bound ended the run at 16/1. At seeds 1 and 2 release
+1.2.2 failed every case but ``test_mix_stretch_0`` at seed 1, whose largest
+lead was 103 TQ, so that case passes there as a regression case. At seed 1
+a_departure_bound also fired at 8/1, with a lead of 2,130 TQ. The burst case
+gives 334 TQ at every seed on release 1.2.2, more than the 260 TQ that its
+gep_crypt page gave as the longest delay in the OLT at a gap stretch of 0.
+
+Every case reached its situation on both designs. With the mend at seed 7
+the mix cases counted 88, 89, 22 and 10 runs with an MPCPDU and 8, 8, 7 and
+6 with a host frame ahead of a waiting frame, and checked 165, 120, 25 and 9
+encrypted frames. The burst case put 66 MPCPDUs over 1,654 clocks ahead of a
+waiting frame on both designs and checked 18 encrypted frames. With
+the allocator left off, in a run outside the suite, the mix case at ratio 0
+and the burst case failed their checks of the competition.
 
 Running the tests
 -----------------
