@@ -381,15 +381,52 @@ The reset lead covers a 2,000-byte frame at 32/223 only (timeline page, Lead
 and deadline), so at 16/1 a GATE that waits behind a frame and its gap goes
 late. That is how the last case discards GATEs at the top level.
 
+Note that the pins do not show whether gep_dss has requested D2 while H is
+sent, so the second case checks only that both frames are in the buffer by
+then.
+
 The pages promise that a frame of a retiring link leaves encrypted under the
-link's old key. A retirement never changes an announced frame (gep_crypt
-page), and the queue's retirement waits until every frame read from the queue
-has left gep_dsq (gep_dsq page, Opening and closing queues). The retirement
-case therefore fails if D leaves in clear, leaves blanked or never leaves.
+link's old key. A frame keeps the key state of its last announcement, and
+gep_mpcp retires the queue in gep_crypt only after gep_dsq reports it
+flushed, which is after gep_dss has taken every beat of every frame read from
+it (gep_crypt page, Retirement, and gep_dsq page, Opening and closing
+queues). The retirement case therefore fails if D leaves in clear, leaves
+blanked or never leaves.
 
 Run the module with::
 
   python3 dv/run_suite.py --variant olt --seed 7 --only '^(test_olt_crypt_passed)$' --jobs 3
+
+The module was run at seed 7 on release 1.2.2 and on the present RTL, in the
+simulator and under Verilator, with the same outcome on both. The leads are
+those of the frames that waited, and the times are wall seconds in the
+simulator with three cases at a time.
+
+=====================================  ==================================  ==================  ====
+case                                   release 1.2.2                       present RTL         time
+=====================================  ==================================  ==================  ====
+test_frame_announced_while_host_waits  failed, lead 3,310 TQ,              passed, 1,607 TQ    17 s
+                                       a_departure_bound fired
+test_short_frames_read_ahead           failed, leads 2,558 and 2,609 TQ,   passed, 807 and     18 s
+                                       a_departure_bound fired             54 TQ
+test_retirement_while_frame_waits      failed, lead 3,367 TQ,              passed, 56 TQ       17 s
+                                       a_departure_bound fired
+test_host_pause_before_first_words     failed, lead 2,103 TQ against       passed, 3 TQ        13 s
+                                       104 TQ, a_departure_bound fired
+test_late_gate_ahead_of_frame          passed, 1,609 TQ at most            passed, 1,609 TQ    17 s
+                                                                           at most
+=====================================  ==================================  ==================  ====
+
+On release 1.2.2 the retirement case's D still left encrypted under the old
+key, because gep_crypt had copied the key at its only announcement, but the
+link entry showed the queue step done 150 clocks after the DEREG, while D
+still had 8,600 clocks to wait. On the present RTL the queue step was seen
+done 447 clocks after D's Start. In the late-GATE case 22 GATEs were
+discarded and none was sent, and 3 of the 4 boundaries had a discard ahead
+of an announced frame. The situation checks of the first three cases were
+also shown to fail in runs outside the suite, with D driven 9,000 clocks
+after P's eof, with D1 and D2 offered 600 clocks into H, and with the DEREG
+written after D had started.
 
 Cover points
 ------------

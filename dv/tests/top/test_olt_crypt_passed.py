@@ -381,7 +381,8 @@ async def test_retirement_while_frame_waits(dut):
         # Check the situation
         spans = bench.ingress_spans(ingress_mark)
         last_beat = spans[0][1] if spans else None
-        frame_d = lines[3] if len(lines) > 3 else None
+        data_lines = [line for line in lines if line_kind(line) == "data"]
+        frame_d = data_lines[1] if len(data_lines) > 1 else None
         bench.say(f"D taken by the ingress by clock {last_beat}, DEREG answered at "
                   f"{deregistered}, D started at "
                   f"{frame_d.start_cycle if frame_d else None}, queue step seen done by "
