@@ -46,10 +46,11 @@ export PLACE_DENSITY = 0.50
 # Pad hold to 20 ps at the fast corner, for the clock skew after routing
 export HOLD_SLACK_MARGIN = 20
 
-# Keep 100 ps of setup in hand on gep_host through the repairs. Its hold
-# buffers on the counter event inputs otherwise took the last of the setup
-# slack of the paths behind them, and the routed wires then missed by 50 ps.
-ifeq ($(DESIGN_NAME),gep_host)
+# Keep 100 ps of setup in hand on gep_host and gep_dsq through the repairs.
+# Their hold buffers on input nets (the counter events of gep_host, the read
+# request of gep_dsq) otherwise took the last of the setup slack of the paths
+# behind them, and the routed wires then missed by 50 ps and 37 ps.
+ifneq ($(filter gep_host gep_dsq,$(DESIGN_NAME)),)
 export SETUP_SLACK_MARGIN = 100
 endif
 
