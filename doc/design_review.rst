@@ -333,9 +333,11 @@ again before its selection. The rows give what the review found in that plan.
        idle. A frame announced again after the discard starts 3 clocks after
        its announcement, one short of what the keystream schedule needs.
      - Assertion stop
-     - A discarded GATE cancels nothing, and a data frame is selected only
-       once its announcement is old enough for the Start word to reach
-       gep_crypt 5 clocks after it.
+     - A data frame is selected only once its announcement is old enough
+       for the Start word to reach gep_crypt 5 clocks after it. The discard
+       of a late GATE cancels a live announcement as a control frame's start
+       does, because the GATEs behind it can be late too and each discard
+       takes the selection for its beats.
      - ``test_dss.test_dss_ann_late_gate_discarded``, ``test_dss.test_dss_ann_lead_after_again``, ``test_olt_crypt_passed.test_late_gate_ahead_of_frame``, ``formal/dss/ann.sby``
    * - A4
      - An encrypted link is deregistered while its last frame, already read,

@@ -132,9 +132,9 @@ with the announcement's LLID, in these cases:
   awaited frame was refused by admission. gep_dsq answers the read with an
   ``rd_done`` of 0 bytes and no beat, and the cancel comes in the same cycle.
   Such an announcement is not made again.
-* An MPCPDU or a host frame starts on gep_mac's input while the announcement
-  is live, or in the clock of the announcement. The cancel comes in the next
-  clock.
+* An MPCPDU or a host frame starts on gep_mac's input, or the discard of a
+  late GATE starts, while the announcement is live, or in the clock of the
+  announcement. The cancel comes in the next clock.
 * The frame's first beat has not been offered within 16 clocks of the
   announcement. The cancel comes in the clock after the 16th.
 

@@ -97,18 +97,20 @@ case                                                  ``crypt_cancel``
 gep_dsq answers the read with a ``rd_done`` of        in the cycle of that
 0 bytes                                               ``rd_done``
 an MPCPDU or a host frame starts (its sof beat is     in the next clock
-taken by gep_mac) while the announcement is live, or
-in the clock of the announcement
+taken by gep_mac), or the discard of a late GATE
+starts, while the announcement is live, or in the
+clock of the announcement
 the frame's first beat is not offered on ``rd_beat``  in the 17th clock after
 in the 16 clocks after the announcement               the announcement
 ====================================================  ========================
 
 An announcement made in the same cycle as a cancel is the newer one, and
 that cancel does not apply to it (see the gep_crypt page). A GATE discarded
-as late sends nothing to gep_mac, so it cancels nothing. Note that a control
-frame cancels at its start, not at its selection. A control frame selected
-at a boundary can wait out gep_mac's stretched gap, and an announcement made
-during that wait must be cancelled too.
+as late sends nothing to gep_mac, but its beats are taken one a clock and the
+GATEs behind it can be late as well, so its discard cancels as a start does.
+Note that a control frame cancels at its start, not at its selection. A
+control frame selected at a boundary can wait out gep_mac's stretched gap,
+and an announcement made during that wait must be cancelled too.
 
 A frame whose announcement was cancelled by a control frame or by the
 timeout stays requested. It is announced again (``crypt_ann`` with the same
@@ -402,89 +404,90 @@ programmed rates. The announcement tests also replay the announcement rules
 over a trace of the run, clock by clock, and pair every data frame with its
 announcement as gep_crypt does.
 
-====================================  ===================================================
-test                                  covers
-====================================  ===================================================
-test_dss_drr_order                    exact DRR frame order and byte shares, broadcast
-test_dss_shaper_rates                 1 and 2.5 Gb/s shapers beside an unshaped LLID
-test_dss_r8_calendar_wait             calendar wait from the inverse rate (R8)
-test_dss_r1_append_during_service     append behind the LLID in service, software write
-                                      during a visit (R1)
-test_dss_r7_sweep                     2.5 x 2^30 TQ idle with a short sweep (R7)
-test_dss_r4_flushed_llid              flushed and reused LLID, never linked twice (R4)
-test_dss_priority                     MPCP, host, data at every frame boundary
-test_dss_gate_late                    late GATE discarded, counted and reported
-test_dss_bypass_latency               ``nonempty`` to ``rd_req`` in 3 cycles
-test_dss_queue_refills_at_frame_end   a queue that refills from 4 cycles before its
-                                      ``rd_done`` to 9 cycles after it, for an LLID and
-                                      broadcast: the next ``rd_req`` in the cycle after
-                                      ``rd_done``, or within the bound of an ended visit,
-                                      and every frame served once
-test_dss_registers                    registers, tables, errors and answer times
-test_dss_bypass_meets_visit_end       another LLID fills from 14 cycles before to 6
-                                      cycles after the ``rd_done`` that ends a visit: its
-                                      first ``rd_req`` exactly at the bypass rule
-test_dss_bypass_meets_own_write_back  an LLID refills 1 to 14 cycles after its visit
-                                      ended, with another LLID in service: order, and the
-                                      shaper bound over its frames
-test_dss_bypass_meets_shaper_block    the LLID in service goes to the calendar with
-                                      another prefetched, and an LLID in debt refills:
-                                      ``rd_req`` at the bypass rule, order, shaper bounds
-test_dss_bypass_meets_retirement      a prefetched LLID flushed before its request: one
-                                      empty answer, it leaves, one visit on reuse
-test_dss_crypt_announce               random data and control traffic: every taken
-                                      ``rd_req`` announced in its cycle, announcements,
-                                      cancels and selections as the rules give, every
-                                      data frame paired with a live announcement of its
-                                      LLID at the lead, the ``data`` flag on data beats
-                                      only
-test_dss_drr_quantum_zero             quanta 0 and 1 with 240 and 14-byte frames: frame
-                                      order against the model, equal bytes within a
-                                      frame, every deficit read within its bound
-test_dss_drr_quantum_below_frame      quanta 100 and 400 with 600 to 1,000-byte frames:
-                                      order, byte shares 1 to 4, deficit bound
-test_dss_drr_lone_queue               a lone LLID with 24 frames at quanta 3, 33 and 0
-                                      and frames of 1,681, 1,042 and 1,518 bytes: order
-                                      against the model, every ``rd_req`` in the cycle
-                                      after the ``rd_done`` before it
-test_dss_drr_left_alone_in_debt       an LLID in debt left alone as the other LLID's
-                                      queue empties or is flushed: next ``rd_req`` as
-                                      for an LLID without debt, at the end of that visit
-                                      when prefetched, then back to back
-test_dss_bypass_after_time_load       ``nonempty`` to ``rd_req`` in 3 cycles right after
-                                      loads of +148,214, -14,502, +2^24 and -2^30 TQ
-test_dss_calendar_after_time_load     a shaped LLID on the calendar through loads of
-                                      -14,502 and +148,214 TQ: served within 31 slots,
-                                      and after a load back never before its wait
-test_dss_gate_late_in_gap             GATEs behind a 2,000-byte frame and a 400-cycle
-                                      gap: each leaves by its deadline or is discarded,
-                                      counted and reported, and only when late
-test_dss_ann_passed_by_mpcp           an MPCPDU starts ahead of an announced frame: cancel
-                                      in the next clock, announced again at the next
-                                      boundary, selected 3 clocks later
-test_dss_ann_passed_by_host           the same with a host frame
-test_dss_ann_made_while_control_waits a host frame selected and held by a 40-cycle gap,
-                                      the next data frame announced in that wait: the
-                                      host start cancels it
-test_dss_ann_late_gate_discarded      a late GATE discarded ahead of an announced frame:
-                                      no cancel, the frame selected at the next boundary
-test_dss_ann_empty_read               an empty read cancels in its own cycle
-test_dss_ann_empty_read_after_cancel  empty reads after a cancel by an MPCPDU start and
-                                      by the timeout: no second cancel, no announcement
-                                      made again
-test_dss_ann_first_beat_timeout       first beats 16, 17 and 30 clocks after the
-                                      announcement: no cancel, then a cancel in the 17th
-                                      clock and the frame announced again with its beat
-test_dss_ann_lead_after_again         a frame passed by a host frame, then behind a
-                                      discarded GATE with the MAC ready: its Start word
-                                      exactly 5 clocks after its new announcement
-test_dss_ann_short_frames_done_first  64-byte frames with ``rd_done`` 10 cycles after the
-                                      request, behind a 600-byte host frame: no request
-                                      before the frame ahead is selected
-test_dss_ann_timing_without_control   random data alone: announcements equal the
-                                      requests, no cancel, each frame selected at the
-                                      first boundary with its first beat
-====================================  ===================================================
+=====================================  ===================================================
+test                                   covers
+=====================================  ===================================================
+test_dss_drr_order                     exact DRR frame order and byte shares, broadcast
+test_dss_shaper_rates                  1 and 2.5 Gb/s shapers beside an unshaped LLID
+test_dss_r8_calendar_wait              calendar wait from the inverse rate (R8)
+test_dss_r1_append_during_service      append behind the LLID in service, software write
+                                       during a visit (R1)
+test_dss_r7_sweep                      2.5 x 2^30 TQ idle with a short sweep (R7)
+test_dss_r4_flushed_llid               flushed and reused LLID, never linked twice (R4)
+test_dss_priority                      MPCP, host, data at every frame boundary
+test_dss_gate_late                     late GATE discarded, counted and reported
+test_dss_bypass_latency                ``nonempty`` to ``rd_req`` in 3 cycles
+test_dss_queue_refills_at_frame_end    a queue that refills from 4 cycles before its
+                                       ``rd_done`` to 9 cycles after it, for an LLID and
+                                       broadcast: the next ``rd_req`` in the cycle after
+                                       ``rd_done``, or within the bound of an ended visit,
+                                       and every frame served once
+test_dss_registers                     registers, tables, errors and answer times
+test_dss_bypass_meets_visit_end        another LLID fills from 14 cycles before to 6
+                                       cycles after the ``rd_done`` that ends a visit: its
+                                       first ``rd_req`` exactly at the bypass rule
+test_dss_bypass_meets_own_write_back   an LLID refills 1 to 14 cycles after its visit
+                                       ended, with another LLID in service: order, and the
+                                       shaper bound over its frames
+test_dss_bypass_meets_shaper_block     the LLID in service goes to the calendar with
+                                       another prefetched, and an LLID in debt refills:
+                                       ``rd_req`` at the bypass rule, order, shaper bounds
+test_dss_bypass_meets_retirement       a prefetched LLID flushed before its request: one
+                                       empty answer, it leaves, one visit on reuse
+test_dss_crypt_announce                random data and control traffic: every taken
+                                       ``rd_req`` announced in its cycle, announcements,
+                                       cancels and selections as the rules give, every
+                                       data frame paired with a live announcement of its
+                                       LLID at the lead, the ``data`` flag on data beats
+                                       only
+test_dss_drr_quantum_zero              quanta 0 and 1 with 240 and 14-byte frames: frame
+                                       order against the model, equal bytes within a
+                                       frame, every deficit read within its bound
+test_dss_drr_quantum_below_frame       quanta 100 and 400 with 600 to 1,000-byte frames:
+                                       order, byte shares 1 to 4, deficit bound
+test_dss_drr_lone_queue                a lone LLID with 24 frames at quanta 3, 33 and 0
+                                       and frames of 1,681, 1,042 and 1,518 bytes: order
+                                       against the model, every ``rd_req`` in the cycle
+                                       after the ``rd_done`` before it
+test_dss_drr_left_alone_in_debt        an LLID in debt left alone as the other LLID's
+                                       queue empties or is flushed: next ``rd_req`` as
+                                       for an LLID without debt, at the end of that visit
+                                       when prefetched, then back to back
+test_dss_bypass_after_time_load        ``nonempty`` to ``rd_req`` in 3 cycles right after
+                                       loads of +148,214, -14,502, +2^24 and -2^30 TQ
+test_dss_calendar_after_time_load      a shaped LLID on the calendar through loads of
+                                       -14,502 and +148,214 TQ: served within 31 slots,
+                                       and after a load back never before its wait
+test_dss_gate_late_in_gap              GATEs behind a 2,000-byte frame and a 400-cycle
+                                       gap: each leaves by its deadline or is discarded,
+                                       counted and reported, and only when late
+test_dss_ann_passed_by_mpcp            an MPCPDU starts ahead of an announced frame: cancel
+                                       in the next clock, announced again at the next
+                                       boundary, selected 3 clocks later
+test_dss_ann_passed_by_host            the same with a host frame
+test_dss_ann_made_while_control_waits  a host frame selected and held by a 40-cycle gap,
+                                       the next data frame announced in that wait: the
+                                       host start cancels it
+test_dss_ann_late_gate_discarded       a late GATE discarded ahead of an announced frame:
+                                       cancel a clock after the discard starts, announced
+                                       again at the next boundary, selected 3 clocks later
+test_dss_ann_empty_read                an empty read cancels in its own cycle
+test_dss_ann_empty_read_after_cancel   empty reads after a cancel by an MPCPDU start and
+                                       by the timeout: no second cancel, no announcement
+                                       made again
+test_dss_ann_first_beat_timeout        first beats 16, 17 and 30 clocks after the
+                                       announcement: no cancel, then a cancel in the 17th
+                                       clock and the frame announced again with its beat
+test_dss_ann_lead_after_again          a frame passed by a host frame, then behind a
+                                       discarded GATE with the MAC ready: its Start word
+                                       exactly 5 clocks after its new announcement
+test_dss_ann_short_frames_done_first   64-byte frames with ``rd_done`` 10 cycles after the
+                                       request, behind a 600-byte host frame: no request
+                                       before the frame ahead is selected
+test_dss_ann_timing_without_control    random data alone: announcements equal the
+                                       requests, no cancel, each frame selected at the
+                                       first boundary with its first beat
+=====================================  ===================================================
 
 Every test checks that a GATE sent leaves by its deadline and that every
 discarded GATE is counted and reported. Every test except
