@@ -24,13 +24,13 @@ instance to ``hierarchy.txt`` and the worst slack inside every instance to
 ============== ===== ====================== ==================== ====== ================= ====================================
 Build or unit  LLIDs Worst setup slack (ps) Standard cells (µm²) Macros Macro area (µm²)  Measured by
 ============== ===== ====================== ==================== ====== ================= ====================================
-OLT build      64    155.8                  19,686               86     150,160           ``make synth VARIANT=olt LLIDS=64``
-OLT build      512   56.8                   20,352               144    218,516           ``make synth VARIANT=olt LLIDS=512``
-ONU build      64    321.3                  13,317               25     37,896            ``make synth VARIANT=onu``
+OLT build      64    184.3                  19,727               86     150,160           ``make synth VARIANT=olt LLIDS=64``
+OLT build      512   83.0                   20,412               144    218,516           ``make synth VARIANT=olt LLIDS=512``
+ONU build      64    200.9                  13,316               25     37,896            ``make synth VARIANT=onu``
 ``gep_rs``     512   153.0                  523                  0      0                 ``make synth UNIT=rs``
 ``gep_mac``    512   297.0                  933                  0      0                 ``make synth UNIT=mac``
-``gep_dsq``    512   110.8                  2,312                46     111,176           ``make synth UNIT=dsq``
-``gep_dss``    512   -166.2                 2,051                15     4,103             ``make synth UNIT=dss``
+``gep_dsq``    512   98.7                   2,377                46     111,176           ``make synth UNIT=dsq``
+``gep_dss``    512   -123.3                 2,076                15     4,103             ``make synth UNIT=dss``
 ``gep_mpcp``   512   17.0                   3,307                9      2,477             ``make synth UNIT=mpcp``
 ``gep_dba``    512   527.1                  1,154                22     6,467             ``make synth UNIT=dba``
 ``gep_usched`` 512   74.8                   1,342                9      2,477             ``make synth UNIT=usched``
@@ -39,26 +39,25 @@ ONU build      64    321.3                  13,317               25     37,896  
 ``gep_host``   512   212.4                  2,852                25     56,093            ``make synth UNIT=host``
 ``gep_ogate``  512   105.7                  1,321                2      550               ``make synth UNIT=ogate``
 ``gep_orpt``   512   75.1                   2,847                12     28,207            ``make synth UNIT=orpt``
-``gep_crypt``  512   236.0                  4,837                8      8,204             ``make synth UNIT=crypt``
+``gep_crypt``  512   375.1                  4,829                8      8,204             ``make synth UNIT=crypt``
 ============== ===== ====================== ==================== ====== ================= ====================================
 
-The rows of the OLT build and of ``gep_dss``, ``gep_dba`` and ``gep_usched``
-were measured on the RTL of release 1.2.2, and the other rows on that of
-release 1.2.1, which release 1.2.2 leaves unchanged in those units and in the
-ONU build. The worst path of the OLT build at 64 LLIDs runs from local time in
-``gep_mpcp`` into the late-GATE register of the transmit stage of ``gep_dss``
-(+155.8 ps). At 512 LLIDs it runs inside ``gep_host``, from the register
-bridge into the fill count of the receive queue (+56.8 ps). The worst path
-of the ONU build runs inside
-``gep_orpt``, from the room of its transmit decision into its frame ring
-(+321.3 ps).
+The rows of both builds and of ``gep_dsq``, ``gep_dss`` and ``gep_crypt``
+were measured on the RTL of release 1.2.3, those of ``gep_dba`` and
+``gep_usched`` on that of release 1.2.2, and the other rows on that of
+release 1.2.1, which the later releases leave unchanged in those units. The
+worst path of the OLT build runs from local time in ``gep_mpcp`` into the
+late-GATE register of the transmit stage of ``gep_dss``, with +184.3 ps at
+64 LLIDs and +83.0 ps at 512. The worst path of the ONU build runs inside
+the REPORT unit of ``gep_orpt``, from a stage register into a queue sum
+(+200.9 ps).
 
 A unit alone meets the 40 % port budgets of ``syn/unit.sdc`` except
 ``gep_dss``, whose path from its ``now_loaded`` port through the calendar's
-restart into the next slot end misses it by 166.2 ps. Its worst path between
-registers has 562.8 ps. In both builds ``now_loaded`` comes from a register
+restart into the next slot end misses it by 123.3 ps. Its worst path between
+registers has 236.1 ps. In both builds ``now_loaded`` comes from a register
 of ``gep_mpcp``, and the layout of ``gep_dss`` against the same budgets meets
-setup by 29.0 ps (below). ``gep_mpcp`` alone has 17.0 ps, on a path from an
+setup by 37.1 ps (below). ``gep_mpcp`` alone has 17.0 ps, on a path from an
 input port, and 875.5 ps between registers.
 
 Synthesis times the release of the resets after layout only. Before
@@ -75,7 +74,7 @@ script takes no parameter for a unit, so the ONU configuration of
 ``gep_crypt`` is not synthesized as a whole. Its two parts were synthesized
 alone. The receive path with its registers (``make synth UNIT=crypt_onu``)
 takes 1,001 µm² with 522.7 ps of slack. The keystream contexts with their
-engines and banks (``make synth UNIT=crypt_ks``) take 3,490 µm² with 78.2 ps
+engines and banks (``make synth UNIT=crypt_ks``) take 3,487 µm² with 156.7 ps
 of slack, and alone they also meet the 40 % port budgets.
 
 Encryption engine
@@ -120,7 +119,7 @@ Area scaling
 ~~~~~~~~~~~~
 
 From 64 to 512 LLIDs the standard-cell area of the OLT build grows from
-19,686 µm² to 20,352 µm², which is 3.4 %, so the target of growth under 5 %
+19,727 µm² to 20,412 µm², which is 3.5 %, so the target of growth under 5 %
 is met. Runs of the same RTL have moved single instances by up to 15 µm². The
 table gives the area of every unit instance in both builds, from
 ``hierarchy.txt`` of ``make synth VARIANT=olt LLIDS=64`` and ``LLIDS=512``.
@@ -129,17 +128,17 @@ The top level holds the few cells that the instances leave out.
 ============ ================= ================== ============ ============ ============= ====================== =======================
 Instance     Cells at 64 (µm²) Cells at 512 (µm²) Growth (µm²) Macros at 64 Macros at 512 Macro area at 64 (µm²) Macro area at 512 (µm²)
 ============ ================= ================== ============ ============ ============= ====================== =======================
-``u_rs``     492               492                0.2          0            0             0                      0
-``u_mac``    976               978                1.6          0            0             0                      0
-``u_dsq``    2,132             2,191              59.2         37           46            108,562                111,176
-``u_dss``    1,847             2,000              152.5        8            15            907                    4,103
-``u_mpcp``   3,129             3,216              87.1         3            9             541                    2,477
-``u_dba``    1,037             1,137              100.4        7            22            1,143                  6,467
-``u_usched`` 1,272             1,292              20.1         6            9             1,605                  2,477
-``u_usmon``  695               713                17.8         1            2             56                     688
-``u_usq``    924               926                2.5          8            8             26,831                 26,831
-``u_host``   2,229             2,361              132.3        11           25            9,139                  56,093
-``u_crypt``  4,797             4,885              88.5         5            8             1,376                  8,204
+``u_rs``     492               494                1.4          0            0             0                      0
+``u_mac``    974               976                1.4          0            0             0                      0
+``u_dsq``    2,187             2,239              51.4         37           46            108,562                111,176
+``u_dss``    1,859             2,009              149.9        8            15            907                    4,103
+``u_mpcp``   3,125             3,219              94.7         3            9             541                    2,477
+``u_dba``    1,035             1,138              103.4        7            22            1,143                  6,467
+``u_usched`` 1,271             1,293              22.4         6            9             1,605                  2,477
+``u_usmon``  698               712                13.9         1            2             56                     688
+``u_usq``    922               925                2.4          8            8             26,831                 26,831
+``u_host``   2,228             2,363              134.8        11           25            9,139                  56,093
+``u_crypt``  4,771             4,876              105.3        5            8             1,376                  8,204
 Whole build  19,686            20,352             666.0        86           144           150,160                218,516
 ============ ================= ================== ============ ============ ============= ====================== =======================
 
@@ -163,19 +162,19 @@ buffer is the instance ``u_egress``.
 ============== ============= ============= ============== ============= ========================
 Unit           Alone (ps)    OLT, 64 (ps)  OLT, 512 (ps)  ONU, 64 (ps)  Measured by
 ============== ============= ============= ============== ============= ========================
-``gep_rs``     153.0         539.4         370.0          983.7         ``make synth UNIT=rs``
-``gep_mac``    297.0         534.2         573.1          530.9         ``make synth UNIT=mac``
-``gep_dsq``    110.8         499.7         362.8                        ``make synth UNIT=dsq``
-``gep_dss``    -166.2        472.9         448.8                        ``make synth UNIT=dss``
-``gep_mpcp``   17.0          735.5         283.5          672.0         ``make synth UNIT=mpcp``
-``gep_dba``    527.1         281.4         418.1                        ``make synth UNIT=dba``
-``gep_usched`` 74.8          664.1         666.3                        ``make synth UNIT=usched``
-``gep_usmon``  52.8          536.8         454.5                        ``make synth UNIT=usmon``
-``gep_usq``    799.6         690.2         601.2          1,268.7       ``make synth UNIT=usq``
-``gep_host``   212.4         281.3         239.1          661.0         ``make synth UNIT=host``
-``gep_ogate``  105.7                                      330.7         ``make synth UNIT=ogate``
-``gep_orpt``   75.1                                       321.3         ``make synth UNIT=orpt``
-``gep_crypt``  236.0         375.3         342.8          627.4         ``make synth UNIT=crypt``
+``gep_rs``     153.0         477.9         770.4          1,016.4       ``make synth UNIT=rs``
+``gep_mac``    297.0         510.7         495.6          528.7         ``make synth UNIT=mac``
+``gep_dsq``    98.7          870.9         689.1                        ``make synth UNIT=dsq``
+``gep_dss``    -123.3        470.5         447.4                        ``make synth UNIT=dss``
+``gep_mpcp``   17.0          748.8         267.1          654.7         ``make synth UNIT=mpcp``
+``gep_dba``    527.1         450.0         459.4                        ``make synth UNIT=dba``
+``gep_usched`` 74.8          663.6         756.8                        ``make synth UNIT=usched``
+``gep_usmon``  52.8          502.4         714.2                        ``make synth UNIT=usmon``
+``gep_usq``    799.6         644.7         753.5          1,455.5       ``make synth UNIT=usq``
+``gep_host``   212.4         423.9         292.2          435.0         ``make synth UNIT=host``
+``gep_ogate``  105.7                                      336.5         ``make synth UNIT=ogate``
+``gep_orpt``   75.1                                       200.9         ``make synth UNIT=orpt``
+``gep_crypt``  375.1         342.0         500.1          624.0         ``make synth UNIT=crypt``
 ============== ============= ============= ============== ============= ========================
 
 The build columns are measured by ``make synth VARIANT=olt LLIDS=64``,
@@ -194,9 +193,9 @@ each direction is written to ``crossing.txt``.
 Build          pclk to clk clk to pclk gmii_rx_clk to    clk to            Measured by
                (ps)        (ps)        clk (ps)          gmii_rx_clk (ps)
 ============== =========== =========== ================= ================= ====================================
-OLT, 64 LLIDs  3,001.9     2,856.9     1,315.8           2,945.9           ``make synth VARIANT=olt LLIDS=64``
-OLT, 512 LLIDs 3,001.8     2,790.4     1,099.0           2,945.6           ``make synth VARIANT=olt LLIDS=512``
-ONU, 64 LLIDs  3,005.1     2,811.0                                         ``make synth VARIANT=onu``
+OLT, 64 LLIDs  3,001.9     2,881.0     1,128.6           2,983.9           ``make synth VARIANT=olt LLIDS=64``
+OLT, 512 LLIDs 3,001.9     2,798.9     1,406.4           2,895.7           ``make synth VARIANT=olt LLIDS=512``
+ONU, 64 LLIDs  3,005.0     2,825.2                                         ``make synth VARIANT=onu``
 ============== =========== =========== ================= ================= ====================================
 
 The worst GMII path runs from a FIFO word, written on ``gmii_rx_clk``, into
@@ -230,9 +229,10 @@ on negative slack in any path group. ``make pnr`` fails when the check fails.
 OLT units
 ~~~~~~~~~
 
-``gep_dss``, ``gep_dba`` and ``gep_usched`` are laid out on the RTL of
-release 1.2.2, and the other eight units on that of release 1.2.1, which
-release 1.2.2 leaves unchanged in them. Every one passes the check. Cells are the standard cells of the routed netlist, with the
+``gep_dsq``, ``gep_dss`` and ``gep_crypt`` are laid out on the RTL of
+release 1.2.3, ``gep_dba`` and ``gep_usched`` on that of release 1.2.2, and
+the other six units on that of release 1.2.1, which the later releases leave
+unchanged in them. Every one passes the check. Cells are the standard cells of the routed netlist, with the
 tie cells and buffers that the layout adds and without fill and tap cells. The
 setup and hold columns give the ``clk`` path group. A net counts as routed
 when it has wire and the wiring check finds no open, dead end or ring on it.
@@ -242,15 +242,15 @@ Unit           Cells  Macros Router DRC Setup, slow (ps) Hold, fast (ps) Nets ro
 ============== ====== ====== ========== ================ =============== ================ ==================================
 ``gep_rs``     3,855  0      0          1,487.6          24.1            4,020 of 4,020   ``make pnr VARIANT=olt UNIT=rs``
 ``gep_mac``    6,900  0      0          359.4            26.3            7,314 of 7,314   ``make pnr VARIANT=olt UNIT=mac``
-``gep_dsq``    28,623 46     0          38.7             21.8            30,490 of 30,490 ``make pnr VARIANT=olt UNIT=dsq``
-``gep_dss``    18,592 15     0          29.0             17.4            20,248 of 20,248 ``make pnr VARIANT=olt UNIT=dss``
+``gep_dsq``    32,410 46     0          120.1            24.7            34,278 of 34,278 ``make pnr VARIANT=olt UNIT=dsq``
+``gep_dss``    19,202 15     0          37.1             18.1            20,858 of 20,858 ``make pnr VARIANT=olt UNIT=dss``
 ``gep_mpcp``   29,026 9      0          425.1            22.0            30,346 of 30,346 ``make pnr VARIANT=olt UNIT=mpcp``
 ``gep_dba``    13,721 22     0          275.2            20.0            15,468 of 15,468 ``make pnr VARIANT=olt UNIT=dba``
 ``gep_usched`` 13,456 9      0          60.5             22.4            14,773 of 14,773 ``make pnr VARIANT=olt UNIT=usched``
 ``gep_usmon``  6,956  2      0          120.9            29.5            7,454 of 7,454   ``make pnr VARIANT=olt UNIT=usmon``
 ``gep_usq``    8,007  8      0          1,395.7          26.3            8,427 of 8,427   ``make pnr VARIANT=olt UNIT=usq``
 ``gep_host``   35,204 25     0          11.5             16.3            38,742 of 38,742 ``make pnr VARIANT=olt UNIT=host``
-``gep_crypt``  39,464 8      0          1,054.2          19.0            40,842 of 40,842 ``make pnr VARIANT=olt UNIT=crypt``
+``gep_crypt``  39,975 8      0          826.8            18.3            41,337 of 41,337 ``make pnr VARIANT=olt UNIT=crypt``
 ============== ====== ====== ========== ================ =============== ================ ==================================
 
 The core reset ``rst_n`` of a unit is the top level's synchronized reset and
@@ -266,15 +266,15 @@ Unit           Recovery, slow (ps)        Removal, fast (ps)
 ============== ========================== =========================
 ``gep_rs``     1,697.3                    34.9
 ``gep_mac``    1,596.2                    40.4
-``gep_dsq``    1,168.5                    170.3
-``gep_dss``    1,332.2                    94.4
+``gep_dsq``    875.1                      263.9
+``gep_dss``    1,211.7                    97.0
 ``gep_mpcp``   1,406.9                    73.3
 ``gep_dba``    1,557.2                    87.4
 ``gep_usched`` 1,511.0                    57.1
 ``gep_usmon``  1,562.0                    45.2
 ``gep_usq``    1,451.2                    97.2
 ``gep_host``   1,110.2                    37.7
-``gep_crypt``  1,268.5                    77.9
+``gep_crypt``  1,279.7                    88.4
 ============== ========================== =========================
 
 ``gep_host`` and ``gep_rs`` are the units with two clocks, and each of their
@@ -294,7 +294,9 @@ hand through its layout repairs (``SETUP_SLACK_MARGIN`` in
 ``syn/pnr/config.mk``), on the path from its ``cnt_evt`` input port into the
 lost-event count of the counter unit. Most of that path's delay is a chain of
 hold buffers that the layout puts on the input net, to cover the insertion
-delay of the clock tree against the 50 ps minimum input delay.
+delay of the clock tree against the 50 ps minimum input delay. ``gep_dsq``
+keeps the same 100 ps in hand for its path from the ``rd_req`` port into a
+queue table macro, which is made mostly of such hold buffers too.
 
 The port delays of ``syn/unit.sdc`` count from the clock at the unit's clock
 port, as those of the block constraints do. The insertion delay of the unit's
@@ -309,7 +311,7 @@ ONU build
 ~~~~~~~~~
 
 ``make pnr VARIANT=onu`` lays out the ONU build whole, ``gep_crypt``
-included, on the RTL of release 1.2.1. The ONU build has no GMII port, so
+included, on the RTL of release 1.2.3. The ONU build has no GMII port, so
 ``clk`` and ``pclk`` are its only clocks. Every net is routed, the router
 leaves no DRC violation and no antenna violation, and no path group has
 negative slack.
@@ -317,15 +319,15 @@ negative slack.
 ============================== =================== ========================
 Figure                         ONU build, 64 LLIDs Measured by
 ============================== =================== ========================
-Cells                          97,427              ``make pnr VARIANT=onu``
+Cells                          98,093              ``make pnr VARIANT=onu``
 Macros                         25                  ``make pnr VARIANT=onu``
 Router DRC violations          0                   ``make pnr VARIANT=onu``
-Nets routed                    99,968 of 99,968    ``make pnr VARIANT=onu``
-Worst setup slack, slow corner +423.5 ps           ``make pnr VARIANT=onu``
-Worst hold slack, fast corner  +12.6 ps            ``make pnr VARIANT=onu``
-Recovery, slow corner          +2,321.6 ps         ``make pnr VARIANT=onu``
-Removal, fast corner           +54.9 ps            ``make pnr VARIANT=onu``
-Bridge crossing                +2,890.8 ps         ``make pnr VARIANT=onu``
+Nets routed                    100,635 of 100,635  ``make pnr VARIANT=onu``
+Worst setup slack, slow corner +398.1 ps           ``make pnr VARIANT=onu``
+Worst hold slack, fast corner  +15.4 ps            ``make pnr VARIANT=onu``
+Recovery, slow corner          +2,375.0 ps         ``make pnr VARIANT=onu``
+Removal, fast corner           +52.4 ps            ``make pnr VARIANT=onu``
+Bridge crossing                +2,887.0 ps         ``make pnr VARIANT=onu``
 ============================== =================== ========================
 
 The router used to leave about 2,000 violations at the pins of the register
