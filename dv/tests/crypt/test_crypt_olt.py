@@ -773,6 +773,39 @@ async def test_late_cancel_shortest_lead(dut):
 
 
 @cocotb.test()
+async def test_late_cancel_behind_long_frame(dut):
+    """A frame cancelled by the 16-clock rule while a long frame leaves, then announced again."""
+    bench = await bench_up(dut)
+    rng = bench.rng
+    await enable(bench, 1, random_key(rng))
+    await enable(bench, 2, random_key(rng), slot=1)
+
+    # Start the long frame at every TQ phase, with the announcement behind it early and late in it
+    for round_index in range(10):
+        await bench.drain(extra=4)
+        phase = round_index % 5
+        offset = (2, 14)[round_index // 5]
+        announce = bench.cycle + 3
+        while bench.phase_at(announce) != phase:
+            announce += 1
+        ahead = bench.send(make_frame(rng, 1518), 1, ann_at=announce)
+
+        # Cancel in the clock after the 16th and announce again in the next clock
+        cancelled = bench.announce_cancelled(2, 17, at=ahead.start + offset)
+        item = bench.send(make_frame(rng, 200), 2, lead=5, ann_at=cancelled.cancel_cycle + 1)
+        bench.log.info(f"round {round_index}: long frame from cycle {ahead.start}, LLID 2 announced "
+                       f"at {cancelled.ann_cycle}, cancelled at {cancelled.cancel_cycle}, announced "
+                       f"again at {item.ann_cycle} with its Start at {item.start}")
+    await bench.drain()
+    seen = [item for item in bench.cancelled if getattr(item, "cancel_seen", None) is not None]
+    bench.check(len(seen) == len(bench.cancelled),
+                f"{len(bench.cancelled) - len(seen)} of {len(bench.cancelled)} cancels not seen")
+    actions = [f.decision.action for f in bench.frames]
+    bench.check(actions == ["encrypt"] * 20, f"frames {actions}, every one encrypted intended")
+    bench.finish()
+
+
+@cocotb.test()
 async def test_late_cancel_random_ages(dut):
     """Cancels from 1 to several thousand clocks after their announcement among encrypted frames."""
     bench = await bench_up(dut)
