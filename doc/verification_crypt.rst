@@ -115,6 +115,11 @@ test_crypt_olt.test_late_cancel_random_ages       36 cancels at ages of 1 to 6,0
                                                   encrypted frames, the frame announced again at
                                                   once while the frame ahead leaves, or after a
                                                   stretched gap and a control frame
+test_crypt_olt.test_late_cancel_behind_long_frame 10 rounds of a 1,518-byte encrypted frame with
+                                                  the next LLID announced 2 or 14 clocks after its
+                                                  Start, cancelled by the 16-clock rule and
+                                                  announced again in the next clock: every word of
+                                                  both frames as the model gives, no block late
 test_crypt_olt.test_late_cancel_key_change        a switch, a disable, an enable or an expiry
                                                   between a cancel and the announcement made again
                                                   acts on the frame
