@@ -97,50 +97,50 @@ word a chosen number of clocks later. The bench drains only when every
 planned word, announcement and cancel has been driven and taken by the
 model, so no test ends while a cancel is still planned.
 
-================================================  ===================================================
-unit test                                         what it checks
-================================================  ===================================================
-test_crypt_olt.test_cancel_announcement           cancels of empty reads 1 to 14 clocks after their
-                                                  announcement, and 24 cancels from phase 4 of an
-                                                  announcement held behind another of the same TQ,
-                                                  with the next announcement in the same clock or
-                                                  later. At least 20 cancels must act in the clock
-                                                  of their take.
-test_crypt_olt.test_late_cancel_shortest_lead     16 cancels 40 to 60 clocks after the announcement,
-                                                  when six blocks are written, each followed by the
-                                                  same LLID announced again 0 to 3 clocks after the
-                                                  cancel with its Start word 5 clocks later, half of
-                                                  them behind an encrypted frame still leaving
-test_crypt_olt.test_late_cancel_random_ages       36 cancels at ages of 1 to 6,000 clocks behind
-                                                  encrypted frames, the frame announced again at
-                                                  once while the frame ahead leaves, or after a
-                                                  stretched gap and a control frame
-test_crypt_olt.test_late_cancel_behind_long_frame 10 rounds of a 1,518-byte encrypted frame with
-                                                  the next LLID announced 2 or 14 clocks after its
-                                                  Start, cancelled by the 16-clock rule and
-                                                  announced again in the next clock: every word of
-                                                  both frames as the model gives, no block late
-test_crypt_olt.test_late_cancel_key_change        a switch, a disable, an enable or an expiry
-                                                  between a cancel and the announcement made again
-                                                  acts on the frame
-test_crypt_olt.test_late_cancel_retire            a frame whose announcement was cancelled before a
-                                                  retirement and is made again after it leaves in
-                                                  clear
-test_crypt_olt.test_departure_bound_clear         a clear and a blanked frame that leave 2,100 TQ
-                                                  after their announcement pass the departure bound
-test_crypt_olt.test_crypt_olt_sweep_under_load    13 queues with a lifetime of 300 TQ under a load
-                                                  that leaves the table pipeline no free clock for
-                                                  2.5 sweep periods (see below): every expiry
-                                                  interrupt within the sweep bound, 13 interrupts,
-                                                  CRYPT_EXP_LOST and every key state as in the
-                                                  model, and the load checked to have no pause
-test_crypt_olt.test_crypt_olt_command_race        a command answered up to one clock after the
-                                                  announcement acts on that frame, and one answered
-                                                  three or more clocks after it does not
-test_crypt_onu.test_crypt_onu_ctrl_race           a key enable answered in clock N acts on a frame
-                                                  only if its Start word entered in clock N - 1 or
-                                                  later
-================================================  ===================================================
+=================================================  ===================================================
+unit test                                          what it checks
+=================================================  ===================================================
+test_crypt_olt.test_cancel_announcement            cancels of empty reads 1 to 14 clocks after their
+                                                   announcement, and 24 cancels from phase 4 of an
+                                                   announcement held behind another of the same TQ,
+                                                   with the next announcement in the same clock or
+                                                   later. At least 20 cancels must act in the clock
+                                                   of their take.
+test_crypt_olt.test_late_cancel_shortest_lead      16 cancels 40 to 60 clocks after the announcement,
+                                                   when six blocks are written, each followed by the
+                                                   same LLID announced again 0 to 3 clocks after the
+                                                   cancel with its Start word 5 clocks later, half of
+                                                   them behind an encrypted frame still leaving
+test_crypt_olt.test_late_cancel_random_ages        36 cancels at ages of 1 to 6,000 clocks behind
+                                                   encrypted frames, the frame announced again at
+                                                   once while the frame ahead leaves, or after a
+                                                   stretched gap and a control frame
+test_crypt_olt.test_late_cancel_behind_long_frame  10 rounds of a 1,518-byte encrypted frame with
+                                                   the next LLID announced 2 or 14 clocks after its
+                                                   Start, cancelled by the 16-clock rule and
+                                                   announced again in the next clock: every word of
+                                                   both frames as the model gives, no block late
+test_crypt_olt.test_late_cancel_key_change         a switch, a disable, an enable or an expiry
+                                                   between a cancel and the announcement made again
+                                                   acts on the frame
+test_crypt_olt.test_late_cancel_retire             a frame whose announcement was cancelled before a
+                                                   retirement and is made again after it leaves in
+                                                   clear
+test_crypt_olt.test_departure_bound_clear          a clear and a blanked frame that leave 2,100 TQ
+                                                   after their announcement pass the departure bound
+test_crypt_olt.test_crypt_olt_sweep_under_load     13 queues with a lifetime of 300 TQ under a load
+                                                   that leaves the table pipeline no free clock for
+                                                   2.5 sweep periods (see below): every expiry
+                                                   interrupt within the sweep bound, 13 interrupts,
+                                                   CRYPT_EXP_LOST and every key state as in the
+                                                   model, and the load checked to have no pause
+test_crypt_olt.test_crypt_olt_command_race         a command answered up to one clock after the
+                                                   announcement acts on that frame, and one answered
+                                                   three or more clocks after it does not
+test_crypt_onu.test_crypt_onu_ctrl_race            a key enable answered in clock N acts on a frame
+                                                   only if its Start word entered in clock N - 1 or
+                                                   later
+=================================================  ===================================================
 
 Sweep under load
 ----------------
