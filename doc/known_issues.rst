@@ -171,10 +171,13 @@ failing the run.
        ``cnt_evt`` input port into the lost-event count, most of whose delay
        is the router's hold buffers on the input net. Registering the counter
        events at the unit's input would remove that path. The layout of
-       ``gep_dsq`` meets setup by 38.7 ps, on a path from the ``core_ready``
-       port whose delay is mostly hold buffers on the input net as well, and
-       that of ``gep_dss`` by 29.0 ps. Synthesized alone against the 40 %
-       port budgets, ``gep_dss`` misses by 166.2 ps on the path from its
+       ``gep_dsq`` keeps the same 100 ps in hand and meets setup by 120.1 ps.
+       Without it, its path from the ``rd_req`` port into a queue table
+       macro, mostly hold buffers on the input net as well, missed by
+       37.3 ps. That port path is the same-cycle request handshake of the
+       gep_dsq page. The layout of ``gep_dss`` meets setup by 37.1 ps.
+       Synthesized alone against the 40 %
+       port budgets, ``gep_dss`` misses by 123.3 ps on the path from its
        ``now_loaded`` port through the calendar's restart into the next slot
        end, and ``gep_mpcp`` meets them by 17.0 ps (``make synth UNIT=dss``
        and ``UNIT=mpcp``). Both builds meet the clock, because in them
