@@ -39,6 +39,25 @@ def random_key(rng):
     return rng.randbytes(16)
 
 
+async def enable_random(bench, queues):
+    """Enable each queue under a random key in a random slot."""
+    for queue in queues:
+        await enable(bench, queue, random_key(bench.rng), slot=bench.rng.randrange(2))
+
+
+def cancels_seen(bench):
+    """Cancels that reached the design, checked to be every one made."""
+    seen = [item for item in bench.cancelled if getattr(item, "cancel_seen", None) is not None]
+    bench.check(len(seen) == len(bench.cancelled),
+                f"{len(bench.cancelled) - len(seen)} of {len(bench.cancelled)} cancels not seen")
+    return seen
+
+
+async def decided(bench, item, what):
+    await bench.wait_for(lambda: item.decision is not None and bench.cycle > item.start + 4, 200,
+                         what)
+
+
 @cocotb.test()
 async def test_crypt_olt_known_answer(dut):
     """A frame under the FIPS-197 key leaves encrypted as the model's AES gives it."""
@@ -72,9 +91,7 @@ async def test_crypt_olt_line_rate(dut):
     """Back-to-back frames of several queues, broadcast and clear traffic at line rate."""
     bench = await bench_up(dut)
     rng = bench.rng
-    encrypted = [1, 2, 5, 9, bench.llids]
-    for queue in encrypted:
-        await enable(bench, queue, random_key(rng), slot=rng.randrange(2))
+    await enable_random(bench, [1, 2, 5, 9, bench.llids])
     llids = [1, 2, 5, 9, crypt.BCAST_LLID, 4, 11]
 
     bench.log.info("60 frames of 64 bytes back to back")
@@ -503,8 +520,7 @@ async def test_crypt_olt_command_race(dut):
             # Rewrite the old slot while the frame announced under it may still be in flight
             await load_key(bench, queue, active, random_key(rng))
         bench.send(make_frame(rng, 100), queue)
-        await bench.wait_for(lambda: item.decision is not None and bench.cycle > item.start + 4, 200,
-                             "the frame's decision")
+        await decided(bench, item, "the frame's decision")
         answered = request.start + request.cycles - item.ann_cycle
         bench.log.info(f"command answered {answered:+d} clocks from the announcement: "
                        f"frame {item.decision.action} under index {item.decision.key_index}, "
@@ -556,8 +572,7 @@ async def test_cancel_announcement(dut):
     """Cancelled announcements of empty reads among encrypted frames."""
     bench = await bench_up(dut)
     rng = bench.rng
-    for queue in (1, 2, 5, bench.llids):
-        await enable(bench, queue, random_key(rng), slot=rng.randrange(2))
+    await enable_random(bench, (1, 2, 5, bench.llids))
     llids = [1, 2, 5, crypt.BCAST_LLID, 3]
 
     def frame_after(cancel=None, same_clock=False):
@@ -627,11 +642,9 @@ async def test_cancel_announcement(dut):
     await bench.drain()
 
     # Every cancel seen, held and taken ones among them
-    seen = [item for item in bench.cancelled if getattr(item, "cancel_seen", None) is not None]
+    seen = cancels_seen(bench)
     held = sum(1 for item in seen if item.decision.taken is False)
     met = sum(1 for item in seen if item.decision.met_take)
-    bench.check(len(seen) == len(bench.cancelled),
-                f"{len(bench.cancelled) - len(seen)} of {len(bench.cancelled)} cancels not seen")
     bench.check(held > 0 and held < len(seen), f"{held} of {len(seen)} cancels met a held announcement")
     bench.check(met >= 20, f"only {met} cancels acted in the clock of their announcement's take")
     frames = sum(1 for f in bench.frames if f.decision is not None)
@@ -650,8 +663,7 @@ async def test_crypt_olt_sweep_under_load(dut):
     clear = [bench.llids - 2, bench.llids - 1]
     queues = [queue for queue in range(bench.llids + 1) if queue not in spare + clear]
     await bench.reg_write(REG_LIFETIME, lifetime, expect_err=False)
-    for queue in queues:
-        await enable(bench, queue, random_key(rng), slot=rng.randrange(2))
+    await enable_random(bench, queues)
     last = max(bench.model.queues[queue].activated[1] for queue in queues)
     stop = (last + lifetime + bench.sweep_tq + 10) % crypt.TIME_MOD
     load_start = bench.cycle
@@ -733,6 +745,18 @@ async def test_crypt_olt_sweep_under_load(dut):
     bench.finish()
 
 
+async def cancel_settled(bench, queue, age):
+    """Announce queue with no frame behind it and wait until the cancel has been made."""
+    cancelled = bench.announce_cancelled(queue, age, gap=2)
+    await bench.wait_for(lambda: bench.cycle > cancelled.cancel_cycle, 1000, "the cancel")
+    return cancelled
+
+
+def announce_again(bench, queue):
+    """Announce a frame of queue at the shortest lead, three clocks from now."""
+    rng = bench.rng
+    return bench.send(make_frame(rng, rng.randint(64, 600)), queue, lead=5, ann_at=bench.cycle + 3)
+
 
 async def cancelled_then_again(bench, llid, age, frame, gap=2, lead=5, after=0):
     """Announce llid, cancel it age clocks later, and announce it again with its frame."""
@@ -797,9 +821,7 @@ async def test_late_cancel_behind_long_frame(dut):
                        f"at {cancelled.ann_cycle}, cancelled at {cancelled.cancel_cycle}, announced "
                        f"again at {item.ann_cycle} with its Start at {item.start}")
     await bench.drain()
-    seen = [item for item in bench.cancelled if getattr(item, "cancel_seen", None) is not None]
-    bench.check(len(seen) == len(bench.cancelled),
-                f"{len(bench.cancelled) - len(seen)} of {len(bench.cancelled)} cancels not seen")
+    cancels_seen(bench)
     actions = [f.decision.action for f in bench.frames]
     bench.check(actions == ["encrypt"] * 20, f"frames {actions}, every one encrypted intended")
     bench.finish()
@@ -810,8 +832,7 @@ async def test_late_cancel_random_ages(dut):
     """Cancels from 1 to several thousand clocks after their announcement among encrypted frames."""
     bench = await bench_up(dut)
     rng = bench.rng
-    for queue in (1, 2, 5, bench.llids):
-        await enable(bench, queue, random_key(rng), slot=rng.randrange(2))
+    await enable_random(bench, (1, 2, 5, bench.llids))
     llids = [1, 2, 5, crypt.BCAST_LLID, 3]
     ages = []
 
@@ -841,9 +862,7 @@ async def test_late_cancel_random_ages(dut):
         while len(bench.plan) > 400:
             await bench.clocks(16)
     await bench.drain()
-    seen = [item for item in bench.cancelled if getattr(item, "cancel_seen", None) is not None]
-    bench.check(len(seen) == len(bench.cancelled),
-                f"{len(bench.cancelled) - len(seen)} of {len(bench.cancelled)} cancels not seen")
+    seen = cancels_seen(bench)
     encrypted = sum(1 for f in bench.frames if f.decision is not None and f.decision.action == "encrypt")
     bench.log.info(f"{len(seen)} cancels at ages {min(ages)} to {max(ages)} clocks, "
                    f"{encrypted} frames encrypted")
@@ -871,8 +890,7 @@ async def test_late_cancel_key_change(dut):
             await load_key(bench, queue, slot, random_key(rng))
 
         # Cancel once blocks under the old state are written
-        cancelled = bench.announce_cancelled(queue, rng.randint(30, 400), gap=2)
-        await bench.wait_for(lambda: bench.cycle > cancelled.cancel_cycle, 1000, "the cancel")
+        cancelled = await cancel_settled(bench, queue, rng.randint(30, 400))
         before = f"IV {cancelled.decision.iv_time:#x} {'key ' + str(cancelled.decision.key_index) if cancelled.decision.key != bytes(16) else 'clear'}"
         if change == "switch":
             await command(bench, queue, OP_SWITCH, 1 - state.active)
@@ -882,9 +900,8 @@ async def test_late_cancel_key_change(dut):
             await command(bench, queue, OP_ENABLE, slot)
         else:
             await bench.clocks(5 * 70)
-        item = bench.send(make_frame(rng, rng.randint(64, 600)), queue, lead=5, ann_at=bench.cycle + 3)
-        await bench.wait_for(lambda: item.decision is not None and bench.cycle > item.start + 4, 200,
-                             "the frame announced again")
+        item = announce_again(bench, queue)
+        await decided(bench, item, "the frame announced again")
         decision = item.decision
         bench.log.info(f"{change}: announcement at {before} cancelled, the frame announced again "
                        f"{decision.action} under index {decision.key_index}")
@@ -908,10 +925,9 @@ async def test_late_cancel_retire(dut):
         await bench.drain(extra=4)
         queue = 8 + round_index % 2
         await enable(bench, queue, random_key(rng), slot=round_index % 2)
-        cancelled = bench.announce_cancelled(queue, rng.randint(30, 300), gap=2)
-        await bench.wait_for(lambda: bench.cycle > cancelled.cancel_cycle, 1000, "the cancel")
+        cancelled = await cancel_settled(bench, queue, rng.randint(30, 300))
         await bench.retire(queue)
-        item = bench.send(make_frame(rng, rng.randint(64, 600)), queue, lead=5, ann_at=bench.cycle + 3)
+        item = announce_again(bench, queue)
         bench.send(make_frame(rng, 100), queue)
         await bench.drain(extra=4)
         bench.log.info(f"LLID {queue}: announcement at IV {cancelled.decision.iv_time:#x} cancelled, "

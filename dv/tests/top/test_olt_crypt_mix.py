@@ -5,12 +5,13 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotbext.axi import AxiStreamFrame
 
+from encrypted_downstream import HostQueue, quiet_line, set_ratio
 from env.bench import BROADCAST_LLID, run
 from env.cipher import TIME_MOD, TQ_CLOCKS, CryptScoreboard, OltKeys, TimeBase, new_key
 from env.downstream import DECISION_CLOCKS
 from env.responder import Onu, register_quick
 from model import crypt as model
-from model.gep_model import frames, rs
+from model.gep_model import frames
 
 MIX_LINKS = 4
 LATE_MAC = bytes([0x02, 0x0E, 0x00, 0x00, 0x01, 0x00])
@@ -24,6 +25,7 @@ MPCP_KINDS = ("gate", "discovery_gate", "register", "mpcp")
 MIN_MPCP_CONTESTS = 5
 MIN_HOST_CONTESTS = 2
 IDLE_MARGIN = 600
+DRAIN_CLOCKS = 200000
 BURST_BACKLOG = 4
 SHORT_AHEAD_TQ = 1500
 CLOSE_MARGIN_TQ = 300
@@ -79,28 +81,11 @@ def line_kind(line):
     return frames.classify(line.body[:-4])
 
 
-def line_llid(line):
-    return ((line.data[4] & 0x7F) << 8) | line.data[5]
-
-
-async def drain(bench, limit=200000, idle_clocks=IDLE_MARGIN):
-    await bench.wait_for(lambda: bench.xgmii_tx.frame is None and bench.need_ingress().idle()
-                         and bench.xgmii_tx.idle_words > idle_clocks, limit, "downstream drain")
-
-
-async def set_ratio(bench, numerator, denominator):
-    """Clear the accumulator, then program the stretch."""
-    await bench.write("MAC_IPG_NUM", 0)
-    await bench.write("MAC_IPG_DEN", denominator)
-    await bench.write("MAC_IPG_NUM", numerator)
-
-
-class HostFrames:
-    """Frames queued through TXQ_DATA and TXQ_SEND, checked in order on the line."""
+class HostFrames(HostQueue):
+    """Host frames of any length, each sent once the queue has room for it."""
 
     def __init__(self, bench):
-        self.bench = bench
-        self.sent = []              # (llid, body) in TXQ_SEND order
+        super().__init__(bench)
         self.left = 0
         bench.xgmii_tx.listeners.append(self.on_frame)
 
@@ -109,14 +94,10 @@ class HostFrames:
             self.left += 1
 
     def build(self, length):
-        body = HOST_HEAD + len(self.sent).to_bytes(4, "big")
+        self.number = len(self.sent)
+        body = HOST_HEAD + self.number.to_bytes(4, "big")
         body += bytes(self.bench.rng.getrandbits(8) for _ in range(max(0, length - len(body))))
         return body[:length]
-
-    async def access(self, name, data):
-        bench = self.bench
-        result = await bench.apb.access(bench.regs.address(name), write=True, data=data)
-        return result is not None and not result.error
 
     async def queue(self, llid, length, hold):
         """Write one frame, wait hold clocks, then send it; waits for room first."""
@@ -130,34 +111,12 @@ class HostFrames:
 
         # Write the words, then hold the frame open for a while
         body = self.build(length)
-        padded = body + bytes(-len(body) % 4)
-        good = 0
-        for offset in range(0, len(padded), 4):
-            good += await self.access("TXQ_DATA", int.from_bytes(padded[offset:offset + 4],
-                                                                 "little"))
-        bench.check(good == words, f"host frame {len(self.sent)}: {words - good} of {words} "
-                                   "TXQ_DATA writes ended with PSLVERR")
+        await self.load(body)
         await bench.clocks(hold)
-        sent = await self.access("TXQ_SEND", (llid << 16) | length)
-        if bench.check(sent, f"TXQ_SEND of host frame {len(self.sent)} ({length} bytes to "
-                             f"LLID {llid:#x}) ended with PSLVERR"):
+        if await self.write("TXQ_SEND", (llid << 16) | length,
+                            f"TXQ_SEND of host frame {self.number} ({length} bytes to LLID "
+                            f"{llid:#x})"):
             self.sent.append((llid, body))
-
-    def check(self, lines):
-        """Every host frame whole, clear and in TXQ_SEND order."""
-        bench = self.bench
-        seen = [line for line in lines if line_kind(line) == "slow"]
-        bench.check(len(seen) == len(self.sent), f"{len(seen)} host frames on the line, "
-                                                 f"{len(self.sent)} sent")
-        for number, (line, (llid, body)) in enumerate(zip(seen, self.sent)):
-            where = f"host frame {number} at clock {line.start_cycle}"
-            bench.check(line_llid(line) == llid and line.data[4] >> 7 == rs.transmit_mode(
-                rs.OLT, llid), f"{where}: LLID {line_llid(line):#x} mode {line.data[4] >> 7}, "
-                               f"sent to {llid:#x}")
-            bench.check(line.body == frames.wire_frame(body),
-                        f"{where}: {len(line.body)} bytes differ from the {len(body)}-byte "
-                        "frame sent, padded and with its FCS")
-        return len(seen)
 
 
 def check_mpcpdus(bench, lines, what):
@@ -329,8 +288,8 @@ async def mix(bench, ratio):
 
     # Program the stretch and the keys with the line quiet
     await bench.write("CTRL", 0, unit="dba")
-    await drain(bench)
-    await set_ratio(bench, numerator, denominator)
+    await quiet_line(bench, DRAIN_CLOCKS)
+    await set_ratio(bench, ratio)
     keys = OltKeys(bench, time)
     board = CryptScoreboard(bench, keys, time, lead_limit=bound)
     encrypted = llids[:3] + ([BROADCAST_LLID] if plan.broadcast_encrypted else [])
@@ -361,8 +320,8 @@ async def mix(bench, ratio):
 
     # Drain with an idle run longer than any stretched gap, so nothing is left queued
     await bench.write("CTRL", 0, unit="dba")
-    await drain(bench, limit=plan.watchdog,
-                idle_clocks=IDLE_MARGIN + model.longest_stretch_words(numerator, denominator))
+    await quiet_line(bench, plan.watchdog,
+                     IDLE_MARGIN + model.longest_stretch_words(numerator, denominator))
     board.check()
     lines = bench.xgmii_tx.frames[line_mark:]
     bench.check(board.outstanding() == 0, f"{board.outstanding()} data frames never left")
@@ -463,7 +422,7 @@ async def test_gate_burst_ahead_of_data(dut):
 
         # Stop the allocator and let every window close
         await bench.write("CTRL", 0, unit="dba")
-        await drain(bench)
+        await quiet_line(bench, DRAIN_CLOCKS)
         if not bench.check(windows.latest is not None, "no GATE seen during registration"):
             return
         wait = (windows.latest + CLOSE_MARGIN_TQ - time.at(bench.cycle)) % TIME_MOD
@@ -493,7 +452,7 @@ async def test_gate_burst_ahead_of_data(dut):
         running = False
         await feeder
         await bench.write("CTRL", 0, unit="dba")
-        await drain(bench)
+        await quiet_line(bench, DRAIN_CLOCKS)
         board.check()
 
         # Check the frames and that the burst passed a waiting frame

@@ -4,26 +4,22 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
+from encrypted_downstream import check_whole, line_kind, line_kinds, prepare, prepare_with_host
 from env.bench import CheckFailure, run
-from env.cipher import CryptScoreboard, OltKeys, TimeBase, table_access
-from env.responder import register_quick
+from env.cipher import table_access
 from env.waits import sample
 from model import crypt as model
-from model.gep_model import frames, rs
+from model.gep_model import frames
 
 MAXIMUM_BYTES = 2000
 HALF_BYTES = 1000
 SHORT_BYTES = 60
 STRETCH = (16, 1)
 UNSTRETCHED = (0, 1)
-POLL_EN = 1
 MPCP_UNIT = 5
 LINK_TABLE = 0
 IRQ_GATE_LATE = 1 << 7
 IRQ_ALL = (1 << 17) - 1
-HOST_DA = bytes.fromhex("0180c2000002")
-HOST_SA = bytes.fromhex("020e000000aa")
-OAM_SUBTYPE = 0x03
 
 # Clocks from a frame's sof handshake at gep_mac to its Start word at the pins
 SOF_TO_START = 2 + model.CRYPT_TX_LATENCY
@@ -42,23 +38,6 @@ FEW_CLOCKS = 16
 # 2,048 TQ of the departure bound, and a little more
 PAUSE_CLOCKS = 10500
 BOUND_CLOCKS = 2048 * 5
-
-
-def line_kind(line):
-    """data, host, mpcp or cut, from the key code and the EtherType."""
-    data = bytes(line.data)
-    if line.error:
-        return "cut"
-    if len(data) < 7 + 16 or model.pre45_code((data[3] << 8) | data[2]) != model.CODE_CLEAR:
-        return "data"
-    kind = frames.classify(line.body[:-4])
-    if kind == "data":
-        return "data"
-    return "host" if kind == "slow" else "mpcp"
-
-
-def line_llid(line):
-    return ((line.data[4] & 0x7F) << 8) | line.data[5]
 
 
 def eof_clock(line_start, length):
@@ -92,92 +71,6 @@ async def lines_out(bench, mark, count, limit):
                          f"{count} frames on the line")
     await bench.clocks(200)
     return bench.xgmii_tx.frames[mark:]
-
-
-class HostQueue:
-    """Frames written to the host transmit queue, in TXQ_SEND order."""
-
-    def __init__(self, bench):
-        self.bench = bench
-        self.sent = []
-        self.number = 0
-
-    def build(self, length):
-        self.number += 1
-        head = HOST_DA + HOST_SA + frames.ETHERTYPE_SLOW.to_bytes(2, "big")
-        head += bytes([OAM_SUBTYPE]) + self.number.to_bytes(4, "big")
-        return head + bytes(self.bench.rng.getrandbits(8) for _ in range(length - len(head)))
-
-    async def load(self, body):
-        bench = self.bench
-        address = bench.regs.address("TXQ_DATA")
-        padded = body + bytes(-len(body) % 4)
-        for offset in range(0, len(padded), 4):
-            word = int.from_bytes(padded[offset:offset + 4], "little")
-            result = await bench.apb.access(address, write=True, data=word)
-            bench.check(result is not None and not result.error,
-                        f"TXQ_DATA word {offset // 4} of host frame {self.number}: {result}")
-
-    async def send(self, llid, body):
-        bench = self.bench
-        result = await bench.apb.access(bench.regs.address("TXQ_SEND"), write=True,
-                                        data=(llid << 16) | len(body))
-        bench.check(result is not None and not result.error,
-                    f"TXQ_SEND of a {len(body)}-byte host frame: {result}")
-        self.sent.append((llid, body))
-        bench.say(f"host frame of {len(body)} bytes queued for LLID {llid}")
-        return bench.cycle
-
-    def check(self, lines):
-        """Host frames leave clear, whole and in TXQ_SEND order."""
-        bench = self.bench
-        seen = [line for line in lines if line_kind(line) == "host"]
-        bench.check(len(seen) == len(self.sent),
-                    f"{len(seen)} host frames on the line, {len(self.sent)} queued")
-        for number, (line, (llid, body)) in enumerate(zip(seen, self.sent), 1):
-            bench.check(line.body == frames.wire_frame(body),
-                        f"host frame {number} at clock {line.start_cycle} differs from the "
-                        "frame written to TXQ_DATA")
-            mode = line.data[4] >> 7
-            bench.check(line_llid(line) == llid and mode == rs.transmit_mode(rs.OLT, llid),
-                        f"host frame {number} carries mode {mode} and LLID "
-                        f"{line_llid(line):#x}, LLID {llid:#x} expected")
-
-
-class Setup:
-    def __init__(self, responder, llids, keys, board, ratio):
-        self.responder = responder
-        self.llids = llids
-        self.llid = llids[0]
-        self.keys = keys
-        self.board = board
-        self.ratio = ratio
-
-
-async def prepare(bench, ratio, links=1, poll=False):
-    """Register links, key the first one and program the ratio with the line quiet."""
-    time = TimeBase(bench)
-    responder, llids = await register_quick(bench, links)
-    await bench.write("CTRL", 0, unit="dba")
-    await bench.clocks(1000)
-    await bench.wait_for(lambda: bench.xgmii_tx.frame is None and bench.need_ingress().idle()
-                         and bench.xgmii_tx.idle_words > 600, 60000, "a quiet line")
-    if time.tq is None:
-        await time.read()
-    keys = OltKeys(bench, time)
-    limit = model.longest_delay_tq(*ratio)
-    board = CryptScoreboard(bench, keys, time, lead_limit=limit)
-    await keys.install(llids[0], 0)
-
-    # Clear the accumulator before the ratio
-    await bench.write("MAC_IPG_NUM", 0)
-    await bench.write("MAC_IPG_DEN", ratio[1])
-    await bench.write("MAC_IPG_NUM", ratio[0])
-    if poll:
-        await bench.write("CTRL", POLL_EN, unit="dba")
-    bench.say(f"LLID {llids[0]} keyed, ratio {ratio[0]}/{ratio[1]}, IV lead limit {limit} TQ, "
-              f"polling {'on' if poll else 'off'}")
-    return Setup(responder, llids, keys, board, ratio)
 
 
 def offer(bench, board, llid, length):
@@ -230,6 +123,17 @@ def check_data(bench, setup, count, what):
     return records
 
 
+async def frame_then_host(bench, setup, hosts, host):
+    """Start P, then queue the loaded host frame H behind it.
+
+    Returns the line mark, P's Start clock and the clock of H's TXQ_SEND."""
+    mark = len(bench.xgmii_tx.frames)
+    offer(bench, setup.board, setup.llid, MAXIMUM_BYTES)
+    start = await frame_start(bench, mark, 0)
+    sent = await hosts.send(setup.llid, host)
+    return mark, start, sent
+
+
 def check_order(bench, lines, expected, what):
     kinds = [line_kind(line) for line in lines]
     return bench.check(kinds == expected, f"{what}: frames on the line {kinds}, {expected} "
@@ -241,18 +145,12 @@ async def test_frame_announced_while_host_waits(dut):
     """A data frame announced while a selected host frame waits out a stretched gap."""
 
     async def body(bench):
-        setup = await prepare(bench, STRETCH)
+        setup, hosts, host = await prepare_with_host(bench, STRETCH, MAXIMUM_BYTES)
         llid = setup.llid
-        hosts = HostQueue(bench)
-        host = hosts.build(MAXIMUM_BYTES)
-        await hosts.load(host)
 
         # Send P and queue H behind it
-        mark = len(bench.xgmii_tx.frames)
         ingress_mark = len(bench.ingress_handshakes)
-        offer(bench, setup.board, llid, MAXIMUM_BYTES)
-        start = await frame_start(bench, mark, 0)
-        sent = await hosts.send(llid, host)
+        mark, start, sent = await frame_then_host(bench, setup, hosts, host)
         eof = eof_clock(start, MAXIMUM_BYTES)
         bench.check(sent < eof, f"host frame queued at clock {sent}, after P's eof at {eof}")
 
@@ -288,17 +186,11 @@ async def test_short_frames_read_ahead(dut):
     """Two short frames read during a host frame, then another host frame wins the boundary."""
 
     async def body(bench):
-        setup = await prepare(bench, STRETCH)
+        setup, hosts, first_host = await prepare_with_host(bench, STRETCH, MAXIMUM_BYTES)
         llid = setup.llid
-        hosts = HostQueue(bench)
-        first_host = hosts.build(MAXIMUM_BYTES)
-        await hosts.load(first_host)
 
         # Hold the line with P, and queue both host frames while the first waits for it
-        mark = len(bench.xgmii_tx.frames)
-        offer(bench, setup.board, llid, MAXIMUM_BYTES)
-        await frame_start(bench, mark, 0)
-        await hosts.send(llid, first_host)
+        mark, _, _ = await frame_then_host(bench, setup, hosts, first_host)
         second_host = hosts.build(HALF_BYTES)
         await hosts.load(second_host)
         await hosts.send(llid, second_host)
@@ -344,17 +236,11 @@ async def test_retirement_while_frame_waits(dut):
     """A link deregistered while its encrypted frame waits behind a host frame."""
 
     async def body(bench):
-        setup = await prepare(bench, STRETCH)
+        setup, hosts, host = await prepare_with_host(bench, STRETCH, MAXIMUM_BYTES)
         llid = setup.llid
-        hosts = HostQueue(bench)
-        host = hosts.build(MAXIMUM_BYTES)
-        await hosts.load(host)
 
         # Send P, queue H, then D while P is on the line
-        mark = len(bench.xgmii_tx.frames)
-        offer(bench, setup.board, llid, MAXIMUM_BYTES)
-        await frame_start(bench, mark, 0)
-        await hosts.send(llid, host)
+        mark, _, _ = await frame_then_host(bench, setup, hosts, host)
         ingress_mark = len(bench.ingress_handshakes)
         offer(bench, setup.board, llid, SHORT_BYTES)
 
@@ -476,9 +362,8 @@ async def test_late_gate_ahead_of_frame(dut):
             offer(bench, setup.board, llid, MAXIMUM_BYTES)
         bench.say(f"{count} frames of {MAXIMUM_BYTES} bytes offered to LLID {llid}")
         per_frame = model.longest_delay_clocks(*STRETCH)
-        await bench.wait_for(lambda: [line_kind(line) for line in bench.xgmii_tx.frames[mark:]]
-                             .count("data") >= count, (count + 2) * per_frame,
-                             "the data frames on the line")
+        await bench.wait_for(lambda: line_kinds(bench, mark).count("data") >= count,
+                             (count + 2) * per_frame, "the data frames on the line")
         running = False
         await watcher
         await bench.write("CTRL", 0, unit="dba")
@@ -508,8 +393,7 @@ async def test_late_gate_ahead_of_frame(dut):
                                             "interrupts")
         bench.check(passed >= 2, f"only {passed} boundaries with a GATE discarded ahead of an "
                                  "announced frame, at least 2 wanted")
-        cut = [line.start_cycle for line in lines if line_kind(line) == "cut"]
-        bench.check(not cut, f"frames cut on the line at clocks {cut}")
+        check_whole(bench, lines, "backlog behind late GATEs")
         check_data(bench, setup, count, "backlog behind late GATEs")
 
     await run(dut, body, watchdog_cycles=150000)

@@ -3,21 +3,15 @@
 import cocotb
 from cocotbext.axi import AxiStreamFrame
 
+from encrypted_downstream import (HostQueue, check_whole, line_kind, line_kinds, prepare,
+                                  prepare_with_host)
 from env.bench import run
-from env.cipher import CryptScoreboard, OltKeys, TimeBase
 from env.cover import cover
-from env.responder import register_quick
 from model import crypt as model
-from model.gep_model import frames, rs
+from model.gep_model import frames
 
 FRAME_BYTES = 2000
-DSS_UNIT = 4
-SHAPING_TABLE = 0
 QUANTUM = 2000
-POLL_ONLY = 1
-HOST_DA = bytes.fromhex("0180c2000002")
-HOST_SA = bytes.fromhex("020e000000aa")
-OAM_SUBTYPE = 0x03
 
 # A frame queued this many clocks before the end of the frame ahead of it on
 # the line was announced before that frame's last beat left gep_dss
@@ -28,64 +22,6 @@ STRETCHED_LEAD_TQ = 2600
 
 # Clocks by which a frame must be queued before the Start of the host frame ahead
 HOLD_MARGIN = 1000
-
-
-def line_kind(line):
-    """data, host, mpcp or cut, from the key code and the EtherType."""
-    if line.error:
-        return "cut"
-    if len(line.data) < 7 + 16 or line.data[3] >> 6 != model.CODE_CLEAR:
-        return "data"
-    kind = frames.classify(line.body[:-4])
-    if kind == "data":
-        return "data"
-    return "host" if kind == "slow" else "mpcp"
-
-
-def line_llid(line):
-    return ((line.data[4] & 0x7F) << 8) | line.data[5]
-
-
-class HostFrames:
-    """Frames written to the host transmit queue, in TXQ_SEND order."""
-
-    def __init__(self, bench):
-        self.bench = bench
-        self.sent = []
-        self.number = 0
-
-    def build(self, length=FRAME_BYTES):
-        self.number += 1
-        head = HOST_DA + HOST_SA + frames.ETHERTYPE_SLOW.to_bytes(2, "big")
-        head += bytes([OAM_SUBTYPE]) + self.number.to_bytes(4, "big")
-        fill = bytes(self.bench.rng.getrandbits(8) for _ in range(length - len(head)))
-        return head + fill
-
-    async def load(self, body):
-        """Write the words of one frame to TXQ_DATA, byte 0 in bits 7:0."""
-        bench = self.bench
-        address = bench.regs.address("TXQ_DATA")
-        padded = body + bytes(-len(body) % 4)
-        for offset in range(0, len(padded), 4):
-            result = await bench.apb.access(address, write=True,
-                                            data=int.from_bytes(padded[offset:offset + 4],
-                                                                "little"))
-            bench.check(result is not None and not result.error,
-                        f"TXQ_DATA word {offset // 4} of host frame {self.number}: {result}")
-
-    async def send(self, llid, body):
-        bench = self.bench
-        result = await bench.apb.access(bench.regs.address("TXQ_SEND"), write=True,
-                                        data=(llid << 16) | len(body))
-        bench.check(result is not None and not result.error,
-                    f"TXQ_SEND of a {len(body)}-byte host frame: {result}")
-        self.sent.append((llid, body))
-        bench.say(f"host frame {len(self.sent)} of {len(body)} bytes sent to LLID {llid}")
-
-    async def load_and_send(self, llid, length=FRAME_BYTES):
-        body = self.build(length)
-        await self.load(body)
-        await self.send(llid, body)
 
 
 class DataRun:
@@ -108,66 +44,15 @@ class DataRun:
         return dict(zip(self.sequences, starts))
 
 
-async def quiet_line(bench, idle_words=600, limit=60000):
-    await bench.wait_for(lambda: bench.xgmii_tx.frame is None and bench.need_ingress().idle()
-                         and bench.xgmii_tx.idle_words > idle_words, limit, "a quiet line")
-
-
-async def set_ratio(bench, ratio):
-    """Clear the accumulator, then program the ratio, with the line quiet."""
-    await bench.write("MAC_IPG_NUM", 0)
-    await bench.write("MAC_IPG_DEN", ratio[1])
-    await bench.write("MAC_IPG_NUM", ratio[0])
-
-
-async def prepare(bench, links, ratio, poll=False, lead_tq=None):
-    """Register links, key the first one and program the ratio with the line quiet."""
-    time = TimeBase(bench)
-    responder, llids = await register_quick(bench, links)
-    await bench.write("CTRL", 0, unit="dba")
-    await bench.clocks(1000)
-    await quiet_line(bench)
-    if time.tq is None:
-        await time.read()
-    keys = OltKeys(bench, time)
-    limit = model.longest_delay_tq(*ratio)
-    board = CryptScoreboard(bench, keys, time, lead_limit=limit)
-    await keys.install(llids[0], 0)
-    await bench.table(DSS_UNIT, SHAPING_TABLE, llids[0], write=True, data=QUANTUM)
-    await set_ratio(bench, ratio)
-    if lead_tq is not None:
-        await bench.write("LEAD_TQ", lead_tq, unit="usched")
-    if poll:
-        await bench.write("CTRL", POLL_ONLY, unit="dba")
-    bench.say(f"LLID {llids[0]} keyed, ratio {ratio[0]}/{ratio[1]}, IV lead limit {limit} TQ, "
-              f"polling {'on' if poll else 'off'}")
-    return responder, llids, keys, board
-
-
 async def wait_lines(bench, mark, data, hosts, limit):
     """Wait until data and host frames have left, then let the last one end."""
 
     def done():
-        kinds = [line_kind(line) for line in bench.xgmii_tx.frames[mark:]]
+        kinds = line_kinds(bench, mark)
         return kinds.count("data") + kinds.count("cut") >= data and kinds.count("host") >= hosts
 
     await bench.wait_for(done, limit, f"{data} data and {hosts} host frames on the line")
     await bench.clocks(200)
-
-
-def check_hosts(bench, lines, host_frames):
-    """Host frames leave clear, whole and in TXQ_SEND order."""
-    seen = [line for line in lines if line_kind(line) == "host"]
-    bench.check(len(seen) == len(host_frames.sent),
-                f"{len(seen)} host frames on the line, {len(host_frames.sent)} sent")
-    for number, (line, (llid, body)) in enumerate(zip(seen, host_frames.sent), 1):
-        bench.check(line.body == frames.wire_frame(body),
-                    f"host frame {number} at clock {line.start_cycle} differs from the frame "
-                    "written to TXQ_DATA")
-        mode = line.data[4] >> 7
-        bench.check(line_llid(line) == llid and mode == rs.transmit_mode(rs.OLT, llid),
-                    f"host frame {number} carries mode {mode} and LLID {line_llid(line):#x}, "
-                    f"LLID {llid:#x} expected")
 
 
 def competing(lines, board, queued):
@@ -199,7 +84,7 @@ def competing(lines, board, queued):
     return between, pairs
 
 
-def check_run(bench, board, lines, run_frames, host_frames, ratio, what):
+def check_run(bench, board, lines, run_frames, hosts, ratio, what):
     """Every frame decrypted, within the lead limit, and the control frames counted."""
     records = board.check()
     encrypted = [record for record in records if record.action == "encrypt"]
@@ -208,9 +93,8 @@ def check_run(bench, board, lines, run_frames, host_frames, ratio, what):
     bench.check(len(encrypted) == len(records) == len(run_frames.sequences),
                 f"{what}: {len(encrypted)} frames encrypted and {len(records)} matched of "
                 f"{len(run_frames.sequences)} sent")
-    check_hosts(bench, lines, host_frames)
-    cut = [line.start_cycle for line in lines if line_kind(line) == "cut"]
-    bench.check(not cut, f"{what}: frames cut on the line at clocks {cut}")
+    hosts.check(lines)
+    check_whole(bench, lines, what)
     between, pairs = competing(lines, board, run_frames.queued())
     leads = [record.lead for record in encrypted if record.lead is not None]
     bench.say(f"{what}: {len(encrypted)} encrypted frames checked, longest IV lead "
@@ -227,15 +111,13 @@ async def test_host_in_stretched_gap(dut):
 
     async def body(bench):
         ratio = (2640, 165)
-        _, llids, _, board = await prepare(bench, 1, ratio)
-        llid = llids[0]
-        host_frames = HostFrames(bench)
-        host = host_frames.build()
-        await host_frames.load(host)
+        setup, hosts, host = await prepare_with_host(bench, ratio, FRAME_BYTES,
+                                                     quantum=QUANTUM)
+        llid = setup.llid
 
         # Offer three maximum frames back to back
         mark = len(bench.xgmii_tx.frames)
-        run_frames = DataRun(bench, board)
+        run_frames = DataRun(bench, setup.board)
         for _ in range(3):
             run_frames.offer(llid, FRAME_BYTES)
         bench.say(f"three {FRAME_BYTES}-byte frames offered to LLID {llid}")
@@ -245,8 +127,7 @@ async def test_host_in_stretched_gap(dut):
                              "the first data frame")
         first = bench.xgmii_tx.frames[mark]
         await bench.clocks(300)
-        await host_frames.send(llid, host)
-        sent = bench.cycle
+        sent = await hosts.send(llid, host)
         bench.say(f"first data frame from clock {first.start_cycle} to {first.end_cycle}, "
                   f"host frame sent at clock {sent}")
         gap = model.longest_delay_clocks(*ratio)
@@ -260,7 +141,7 @@ async def test_host_in_stretched_gap(dut):
         bench.check(kinds == ["data", "data", "host", "data"],
                     f"frames on the line {kinds}, the host frame between the second and "
                     "third data frame expected")
-        encrypted, between = check_run(bench, board, lines, run_frames, host_frames, ratio,
+        encrypted, between = check_run(bench, setup.board, lines, run_frames, hosts, ratio,
                                        "host frame in the gap")
         bench.check(between == ["host"], f"control frames ahead of announced data frames "
                                          f"{between}, one host frame expected")
@@ -275,10 +156,10 @@ def host_started(bench, mark):
     ethertype = frames.ETHERTYPE_SLOW.to_bytes(2, "big")
     if current is not None and bytes(current.data[19:21]) == ethertype:
         return True
-    return any(line_kind(line) == "host" for line in bench.xgmii_tx.frames[mark:])
+    return "host" in line_kinds(bench, mark)
 
 
-async def host_feeder(bench, host_frames, llid, running, pause, short_every):
+async def host_feeder(bench, hosts, llid, running, pause, short_every):
     """Send host frames one after another while the run lasts.
 
     Every frame but each short_every-th is a maximum one. Short frames load
@@ -288,24 +169,30 @@ async def host_feeder(bench, host_frames, llid, running, pause, short_every):
         number += 1
         short = short_every and number % short_every
         length = bench.rng.randint(60, 400) if short else FRAME_BYTES
-        await host_frames.load_and_send(llid, length)
+        await hosts.load_and_send(llid, length)
         await bench.clocks(bench.rng.randint(*pause))
+
+
+def backlog_sizes(bench, leading, middle, trailing):
+    """Maximum frames around a middle of random sizes."""
+    sizes = [FRAME_BYTES] * leading
+    sizes += [bench.rng.randint(64, FRAME_BYTES) for _ in range(middle)]
+    return sizes + [FRAME_BYTES] * trailing
 
 
 async def competing_run(bench, ratio, links, sizes, lead_tq=None, pause=(0, 2000),
                         short_every=0):
     """Backlogged data frames to one keyed link, with GATEs and host frames competing."""
-    _, llids, _, board = await prepare(bench, links, ratio, poll=True, lead_tq=lead_tq)
-    llid = llids[0]
-    host_frames = HostFrames(bench)
+    setup = await prepare(bench, ratio, links, poll=True, quantum=QUANTUM, lead_tq=lead_tq)
+    llids = setup.llids
+    llid = setup.llid
+    hosts = HostQueue(bench)
     mark = len(bench.xgmii_tx.frames)
 
     # Open with a host frame so that the data queue is backlogged from the start
-    opener = host_frames.build()
-    await host_frames.load(opener)
-    await host_frames.send(llids[-1], opener)
+    await hosts.load_and_send(llids[-1], FRAME_BYTES)
     await bench.wait_for(lambda: host_started(bench, mark), 20000, "the opening host frame")
-    run_frames = DataRun(bench, board)
+    run_frames = DataRun(bench, setup.board)
     for size in sizes:
         run_frames.offer(llid, size)
     bench.say(f"{len(sizes)} data frames of {min(sizes)} to {max(sizes)} bytes offered to "
@@ -313,20 +200,37 @@ async def competing_run(bench, ratio, links, sizes, lead_tq=None, pause=(0, 2000
 
     # Keep host frames coming until the data frames have left
     running = True
-    feeder = cocotb.start_soon(host_feeder(bench, host_frames, llids[-1], lambda: running,
+    feeder = cocotb.start_soon(host_feeder(bench, hosts, llids[-1], lambda: running,
                                            pause, short_every))
     per_frame = model.longest_delay_clocks(*ratio)
-    await bench.wait_for(lambda: [line_kind(line) for line in bench.xgmii_tx.frames[mark:]]
-                         .count("data") >= len(sizes), 3 * per_frame * len(sizes),
-                         "the data frames on the line")
+    await bench.wait_for(lambda: line_kinds(bench, mark).count("data") >= len(sizes),
+                         3 * per_frame * len(sizes), "the data frames on the line")
     running = False
     await feeder
-    await wait_lines(bench, mark, len(sizes), len(host_frames.sent), 4 * per_frame)
+    await wait_lines(bench, mark, len(sizes), len(hosts.sent), 4 * per_frame)
     await bench.write("CTRL", 0, unit="dba")
     lines = bench.xgmii_tx.frames[mark:]
     what = f"ratio {ratio[0]}/{ratio[1]}"
-    encrypted, between = check_run(bench, board, lines, run_frames, host_frames, ratio, what)
-    return encrypted, between
+    return check_run(bench, setup.board, lines, run_frames, hosts, ratio, what)
+
+
+async def control_frames_pass(bench, ratio, sizes, least_gates, **options):
+    """Check that GATEs and host frames passed announced frames in a competing run."""
+    encrypted, between = await competing_run(bench, ratio, 3, sizes, **options)
+    gates = between.count("mpcp")
+    hosts = between.count("host")
+    bench.check(gates >= least_gates and hosts >= 2,
+                f"{gates} MPCPDUs and {hosts} host frames ahead of announced data frames, "
+                f"at least {least_gates} and 2 expected")
+    return encrypted, gates, hosts
+
+
+async def short_host_frames(bench, ratio, point):
+    """A long backlog met by GATEs and mostly short host frames."""
+    sizes = backlog_sizes(bench, 16, 40, 16)
+    _, gates, hosts = await control_frames_pass(bench, ratio, sizes, 4, pause=(0, 600),
+                                                short_every=2)
+    cover(point, hosts > 0 and gates > 0)
 
 
 @cocotb.test()
@@ -334,17 +238,10 @@ async def test_gates_in_stretched_gaps(dut):
     """At 16/1 GATEs and host frames pass announced frames at frame boundaries."""
 
     async def body(bench):
-        ratio = (16, 1)
-        sizes = [FRAME_BYTES] * 3 + [bench.rng.randint(64, FRAME_BYTES) for _ in range(4)]
-        sizes += [FRAME_BYTES] * 2
-        encrypted, between = await competing_run(bench, ratio, 3, sizes,
-                                                 lead_tq=STRETCHED_LEAD_TQ,
-                                                 pause=(4000, 12000))
-        gates = between.count("mpcp")
-        hosts = between.count("host")
-        bench.check(gates >= 3 and hosts >= 2,
-                    f"{gates} MPCPDUs and {hosts} host frames ahead of announced data frames, "
-                    "at least 3 and 2 expected")
+        sizes = backlog_sizes(bench, 3, 4, 2)
+        encrypted, gates, _ = await control_frames_pass(bench, (16, 1), sizes, 3,
+                                                        lead_tq=STRETCHED_LEAD_TQ,
+                                                        pause=(4000, 12000))
         cover("crypt_olt_gate_in_gap", gates > 0 and len(encrypted) == len(sizes))
 
     await run(dut, body, watchdog_cycles=500000)
@@ -353,41 +250,15 @@ async def test_gates_in_stretched_gaps(dut):
 @cocotb.test()
 async def test_control_frames_fec_ratio(dut):
     """At 32/223 GATEs and host frames pass announced frames, within 118 TQ."""
-
-    async def body(bench):
-        ratio = (32, 223)
-        sizes = [FRAME_BYTES] * 16 + [bench.rng.randint(64, FRAME_BYTES) for _ in range(40)]
-        sizes += [FRAME_BYTES] * 16
-        encrypted, between = await competing_run(bench, ratio, 3, sizes, pause=(0, 600),
-                                                 short_every=2)
-        gates = between.count("mpcp")
-        hosts = between.count("host")
-        bench.check(gates >= 4 and hosts >= 2,
-                    f"{gates} MPCPDUs and {hosts} host frames ahead of announced data frames, "
-                    "at least 4 and 2 expected")
-        cover("crypt_olt_control_fec", hosts > 0 and gates > 0)
-
-    await run(dut, body, watchdog_cycles=300000)
+    await run(dut, lambda bench: short_host_frames(bench, (32, 223), "crypt_olt_control_fec"),
+              watchdog_cycles=300000)
 
 
 @cocotb.test()
 async def test_control_frames_unstretched(dut):
     """Without the stretch GATEs and host frames pass announced frames, within 104 TQ."""
-
-    async def body(bench):
-        ratio = (0, 1)
-        sizes = [FRAME_BYTES] * 16 + [bench.rng.randint(64, FRAME_BYTES) for _ in range(40)]
-        sizes += [FRAME_BYTES] * 16
-        encrypted, between = await competing_run(bench, ratio, 3, sizes, pause=(0, 600),
-                                                 short_every=2)
-        gates = between.count("mpcp")
-        hosts = between.count("host")
-        bench.check(gates >= 4 and hosts >= 2,
-                    f"{gates} MPCPDUs and {hosts} host frames ahead of announced data frames, "
-                    "at least 4 and 2 expected")
-        cover("crypt_olt_control_no_stretch", hosts > 0 and gates > 0)
-
-    await run(dut, body, watchdog_cycles=300000)
+    await run(dut, lambda bench: short_host_frames(bench, (0, 1), "crypt_olt_control_no_stretch"),
+              watchdog_cycles=300000)
 
 
 @cocotb.test()
@@ -396,19 +267,17 @@ async def test_frame_behind_held_host(dut):
 
     async def body(bench):
         ratio = (16, 1)
-        _, llids, _, board = await prepare(bench, 1, ratio)
-        llid = llids[0]
-        host_frames = HostFrames(bench)
-        host = host_frames.build()
-        await host_frames.load(host)
+        setup, hosts, host = await prepare_with_host(bench, ratio, FRAME_BYTES,
+                                                     quantum=QUANTUM)
+        llid = setup.llid
 
         # Send the host frame while a lone data frame is on the line
         mark = len(bench.xgmii_tx.frames)
-        run_frames = DataRun(bench, board)
+        run_frames = DataRun(bench, setup.board)
         run_frames.offer(llid, FRAME_BYTES)
         await bench.wait_for(lambda: bench.xgmii_tx.frame is not None, 20000,
                              "the first data frame")
-        await host_frames.send(llid, host)
+        await hosts.send(llid, host)
 
         # Queue the next data frame in the gap, once the host frame holds the boundary
         await bench.wait_for(lambda: len(bench.xgmii_tx.frames) > mark, 20000,
@@ -430,7 +299,7 @@ async def test_frame_behind_held_host(dut):
             and lines[0].end_cycle < queued < lines[1].start_cycle - HOLD_MARGIN
         bench.check(held, f"second data frame queued at clock {queued}, not inside the gap "
                           "ahead of the host frame")
-        encrypted, _ = check_run(bench, board, lines, run_frames, host_frames, ratio,
+        encrypted, _ = check_run(bench, setup.board, lines, run_frames, hosts, ratio,
                                  "frame behind a waiting host frame")
         cover("crypt_olt_behind_held_host", len(encrypted) == 2)
 
