@@ -184,7 +184,8 @@ limits:
   LLIDs 1 and 2 are out of range;
 * payload words carry 4 free bits, enough to tell frames apart;
 * read requests name LLID 0 or the broadcast queue, and ``rd_ready`` is held
-  high.
+  high, but in the ``count`` task, where it is free, so that beats wait in
+  the reader's output.
 
 The harness counts every queue's frames from the pipeline operations alone,
 follows one frame chosen by the solver (any of the first eight after the
@@ -206,6 +207,7 @@ that the tasks run side by side and each solver sees only its own cone:
    * - ``count``
      - frame counts at every queue operation, a resumed read finds a frame,
        no flush while the writer or the reader is inside a frame of the queue
+       or a word of the queue waits in the reader's output
    * - ``frame``
      - the chosen frame's admission, its single read end with its own
        length, and its ``rd_done``
@@ -329,7 +331,8 @@ which the ``cover`` task reaches at step 24.
      - pass
      - 35 s CPU, 2 min 1 s
    * - No flush while the writer or the reader is inside a frame of the
-       closing queue, resumed reads included (``count``)
+       closing queue, resumed reads included, or while a word of the queue
+       waits in the reader's output (``count``)
      - gep_dsq
      - bounded, depth 31
      - pass
