@@ -34,7 +34,7 @@ The four invariants of the requirements map onto the proofs as follows.
      - unbounded, k-induction of 8
    * - Every queued frame leaves once or is counted as dropped
      - ``formal/dsq/conserve.sby``
-     - bounded, depth 31 (frame and beat checks 26 and 22)
+     - bounded, depth 31 (frame, beat and leave checks 26, 22 and 27)
 
 Allocator and upstream timeline
 -------------------------------
@@ -184,8 +184,7 @@ limits:
   LLIDs 1 and 2 are out of range;
 * payload words carry 4 free bits, enough to tell frames apart;
 * read requests name LLID 0 or the broadcast queue, and ``rd_ready`` is held
-  high, but in the ``count`` task, where it is free, so that beats wait in
-  the reader's output.
+  high in every task but ``leave``.
 
 The harness counts every queue's frames from the pipeline operations alone,
 follows one frame chosen by the solver (any of the first eight after the
@@ -195,7 +194,7 @@ by resuming the queue just read from the position the reader kept. The
 harness counts both as the reader entering a frame, both can start the chosen
 frame's read, and a resumed read must find a frame in its queue.
 
-The checks fall into four groups, and each group is a task of its own, so
+The checks fall into five groups, and each group is a task of its own, so
 that the tasks run side by side and each solver sees only its own cone:
 
 .. list-table::
@@ -207,7 +206,6 @@ that the tasks run side by side and each solver sees only its own cone:
    * - ``count``
      - frame counts at every queue operation, a resumed read finds a frame,
        no flush while the writer or the reader is inside a frame of the queue
-       or a word of the queue waits in the reader's output
    * - ``frame``
      - the chosen frame's admission, its single read end with its own
        length, and its ``rd_done``
@@ -216,6 +214,18 @@ that the tasks run side by side and each solver sees only its own cone:
    * - ``cell``
      - cell hand-out and return, flushed cells, the cell count and the free
        list's ends and prefetch
+   * - ``leave``
+     - no flush while the writer or the reader is inside a frame of the
+       queue or a word of the queue is in the reader's output, and no
+       ``flushed`` while such a word is there, with ``rd_ready`` free
+
+In the ``leave`` task ``rd_ready`` is free, so beats can wait at the read port
+for any number of clocks, and a closed queue's flush must wait until its last
+beat is taken. The other tasks hold ``rd_ready`` high. With ``rd_ready`` free
+and the reader's output in its check, the ``count`` task took about 190 s of
+CPU at 31 clocks, against 38 s with it held high. The ``leave_cover`` task
+runs the same harness in cover mode and shows that the depth reaches a close
+whose flush waited for a beat held at the read port.
 
 The ``reach`` task carries one assertion, that no read resumed from a kept
 position crosses into a new cell, and it expects that assertion to fail. Its
@@ -298,17 +308,23 @@ step 22, so they run to 26 and 22 clocks only. Within those depths the chosen
 frame's read ends (the ``cover`` task reaches it at step 22), but neither
 depth reaches a resumed read or a cell crossing, so the frame and beat checks
 fall short of a full pass, and beyond those depths they are checked only by
-the same assertions in simulation. The list proof runs to 16 clocks, which
-reaches R1 at step 14 and a load of local time with calendar slots in use at
-step 16. Past that its solver time grows about sevenfold a clock (116 s of
-CPU at 16 clocks and 807 s at 18), so its ``bmc`` task keeps local time
-creeping by 0 or 1 TQ, and a ``load`` task, in which local time may also jump
-to any value in a clock that flags the load, runs to 12 clocks. There a load
-must restart the current slot at the loaded time with no release due, and the
-calendar must never run ahead of local time. The service proof runs to 26 clocks, because its
-longest sequence is reset, the two-entry walk, a start through the six stages,
-the write-back through the six stages and a second start that reads it back,
-which the ``cover`` task reaches at step 24.
+the same assertions in simulation. The ``leave`` task's longest sequence
+admits a frame to LLID 0, writes it, starts its read, holds its beats at the
+read port while LLID 0 is closed, and flushes the queue once the last beat is
+taken. The ``leave_cover`` task reaches that flush at step 25 and its
+``flushed`` at step 26, so the ``leave`` task runs to 27 clocks.
+
+The list proof runs to 16 clocks, which reaches R1 at step 14 and a load of
+local time with calendar slots in use at step 16. Past that its solver time
+grows about sevenfold a clock (116 s of CPU at 16 clocks and 807 s at 18), so
+its ``bmc`` task keeps local time creeping by 0 or 1 TQ, and a ``load`` task,
+in which local time may also jump to any value in a clock that flags the load,
+runs to 12 clocks. There a load must restart the current slot at the loaded
+time with no release due, and the calendar must never run ahead of local time.
+The service proof runs to 26 clocks, because its longest sequence is reset,
+the two-entry walk, a start through the six stages, the write-back through the
+six stages and a second start that reads it back, which the ``cover`` task
+reaches at step 24.
 
 .. list-table::
    :header-rows: 1
@@ -324,49 +340,56 @@ which the ``cover`` task reaches at step 24.
      - gep_dsq
      - bounded, depth 31
      - pass
-     - 35 s CPU, 2 min 1 s
+     - 38 s CPU, 38 s
    * - A resumed read finds a frame in its queue (``count``)
      - gep_dsq
      - bounded, depth 31
      - pass
-     - 35 s CPU, 2 min 1 s
+     - 38 s CPU, 38 s
    * - No flush while the writer or the reader is inside a frame of the
-       closing queue, resumed reads included, or while a word of the queue
-       waits in the reader's output (``count``)
+       closing queue, resumed reads included (``count``)
      - gep_dsq
      - bounded, depth 31
      - pass
-     - 35 s CPU, 2 min 1 s
+     - 38 s CPU, 38 s
    * - A chosen frame is admitted for its own LLID and leaves once with its
        own length, or is flushed or dropped (``frame``)
      - gep_dsq
      - bounded, depth 26, short of a full pass
      - pass
-     - 50 s CPU, 2 min 24 s
+     - 63 s CPU, 1 min 2 s
    * - The chosen frame's first word and byte count reach ``rd_beat``
        (``beat``)
      - gep_dsq
      - bounded, depth 22, short of a full pass
      - pass
-     - 32 s CPU, 1 min 59 s
+     - 22 s CPU, 21 s
    * - A cell is handed out only while free and returned only while owned, a
        flush returns exactly the queue's cells, and no owned cell is at either
        end of the free list or in the prefetch (``cell``)
      - gep_dsq
      - bounded, depth 31
      - pass
-     - 168 s CPU, 4 min 30 s
+     - 267 s CPU, 4 min 26 s
    * - Free, returning and owned cells add up to the buffer (``cell``)
      - gep_dsq
      - bounded, depth 31
      - pass
-     - 168 s CPU, 4 min 30 s
+     - 267 s CPU, 4 min 26 s
+   * - No flush while the writer or the reader is inside a frame of the
+       closing queue or a word of the queue waits in the reader's output, and
+       no ``flushed`` while such a word waits, with ``rd_ready`` free
+       (``leave``)
+     - gep_dsq
+     - bounded, depth 27
+     - pass
+     - 27 s CPU, 26 s
    * - A read resumed from a kept position crosses into a new cell
        (``reach``, expected to fail)
      - gep_dsq
      - bounded, depth 31
      - fails at step 29, as expected
-     - 17 s CPU, 1 min 14 s
+     - 32 s CPU, 31 s
    * - The listed flag is set exactly for an LLID that is listed, on the
        calendar or held
      - gep_dss
@@ -441,12 +464,15 @@ a closed queue is flushed with its cells                           gep_dsq     2
 the chosen frame is flushed                                        gep_dsq     22
 the chosen frame's read ends                                       gep_dsq     22
 a read resumed from a kept position crosses a cell (``reach``)     gep_dsq     29
+a flush waits for a beat held at the read port (``leave_cover``)   gep_dsq     25
+the ``flushed`` of that flush (``leave_cover``)                    gep_dsq     26
 =================================================================  ==========  =====
 
 Each harness fails on a one-line fault of its unit: a flush that ignores the
-writer (step 17), a non-empty message that links an LLID already listed (step
-10), an MPCPDU that yields to a host frame (step 3), and a sweep that does not
-wait for a visit's write-back to its entry (step 18).
+writer (step 17) or the beats still in the reader's output (``leave``, step
+25), a non-empty message that links an LLID already listed (step 10), an
+MPCPDU that yields to a host frame (step 3), and a sweep that does not wait
+for a visit's write-back to its entry (step 18).
 
 Downstream encryption
 ---------------------
@@ -647,14 +673,34 @@ resets takes about 40 s more than before. The buffer's ``cover`` task runs on
 boolector, which reached every cover point in 27 s of CPU where yices took
 242 s.
 
+SymbiYosys charges a task with the CPU time of every process of its file that
+ends while the task runs, so its per-task figure is too high whenever the
+tasks of one file run side by side. In a run of the whole buffer proof with
+``-j 3`` it gave the ``cover`` task 74 s, which takes 26 s alone. The gep_dsq
+times in the tables therefore come from every task of ``conserve.sby`` run on
+its own (``sby -f conserve.sby cell`` and so on), three at a time at a load
+average of 4 to 9, and they add up to 533 s of CPU. The ``cell`` and ``frame``
+tasks run ABC's ``scorr`` and ``dc2`` ahead of ``bmc3``. These merge registers
+that are equal in every reachable state and rewrite the logic, which keeps the
+result of every step and cut the two tasks from about 500 s and 127 s of CPU
+to 267 s and 63 s. The other tasks are quicker without them, because the merge
+alone takes about 20 s. A run of the whole file with ``sby -j 3 -f
+conserve.sby`` gave every task its expected result in 12 min 22 s of
+wall-clock time and 905 s of CPU, while other jobs kept the load average of
+the 8-core machine near 19. The solver's CPU time grows at such a load (there
+the ``cell`` task's ABC run took 651 s, against 232 s in the run alone), so
+compare the per-task figures of the table.
+
 Limits
 ------
 
 The bounded proofs say nothing about traces longer than their depth. The
 buffer's ``frame`` and ``beat`` checks, at 26 and 22 clocks, do not reach a
 resumed read or a cell crossing, so for those cases the end-to-end identity
-and length of a frame rest on the simulation assertions. Software access is
-left out of the buffer and list harnesses, so thresholds keep their reset
-values and no table read competes with the datapath. The refill arithmetic of
-the service pipeline is not in a proof, because the unit tests check it
-against the DRR model.
+and length of a frame rest on the simulation assertions. Backpressure at the
+buffer's read port is in the ``leave`` task only, so the frame counts, the
+cells and the chosen frame are proved with ``rd_ready`` held high. Software
+access is left out of the buffer and list harnesses, so thresholds keep their
+reset values and no table read competes with the datapath. The refill
+arithmetic of the service pipeline is not in a proof, because the unit tests
+check it against the DRR model.

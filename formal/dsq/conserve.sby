@@ -5,6 +5,8 @@ frame
 beat
 cover
 reach
+leave
+leave_cover
 
 [options]
 count: mode bmc
@@ -21,14 +23,20 @@ reach: mode bmc
 reach: expect fail
 reach: vcd_sim on
 reach: depth 31
+leave: mode bmc
+leave: depth 27
+leave_cover: mode cover
+leave_cover: depth 27
 
 [engines]
 count: abc bmc3
-cell: abc bmc3
-frame: abc bmc3
+cell: abc scorr; dc2; bmc3
+frame: abc scorr; dc2; bmc3
 beat: abc bmc3
 cover: smtbmc boolector
 reach: abc bmc3
+leave: abc bmc3
+leave_cover: smtbmc boolector
 
 [script]
 count: read_slang -D SYNTHESIS -D CHECK_COUNT gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
@@ -37,6 +45,8 @@ frame: read_slang -D SYNTHESIS -D CHECK_FRAME gep_pkg.sv gep_ram_sp.sv gep_ram_1
 beat: read_slang -D SYNTHESIS -D CHECK_BEAT gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
 cover: read_slang -D SYNTHESIS gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
 reach: read_slang -D SYNTHESIS -D REACH gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+leave: read_slang -D SYNTHESIS -D CHECK_LEAVE gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
+leave_cover: read_slang -D SYNTHESIS -D CHECK_LEAVE gep_pkg.sv gep_ram_sp.sv gep_ram_1r1w.sv gep_fifo.sv gep_dsq_pkg.sv gep_dsq_free.sv gep_dsq_ingress.sv gep_dsq_reader.sv gep_dsq_count.sv gep_dsq_queue.sv gep_dsq.sv formal_dsq.sv --top formal_dsq
 prep -top formal_dsq
 
 [files]

@@ -177,8 +177,8 @@ module formal_dsq
     assume (!req_dest[1]);
   end
 
-  // Hold rd_ready high but where the flush is checked against beats still in the reader
-`ifndef CHECK_COUNT
+  // Hold rd_ready high, except where beats are held at the read port
+`ifndef CHECK_LEAVE
   always_comb assume (out_ready);
 `endif
 
@@ -405,22 +405,43 @@ module formal_dsq
     end
   end
 
-  // Find a word of the flushed queue still in the reader's output
-  logic       out_holds;
+`ifdef CHECK_COUNT
+  always_ff @(posedge clk) begin
+    if (s2_valid && s2.kind == OP_FLUSH) assert (!writer_in[s2_q] && !reader_in[s2_q]);
+  end
+`endif
+
+`ifdef CHECK_LEAVE
+  // Find words of the flushed queue and of the flushed message's LLID in the reader's output
+  logic       flush_meets;
+  logic       flushed_meets;
   logic [2:0] out_age;
 
   always_comb begin
-    out_holds = 1'b0;
+    flush_meets   = 1'b0;
+    flushed_meets = 1'b0;
     for (int slot = 0; slot < 8; slot++) begin
       out_age = 3'(slot) - u_dsq.u_reader.out_rptr;
-      if ((4'(out_age) < u_dsq.u_reader.out_count) && (u_dsq.u_reader.out_mem[slot].llid == s2.llid))
-        out_holds = 1'b1;
+      if (4'(out_age) < u_dsq.u_reader.out_count) begin
+        if (u_dsq.u_reader.out_mem[slot].llid == s2.llid) flush_meets = 1'b1;
+        if (u_dsq.u_reader.out_mem[slot].llid == flushed.llid) flushed_meets = 1'b1;
+      end
     end
   end
 
-`ifdef CHECK_COUNT
+  // No flush inside a frame of the queue or while a word of it waits to leave, and no flushed
+  // message while one waits
   always_ff @(posedge clk) begin
-    if (s2_valid && s2.kind == OP_FLUSH) assert (!writer_in[s2_q] && !reader_in[s2_q] && !out_holds);
+    if (s2_valid && s2.kind == OP_FLUSH) assert (!writer_in[s2_q] && !reader_in[s2_q] && !flush_meets);
+    if (rst_n && flushed.valid) assert (!flushed_meets);
+  end
+
+  // Note a beat of LLID 0 held at the read port while its close waits
+  logic close_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_state != LINK_CLOSING) close_held <= 1'b0;
+    else if (rd_valid && !out_ready && rd_beat.llid == '0) close_held <= 1'b1;
   end
 `endif
 
@@ -527,6 +548,14 @@ module formal_dsq
   // Fail on a resumed read that crosses into a new cell, which the reach task expects
   always_ff @(posedge clk) begin
     if (rst_n) assert (!(resumed_reading && u_dsq.rd_free_valid));
+  end
+`elsif CHECK_LEAVE
+  // Reach a flush that waited for a held beat, and its flushed message
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (s2_valid && s2.kind == OP_FLUSH && s2.llid == '0 && close_held);
+      cover (flushed.valid && flushed.llid == '0 && close_held);
+    end
   end
 `else
   // Reach a read end and a flush
