@@ -206,12 +206,13 @@ module formal_dss_tx
                   && gate_late.slot == mpcp_beat.slot));
   end
 
-  // The block reports a lone data boundary, a data frame in progress and a control frame start
+  // The block reports a lone data boundary, a data frame in progress and a control frame start,
+  // the first clock of a late GATE's discard included
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (data_alone == (sel == SEL_IDLE && core_ready && !mpcp_valid && !host_valid && data_valid));
       assert (data_busy == (sel == SEL_DATA));
-      assert (control_start == (mac_valid && mac_ready && mac_beat.beat.sof && !mac_beat.data));
+      assert (control_start == ((mac_valid && mac_ready && mac_beat.beat.sof && !mac_beat.data) || late_evt));
     end
   end
 
