@@ -164,6 +164,17 @@ failing the run.
        no 1 Gb/s traffic, and the layout check confirms that each clock of
        ``gep_rs`` drives a clock tree of its own but not which registers
        each tree reaches.
+   * - CI time of release 1.2.3
+     - The one clean-clone run of ``.ci/run`` on 8 cores took 3,096 s,
+       against the target of about 30 minutes, with tests 1,421 s, proofs
+       beside them 1,793 s and coverage 1,136 s. Every step took two to three
+       times its release 1.2.2 figure, the unchanged steps as well, on a
+       machine that ran the lint of release 1.2.2 slower than before, so the
+       growth due to the release is not known. The 2-core run was not made,
+       so the 75-minute limit on 2 cores is unmeasured for this release. The
+       proofs then took longest, and the buffer proof of ``gep_dsq`` has
+       since been split into tasks that take about 1.1 times their earlier
+       time.
    * - Timing margins
      - The layout of ``gep_host`` meets setup by 11.5 ps, and only with
        100 ps of setup slack kept in hand through the layout repairs
